@@ -1,0 +1,720 @@
+Solstice-TCAM interface specification
+=====================================
+
+Solstice-TCAM is a single-clock block that searches a ternary array of
+16 banks of 256 rows of 80 bits once per cycle. Each lookup returns a route
+result and an ACL result exactly 16 cycles after its request. The array is
+changed only by commands, which execute one at a time in arrival order and
+become visible to lookups at an exact lookup sequence number. This document
+is what is seen at the ports and registers. It is complete enough to write a
+reference model from, and where two requests can meet on one resource it
+gives the outcome or says that the order is free.
+
+Sizes are given for the release build. The layout build has 2 banks of 64
+rows. Everything below scales with the bank count (``NUM_BANKS``), the rows
+per bank (``BANK_ROWS``) and the row width (80 bits in both builds).
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. Stream ports follow AXI4-Stream and the
+register port follows AXI4-Lite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 12 52
+
+   * - port
+     - dir
+     - width
+     - use
+   * - ``clk``
+     - in
+     - 1
+     - 400 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low, released synchronously inside
+   * - ``s_axis_req_tvalid``, ``s_axis_req_tready``
+     - in, out
+     - 1
+     - lookup request handshake
+   * - ``s_axis_req_tdata``
+     - in
+     - 256
+     - header-field vector
+   * - ``s_axis_req_tuser``
+     - in
+     - 20
+     - [3:0] profile, [19:4] tag
+   * - ``m_axis_res_tvalid``
+     - out
+     - 1
+     - result valid (no TREADY, see below)
+   * - ``m_axis_res_tdata``
+     - out
+     - 64
+     - result
+   * - ``s_axis_cmd_tvalid``, ``s_axis_cmd_tready``, ``s_axis_cmd_tlast``
+     - in, out, in
+     - 1
+     - command beats, TLAST on the last beat of a command
+   * - ``s_axis_cmd_tdata``
+     - in
+     - 128
+     - command beat
+   * - ``m_axis_cpl_tvalid``, ``m_axis_cpl_tready``
+     - out, in
+     - 1
+     - completion handshake, one beat per command
+   * - ``m_axis_cpl_tdata``
+     - out
+     - 128
+     - completion
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave, 16-bit address, 32-bit data (AW, W, B, AR, R)
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+
+Reset
+-----
+
+``rst_n`` is asserted asynchronously and released through a two-stage
+synchronizer. Call E1 the first rising edge of ``clk`` at which ``rst_n`` is
+high. During reset and until E3 every ready and valid output is low.
+
+- ``s_axis_req_tready`` rises at E3 and stays high until the next reset. The
+  first request can be accepted at the edge after E3.
+- ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` can first be
+  high at E3.
+- ``s_axis_cmd_tready`` stays low until the initialization has cleared every
+  bank row and shadow word, which takes at most 4,096 cycles (release build).
+  ``STATUS.init_done`` rises when it has finished.
+
+Reset empties every table: every bank is unassigned, every table is raw,
+every row is invalid, all configuration registers, counters and hit bits are
+zero, the sequence counter restarts at 0, and every lookup and command in
+flight is dropped without a result or completion.
+
+Lookups
+-------
+
+Request
+~~~~~~~
+
+A request is one beat. ``s_axis_req_tready`` is high whenever the block is
+out of reset, because the lookup pipe never stalls. Every accepted request
+takes the next sequence number, starting from 0 after reset and wrapping at
+2\ :sup:`32`. Byte ``b`` of the header vector is ``tdata[8b+7:8b]``. A field of
+several bytes at offset ``o`` is read in network order, byte ``o`` being the
+most significant. Bytes past 31 read as zero.
+
+The 4-bit profile selects one of 16 profiles (see the register map). A
+profile enables at most one route table and at most one ACL table and says
+how the keys are built.
+
+Keys
+~~~~
+
+The route key is 160 bits:
+
+- ``key[159:148]`` is the low 12 bits of the 16-bit field at ``vrf_offset``
+  (the VRF);
+- the address follows from ``key[147]`` downwards: 4 bytes at ``addr_offset``
+  when ``route_v6`` is 0 (``key[147:116]``), 16 bytes when it is 1
+  (``key[147:20]``);
+- every other bit is zero.
+
+The ACL key is 320 bits. Byte ``k`` (0 to 39) is ``key[319-8k -: 8]`` and its
+source is ``acl_byte_sel[k]``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - selector
+     - byte
+   * - 0 to 31
+     - header byte
+   * - 32, 33
+     - source-port range bits [15:8], [7:0]
+   * - 34, 35
+     - destination-port range bits [15:8], [7:0]
+   * - 36
+     - the profile number, zero extended
+   * - 37 to 63
+     - zero
+
+Source-port range bit ``i`` is set when ``RANGE[i].lo <= port <= RANGE[i].hi``
+for the 16-bit field at ``src_port_offset``, and destination-port bit ``i``
+likewise with ``RANGE[16+i]`` and ``dst_port_offset``. The comparison is
+unsigned, and a comparator with ``lo > hi`` never matches.
+
+Tables and matching
+~~~~~~~~~~~~~~~~~~~
+
+There are four tables. A bank belongs to at most one table at a time, and
+the table fixes the number of rows per entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - table
+     - rows per entry
+     - compared with
+   * - 0
+     - IPv4 route (R4)
+     - 1
+     - route key [159:80]
+   * - 1
+     - IPv6 route (R6)
+     - 2, aligned
+     - route key [159:0]
+   * - 2
+     - IPv4 ACL (A4)
+     - 2, aligned
+     - ACL key [319:160]
+   * - 3
+     - IPv6 ACL (A6)
+     - 4, aligned
+     - ACL key [319:0]
+
+An entry of ``n`` rows holds a ternary value of ``80n`` bits. Its first row
+(lowest row number) holds the most significant 80 bits. Each stored bit
+matches key 0, key 1, or either (don't care). An entry matches a key when it
+is valid and every bit matches.
+
+The route table of a lookup is R6 when the profile's ``route_v6`` is set and
+R4 otherwise, and it is searched only when ``route_en`` is set. The ACL table
+is A6 or A4 by ``acl_v6`` and is searched when ``acl_en`` is set.
+
+Table order is the bank's rank within its table (rank 0 first), then the row
+number. The route result is the first matching entry of the route table in
+table order, and the ACL result is the first matching entry of the ACL table.
+In a raw table every entry position is chosen by the host, so the first
+match is exactly defined. In an ACL table in managed mode, rules of one class
+are unordered, and when several rules of the best matching class match, any
+of them is a correct answer (the order is free).
+
+Result
+~~~~~~
+
+``m_axis_res`` has no TREADY. The receiver must take a result in every cycle
+in which ``m_axis_res_tvalid`` is high, which AXI4-Stream permits. A request
+accepted at clock edge ``t`` gives ``m_axis_res_tvalid`` high in the cycle
+that begins 16 edges later, whatever else the block is doing (commands, bank
+moves, refreshes). Results leave in request order with one cycle per result
+and no gaps other than the request gaps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - value
+   * - [15:0]
+     - tag
+     - the request's tag
+   * - [35:16]
+     - next hop
+     - associated data [19:0] of the route winner; the profile's
+       ``default_next_hop`` on a route miss or when the route table is not
+       searched; 0 when ``route_error`` is set
+   * - [59:36]
+     - action
+     - associated data [23:0] of the ACL winner; the profile's
+       ``default_action`` on a miss; 0 when ``acl_error`` is set
+   * - [60]
+     - route_hit
+     - the route table was searched and an entry matched
+   * - [61]
+     - acl_hit
+     - the ACL table was searched and an entry matched
+   * - [62]
+     - route_error
+     - the route winner's associated data had an uncorrectable error
+   * - [63]
+     - acl_error
+     - the ACL winner's associated data had an uncorrectable error
+
+Associated data is protected by SECDED. A single-bit error is corrected in
+the result and counted. Any error seen by a lookup, correctable or not,
+raises its interrupt cause and queues a refresh of the word from the shadow
+store. A later lookup that wins the same entry after the refresh has
+completed gets the correct value.
+
+Sequence numbers and commit
+---------------------------
+
+Every command that changes what lookups see does so with one write, its
+commit. The commit has a sequence number ``N``, reported in the completion:
+lookups with sequence numbers below ``N`` see the state before the command,
+and lookups ``N`` and later see the state after it. No lookup sees any other
+state. Commits of later commands have equal or larger numbers, and several
+commands commit at the same ``N`` when no request arrives between them.
+
+For a command that changes no lookup-visible state (a failed command,
+TABLE_MODE, HIT_QUERY), ``commit_seq`` is the sequence number of the first
+lookup not yet searched when the command was decided. It is ordered with the
+other commands' numbers in the same way.
+
+Commands
+--------
+
+Stream and acceptance
+~~~~~~~~~~~~~~~~~~~~~
+
+A command is one to seven 128-bit beats, the last with TLAST. Beats before
+the last one are taken into the command buffer as it has room. The last beat
+is accepted only when the previous command has finished completely
+(including any ripple), the initialization has finished, and the completion
+queue has room. Accepting the last beat starts execution, and the update
+latency targets are measured from that edge to the commit. Queueing of
+commands happens upstream of the block.
+
+Commands execute one at a time in arrival order. Each produces exactly one
+completion, and completions leave in command order. ``m_axis_cpl`` follows
+TREADY normally. A full completion queue holds the next command's last beat,
+and a completion is never dropped.
+
+Beat 0
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [7:0]
+     - opcode
+   * - [31:16]
+     - tag, returned in the completion
+   * - [33:32]
+     - table id
+   * - [127:34]
+     - opcode fields below; bits not named are reserved and ignored
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 30 44
+
+   * - opcode
+     - code
+     - beat 0 fields
+     - beats
+   * - ROUTE_INSERT
+     - 0x01
+     - [47:40] prefix length, [59:48] VRF, [83:64] next hop
+     - 2: beat 1 holds the address (R4 in [31:0])
+   * - ROUTE_DELETE
+     - 0x02
+     - [47:40] prefix length, [59:48] VRF
+     - 2, as ROUTE_INSERT
+   * - ACL_INSERT
+     - 0x03
+     - [47:40] class, [59:48] rule id, [87:64] action
+     - 1 + 2V: V value beats then V mask beats, V = 2 (A4) or 3 (A6)
+   * - ACL_DELETE
+     - 0x04
+     - [59:48] rule id
+     - 1
+   * - SLOT_WRITE
+     - 0x05
+     - [43:40] bank, [55:48] row, [63] valid, [87:64] associated data
+     - 1 + 2V, V = 1 (R4), 2 (R6, A4), 3 (A6)
+   * - BANK_MOVE
+     - 0x06
+     - [43:40] bank, [50:48] destination (0 to 3 a table, 4 none), [59:56] rank
+     - 1
+   * - TABLE_MODE
+     - 0x07
+     - [40] managed
+     - 1
+   * - HIT_QUERY
+     - 0x08
+     - [63] clear; raw table: [43:40] bank, [55:48] row; managed route table:
+       [47:40] prefix length, [59:48] VRF; managed ACL table: [59:48] rule id
+     - 2: beat 1 holds the route address, otherwise ignored
+
+Ternary data of ``W`` bits (80 per row of the entry) is sent as a value ``V``
+and a care mask ``M``. Value beat ``i`` holds ``V[128i+127:128i]`` and mask
+beat ``i`` holds ``M[128i+127:128i]``; bits past ``W`` are ignored. A bit with
+``M`` set matches ``V``; a bit with ``M`` clear is don't care and its ``V`` bit
+must be 0.
+
+A route prefix of length ``L`` in VRF ``v`` is the entry of value
+``{v, address, zeros}`` whose mask covers the 12 VRF bits and the first ``L``
+address bits, laid out as the route key.
+
+Completion
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [7:0]
+     - opcode of the command (0 if beat 0 never arrived complete)
+   * - [15:8]
+     - status
+   * - [31:16]
+     - tag
+   * - [63:32]
+     - commit sequence number
+   * - [79:64]
+     - number of moves the command made
+   * - [80]
+     - HIT_QUERY: the entry's hit bit before any clear
+   * - [127:96]
+     - detail: the failing slot for SHADOW_ERROR (``{bank, row}``), the
+       reason code for MALFORMED, 0 otherwise
+
+.. list-table::
+   :header-rows: 1
+
+   * - status
+     - code
+     - meaning
+   * - OK
+     - 0x00
+     - done
+   * - TABLE_FULL
+     - 0x01
+     - insert of a new key into a table with no free slot or no bank; no moves
+   * - KEY_MISSING
+     - 0x02
+     - delete of an absent route or a dead rule id; no moves
+   * - MALFORMED
+     - 0x03
+     - format or state check failed; no state change
+   * - SHADOW_ERROR
+     - 0x04
+     - a move source in the shadow store is uncorrectable; no moves
+
+Checks
+~~~~~~
+
+Format checks use the command alone. State checks use the state that every
+earlier command left. A command that fails a check changes nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - reason
+     - MALFORMED case
+     - applies to
+   * - 1
+     - unknown opcode
+     - all
+   * - 2
+     - beat count other than the opcode's (TLAST early or late)
+     - all
+   * - 3
+     - table id of the other kind (a route opcode on an ACL table or the
+       reverse)
+     - route and ACL opcodes
+   * - 4
+     - prefix length over 32 (R4) or 128 (R6)
+     - ROUTE_*, HIT_QUERY on a managed route table
+   * - 5
+     - address bits set past the prefix length
+     - ROUTE_*, HIT_QUERY on a managed route table
+   * - 6
+     - value bit set under a don't-care mask bit (only when valid for
+       SLOT_WRITE)
+     - ACL_INSERT, SLOT_WRITE
+   * - 7
+     - class over 63
+     - ACL_INSERT
+   * - 8
+     - bank outside the array, row outside the bank, or row not aligned to
+       the table's entry width
+     - SLOT_WRITE, BANK_MOVE, HIT_QUERY
+   * - 9
+     - destination over 4
+     - BANK_MOVE
+   * - 10
+     - the table is managed (SLOT_WRITE, raw HIT_QUERY form) or raw
+       (ROUTE_*, ACL_*)
+     - state
+   * - 11
+     - the bank does not belong to the command's table
+     - SLOT_WRITE, HIT_QUERY (state)
+   * - 12
+     - the bank holds valid rows
+     - BANK_MOVE (state)
+   * - 13
+     - the table owns banks
+     - TABLE_MODE (state)
+   * - 14
+     - ACL insert to a live rule id with another class
+     - ACL_INSERT (state)
+   * - 15
+     - managed mode is not available in this release
+     - TABLE_MODE with managed set
+
+When several checks fail, the lowest reason number is reported.
+
+SLOT_WRITE
+~~~~~~~~~~
+
+Writes the aligned entry at ``{bank, row}`` of a raw table with the given
+ternary value and associated data, or invalidates it when ``valid`` is 0 (its
+value and mask beats are then ignored but must be present). It commits in one
+write, clears the entry's hit bit at the same sequence boundary, and makes no
+moves.
+
+BANK_MOVE
+~~~~~~~~~
+
+Moves an empty bank (no valid row) from its table, or from no table, to the
+destination table or to no table. In a raw table the bank takes rank
+``min(rank, n)``, where ``n`` is the number of banks the table owns without
+it, and the banks at that rank and behind it move back by one. Leaving a
+table closes the gap. A move to the bank's own table changes its rank only.
+The switch commits at a sequence number like any other command. Because the
+bank is empty, no lookup answer changes.
+
+TABLE_MODE
+~~~~~~~~~~
+
+Sets a table that owns no banks to raw or managed. Managed mode (the
+placement engines) is not available in this release and is refused with
+reason 15.
+
+HIT_QUERY
+~~~~~~~~~
+
+Returns the hit bit of one entry in the completion and, when ``clear`` is
+set, clears it. The bit reports whether any lookup with a sequence number
+below ``commit_seq`` won this entry since the bit was last cleared. A lookup
+at ``commit_seq`` or later sets it again after the clear.
+
+ROUTE_INSERT, ROUTE_DELETE, ACL_INSERT, ACL_DELETE
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These need a managed table and so complete MALFORMED (reason 10) in this
+release. Their formats and checks are fixed above. In managed mode an insert
+of a key that is present only rewrites its associated data, presence being
+decided before free space, and an insert of a new key into a full table
+fails with TABLE_FULL and no moves.
+
+Hit bits
+--------
+
+Every row has a hit bit, and an entry's hit bit is the bit of its first row.
+A lookup sets the bit of each winning entry. The bits are read through the
+HIT registers and cleared by writing ones to them, or read and cleared in
+order with commands by HIT_QUERY. A register clear and a set in the same
+cycle leave the bit set. When a managed table moves an entry, the hit bit
+follows the entry at the retirement of its old slot.
+
+Registers
+---------
+
+Registers are 32 bits wide. Only full-word writes are accepted: a write with
+``WSTRB`` other than ``0xF`` changes nothing and returns SLVERR. An address
+outside the map returns SLVERR, and a read of it returns 0. Bits not named
+read 0 and ignore writes. The slave serves one access at a time, a write
+before a read when both are waiting.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 10 50
+
+   * - address
+     - name
+     - access
+     - content
+   * - 0x0000
+     - ID
+     - RO
+     - 0x534F4C54
+   * - 0x0004
+     - CONFIG
+     - RO
+     - [7:0] banks, [23:8] rows per bank, [31:24] row width
+   * - 0x0008
+     - STATUS
+     - RO
+     - [0] init_done, [1] command executing
+   * - 0x000C
+     - SEQ
+     - RO
+     - sequence number of the next request
+   * - 0x0010
+     - IRQ_STATUS
+     - W1C
+     - sticky causes, bits below
+   * - 0x0014
+     - IRQ_ENABLE
+     - RW
+     - one enable per cause
+   * - 0x0018
+     - IRQ_TEST
+     - WO
+     - a one sets that cause
+   * - 0x001C
+     - ERR_INJECT
+     - RW
+     - [1:0] code bits to invert in the next associated-data write, [3:2] in
+       the next shadow word write, [4] invert the parity of the next bank row
+       write; each field clears itself when used
+   * - 0x0020
+     - TABLE_MODES
+     - RO
+     - bit ``t`` set when table ``t`` is managed
+   * - 0x0040 + 4k
+     - BANK_MAP[k]
+     - RO
+     - byte ``i`` describes bank ``4k+i``: [7] assigned, [6:5] table, [3:0] rank
+   * - 0x0080 + 4b
+     - VALID_COUNT[b]
+     - RO
+     - [8:0] valid rows in bank ``b``
+   * - 0x0100 + 16t
+     - LOOKUP_CNT[t]
+     - RC
+     - lookups that searched table ``t``
+   * - 0x0104 + 16t
+     - HIT_CNT[t]
+     - RC
+     - lookups that hit in table ``t``
+   * - 0x0108 + 16t
+     - UPDATE_CNT[t]
+     - RC
+     - SLOT_WRITE, insert and delete commands on table ``t`` completed OK
+   * - 0x0140
+     - AD_CORR_CNT
+     - RC
+     - corrected associated-data errors seen by lookups
+   * - 0x0144
+     - AD_UNCORR_CNT
+     - RC
+     - uncorrectable associated-data errors seen by lookups
+   * - 0x0148
+     - CMD_ERR_CNT
+     - RC
+     - completions with a status other than OK
+   * - 0x014C
+     - SHADOW_ERR_CNT
+     - RC
+     - uncorrectable shadow words found
+   * - 0x0150
+     - AD_ERR_SLOT
+     - RO
+     - [31] valid, [15:0] ``{bank, row}`` of the last associated-data error
+   * - 0x0154
+     - SHADOW_ERR_SLOT
+     - RO
+     - [31] valid, [15:0] ``{bank, row}`` of the last uncorrectable shadow word
+   * - 0x0158
+     - REFRESH_DROP_CNT
+     - RC
+     - refresh requests dropped because the refresh queue was full
+   * - 0x0200 + 4i
+     - RANGE[i]
+     - RW
+     - [15:0] lo, [31:16] hi; ``i`` 0 to 15 source port, 16 to 31 destination
+   * - 0x0400 + 64p + 4w
+     - PROFILE[p] word w
+     - RW
+     - profile fields below
+   * - 0x1000 + 4k
+     - HIT[k]
+     - W1C
+     - bit ``j`` is the hit bit of flat row ``32k + j``, where flat row is
+       ``bank * BANK_ROWS + row``
+
+RC counters wrap at 2\ :sup:`32` and are cleared by any write. An event in
+the cycle of the clearing write is counted after the clear.
+
+Profile words:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - fields
+   * - 0
+     - [0] route_en, [1] route_v6, [2] acl_en, [3] acl_v6, [12:8] vrf_offset,
+       [20:16] addr_offset, [28:24] src_port_offset
+   * - 1
+     - [4:0] dst_port_offset
+   * - 2
+     - [19:0] default_next_hop
+   * - 3
+     - [23:0] default_action
+   * - 4 to 13
+     - ``acl_byte_sel[k]`` in bits [8(k mod 4)+5 : 8(k mod 4)] of word
+       ``4 + k/4``
+   * - 14, 15
+     - reserved
+
+Profile and range registers take effect at once and are not aligned to
+sequence numbers. A lookup reads its profile and the comparators once, in
+the second cycle after its acceptance, so it never sees a mix of old and new
+fields. A lookup accepted between a write's W transfer and its B response can
+see either value. Software changes a profile in use by writing a spare one
+and switching the parser to it.
+
+Interrupt causes (bit of IRQ_STATUS, IRQ_ENABLE and IRQ_TEST):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - cause
+   * - 0
+     - a lookup corrected an associated-data error
+   * - 1
+     - a lookup saw an uncorrectable associated-data error
+   * - 2
+     - an uncorrectable shadow word was found
+   * - 3
+     - a completion carried a status other than OK
+   * - 4
+     - the scrub found a bank row parity error
+   * - 5
+     - the scrub corrected a shadow word
+
+``irq`` is high while any cause is set and enabled. A cause set and cleared
+in the same cycle stays set.
+
+Meeting points
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requests that meet
+     - outcome
+   * - a lookup and a command on one entry
+     - by sequence number against ``commit_seq``
+   * - a lookup and a profile or range write
+     - either value for lookups accepted between W and B, never a mix
+   * - a lookup's hit and a HIT register clear in one cycle
+     - the bit stays set
+   * - a lookup's hit and HIT_QUERY
+     - by sequence number against ``commit_seq``
+   * - a counter event and a clearing write in one cycle
+     - the event is counted after the clear
+   * - a register read and counter events
+     - the value of some cycle between the AR handshake and the R beat
+   * - a register read of BANK_MAP, VALID_COUNT or TABLE_MODES and commands
+     - the state after some prefix of the completed commands, never a state
+       inside a command
+   * - a refresh from the shadow store and a command's writes to the same
+     entry
+     - executed in order by the single writer; the refresh writes the
+       entry's contents at the time it executes
+   * - two commands
+     - strictly in arrival order

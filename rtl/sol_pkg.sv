@@ -1,0 +1,330 @@
+// Shared types, sizes and encodings of Solstice-TCAM.
+package sol_pkg;
+
+  // CONFIGURATION
+  // One build define picks the array size: SOL_CFG_LAYOUT (2 x 64) or
+  // SOL_CFG_PROOF (1 x 8 rows of 4 bits); the release size is the default.
+`ifdef SOL_CFG_PROOF
+  localparam int NUM_BANKS = 1;
+  localparam int BANK_ROWS = 8;
+  localparam int ROW_W = 4;
+`elsif SOL_CFG_LAYOUT
+  localparam int NUM_BANKS = 2;
+  localparam int BANK_ROWS = 64;
+  localparam int ROW_W = 80;
+`else
+  localparam int NUM_BANKS = 16;
+  localparam int BANK_ROWS = 256;
+  localparam int ROW_W = 80;
+`endif
+
+  localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
+  localparam int ROW_IDX_W = $clog2(BANK_ROWS);
+  localparam int NUM_ROWS = NUM_BANKS * BANK_ROWS;
+  localparam int MAX_GROUP = 4;  // rows of the widest entry
+
+  // STREAM WIDTHS
+  localparam int HDR_W = 256;
+  localparam int HDR_BYTES = HDR_W / 8;
+  localparam int PROFILE_W = 4;
+  localparam int NUM_PROFILES = 1 << PROFILE_W;
+  localparam int TAG_W = 16;
+  localparam int REQ_USER_W = PROFILE_W + TAG_W;
+  localparam int RES_W = 64;
+  localparam int CMD_W = 128;
+  localparam int CPL_W = 128;
+  localparam int SEQ_W = 32;
+  localparam int CSR_ADDR_W = 16;
+
+  // KEYS
+  localparam int ROUTE_KEY_W = 2 * ROW_W;
+  localparam int ACL_KEY_W = 4 * ROW_W;
+  localparam int ROUTE_KEY_BYTES = 20;
+  localparam int ACL_KEY_BYTES = 40;
+  localparam int VRF_W = 12;
+  localparam int V4_ADDR_W = 32;
+  localparam int V6_ADDR_W = 128;
+  localparam int L4_PORT_W = 16;
+  localparam int NUM_RANGES = 16;  // comparators on each L4 port field
+  localparam int BYTE_SEL_W = 6;
+  localparam int HDR_OFFSET_W = $clog2(HDR_BYTES);
+
+  // ACL key byte sources
+  localparam logic [BYTE_SEL_W-1:0] BSEL_SRC_RANGE_HI = 6'd32;
+  localparam logic [BYTE_SEL_W-1:0] BSEL_SRC_RANGE_LO = 6'd33;
+  localparam logic [BYTE_SEL_W-1:0] BSEL_DST_RANGE_HI = 6'd34;
+  localparam logic [BYTE_SEL_W-1:0] BSEL_DST_RANGE_LO = 6'd35;
+  localparam logic [BYTE_SEL_W-1:0] BSEL_PROFILE = 6'd36;
+
+  // RESULT DATA
+  localparam int NEXT_HOP_W = 20;
+  localparam int ACTION_W = 24;
+  localparam int AD_W = 24;
+  localparam int AD_ECC_W = 6;  // Hamming 5 plus overall parity
+  localparam int AD_CODE_W = AD_W + AD_ECC_W;
+  localparam int OWNER_W = 13;
+  localparam int RULE_ID_W = 12;
+  localparam int NUM_CLASSES = 64;
+  localparam int MOVE_CNT_W = 16;
+
+  // PIPELINE
+  // Register stages are numbered by the cycle after acceptance in which
+  // they hold a lookup. The associated-data and hit-bit writes of a slot
+  // operation trail its bank write by the search-to-read distance plus one.
+  localparam int LOOKUP_LATENCY = 16;
+  localparam int STG_PROFILE = 2;
+  localparam int STG_RANGE = 3;
+  localparam int STG_KEY = 4;
+  localparam int STG_BANK_KEY = 5;
+  localparam int STG_MATCH = 6;
+  localparam int STG_BANK_WIN = 7;
+  localparam int STG_WINNER = 8;
+  localparam int STG_AD_DATA = 9;
+  localparam int STG_AD_FIXED = 10;
+  localparam int STG_RESULT = 11;
+  localparam int SEARCH_TO_AD_READ = STG_WINNER - STG_BANK_KEY;
+  localparam int AD_WRITE_DELAY = SEARCH_TO_AD_READ + 1;
+
+  // TABLES
+  typedef enum logic [1:0] {
+    TBL_R4 = 2'd0,
+    TBL_R6 = 2'd1,
+    TBL_A4 = 2'd2,
+    TBL_A6 = 2'd3
+  } table_e;
+  localparam int NUM_TABLES = 4;
+
+  typedef logic [BANK_W-1:0] bank_idx_t;
+  typedef logic [ROW_IDX_W-1:0] row_idx_t;
+  typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [ROW_W-1:0] row_bits_t;
+  typedef logic [AD_W-1:0] ad_t;
+  typedef logic [OWNER_W-1:0] owner_t;
+
+  typedef struct packed {
+    bank_idx_t bank;
+    row_idx_t  row;
+  } slot_t;
+
+  // Rows per entry as a shift: R4 1, R6 and A4 2, A6 4
+  function automatic logic [1:0] table_width_log2(table_e table_id);
+    case (table_id)
+      TBL_R4:  return 2'd0;
+      TBL_R6:  return 2'd1;
+      TBL_A4:  return 2'd1;
+      default: return 2'd2;
+    endcase
+  endfunction
+
+  // BANK MAP
+  // Rank is the bank's position in its table's order, 0 first.
+  typedef struct packed {
+    logic      assigned;
+    table_e    table_id;
+    bank_idx_t rank;
+  } bank_map_entry_t;
+  typedef bank_map_entry_t [NUM_BANKS-1:0] bank_map_t;
+
+  // PROFILES AND RANGES
+  typedef struct packed {
+    logic                                     route_en;
+    logic                                     route_v6;
+    logic                                     acl_en;
+    logic                                     acl_v6;
+    logic [HDR_OFFSET_W-1:0]                  vrf_offset;
+    logic [HDR_OFFSET_W-1:0]                  addr_offset;
+    logic [HDR_OFFSET_W-1:0]                  src_port_offset;
+    logic [HDR_OFFSET_W-1:0]                  dst_port_offset;
+    logic [NEXT_HOP_W-1:0]                    default_next_hop;
+    logic [ACTION_W-1:0]                      default_action;
+    logic [ACL_KEY_BYTES-1:0][BYTE_SEL_W-1:0] acl_byte_sel;
+  } profile_t;
+  typedef profile_t [NUM_PROFILES-1:0] profile_table_t;
+
+  typedef struct packed {
+    logic [L4_PORT_W-1:0] hi;
+    logic [L4_PORT_W-1:0] lo;
+  } range_t;
+  typedef range_t [2*NUM_RANGES-1:0] range_table_t;  // 0..15 source, 16..31 destination
+
+  // LOOKUP PIPE
+  typedef struct packed {
+    logic                  valid;
+    seq_t                  seq;
+    logic [TAG_W-1:0]      tag;
+    logic [PROFILE_W-1:0]  profile_id;
+  } lookup_ctl_t;
+
+  // Search input of one bank: lane j is compared by rows with row % 4 == j.
+  typedef struct packed {
+    logic                           en;
+    logic [MAX_GROUP-1:0][ROW_W-1:0] lane;
+  } bank_key_t;
+  typedef bank_key_t [NUM_BANKS-1:0] bank_keys_t;
+
+  typedef struct packed {
+    logic  hit;
+    slot_t slot;
+  } winner_t;
+
+  // Lookup fields that ride alongside the search to the result stage
+  typedef struct packed {
+    logic                  valid;
+    seq_t                  seq;
+    logic [TAG_W-1:0]      tag;
+    logic                  route_en;
+    table_e                route_table;
+    logic                  acl_en;
+    table_e                acl_table;
+    logic [NEXT_HOP_W-1:0] default_next_hop;
+    logic [ACTION_W-1:0]   default_action;
+  } lookup_meta_t;
+
+  // Result TDATA
+  typedef struct packed {
+    logic                  acl_error;
+    logic                  route_error;
+    logic                  acl_hit;
+    logic                  route_hit;
+    logic [ACTION_W-1:0]   action;
+    logic [NEXT_HOP_W-1:0] next_hop;
+    logic [TAG_W-1:0]      tag;
+  } result_t;
+
+  // BANK WRITE PORT
+  // Group row 0 holds the most significant ROW_W bits of the entry's key.
+  typedef struct packed {
+    logic                            en;
+    slot_t                           slot;       // aligned group base
+    logic [1:0]                      width_log2;
+    logic [MAX_GROUP-1:0]            valid;
+    logic [MAX_GROUP-1:0][ROW_W-1:0] x;
+    logic [MAX_GROUP-1:0][ROW_W-1:0] y;
+    logic                            parity_invert;  // error injection
+  } bank_write_t;
+
+  typedef struct packed {
+    logic      valid;
+    logic      row_valid;
+    row_bits_t x;
+    row_bits_t y;
+    logic      parity;
+  } bank_read_t;
+
+  // ASSOCIATED DATA WRITE (already delayed by AD_WRITE_DELAY)
+  typedef struct packed {
+    logic       en;
+    slot_t      slot;
+    ad_t        data;
+    logic [1:0] inject_flips;  // error injection: code bits inverted, 0 to 2
+  } ad_write_t;
+
+  // HIT-BIT OPERATION (already delayed by AD_WRITE_DELAY)
+  typedef enum logic [1:0] {
+    HIT_NONE  = 2'd0,
+    HIT_QUERY = 2'd1,  // report dst, clear it when clear is set
+    HIT_MERGE = 2'd2,  // dst |= src, src cleared: source retired by a move
+    HIT_CLEAR = 2'd3   // dst cleared: entry written or invalidated
+  } hit_op_e;
+
+  typedef struct packed {
+    hit_op_e op;
+    logic    clear;
+    slot_t   dst;
+    slot_t   src;
+  } hit_op_t;
+
+  // SLOT OPERATIONS
+  typedef enum logic [3:0] {
+    SOP_WRITE      = 4'd0,
+    SOP_MOVE       = 4'd1,
+    SOP_INVALIDATE = 4'd2,
+    SOP_AD_WRITE   = 4'd3,
+    SOP_REFRESH    = 4'd4,
+    SOP_CHECK      = 4'd5,  // read and check a move source, no write
+    SOP_HIT_QUERY  = 4'd6,
+    SOP_SHADOW_FIX = 4'd7   // read, correct and write back one shadow word
+  } slot_op_e;
+
+  typedef struct packed {
+    slot_op_e                        op;
+    slot_t                           dst;
+    slot_t                           src;
+    logic [1:0]                      width_log2;
+    logic [MAX_GROUP-1:0]            valid;
+    logic [MAX_GROUP-1:0][ROW_W-1:0] x;
+    logic [MAX_GROUP-1:0][ROW_W-1:0] y;
+    ad_t                             ad;
+    owner_t                          owner;
+    logic                            hit_clear;    // SOP_HIT_QUERY
+    logic                            retire_moved; // dst held an entry now copied to moved_to
+    slot_t                           moved_to;
+  } slot_op_t;
+
+  typedef enum logic [1:0] {
+    SOP_OK         = 2'd0,
+    SOP_SHADOW_ERR = 2'd1
+  } slot_status_e;
+
+  typedef struct packed {
+    slot_status_e status;
+    seq_t         stamp;    // first lookup that sees the operation
+    logic         hit;      // SOP_HIT_QUERY
+    slot_t        err_slot; // SOP_SHADOW_ERR
+  } slot_resp_t;
+
+  // Shadow word of one row
+  typedef struct packed {
+    owner_t    owner;
+    ad_t       ad;
+    logic      valid;
+    row_bits_t x;
+    row_bits_t y;
+  } shadow_row_t;
+  localparam int SHADOW_DATA_W = $bits(shadow_row_t);
+
+  // COMMANDS
+  typedef enum logic [7:0] {
+    OP_ROUTE_INSERT = 8'h01,
+    OP_ROUTE_DELETE = 8'h02,
+    OP_ACL_INSERT   = 8'h03,
+    OP_ACL_DELETE   = 8'h04,
+    OP_SLOT_WRITE   = 8'h05,
+    OP_BANK_MOVE    = 8'h06,
+    OP_TABLE_MODE   = 8'h07,
+    OP_HIT_QUERY    = 8'h08
+  } opcode_e;
+
+  typedef enum logic [7:0] {
+    ST_OK           = 8'h00,
+    ST_TABLE_FULL   = 8'h01,
+    ST_KEY_MISSING  = 8'h02,
+    ST_MALFORMED    = 8'h03,
+    ST_SHADOW_ERROR = 8'h04
+  } status_e;
+
+  localparam int MAX_CMD_BEATS = 7;
+  localparam logic [2:0] BANK_DEST_NONE = 3'd4;
+
+  // Completion TDATA
+  typedef struct packed {
+    logic [31:0]           detail;
+    logic [14:0]           reserved;
+    logic                  hit;
+    logic [MOVE_CNT_W-1:0] moves;
+    seq_t                  commit_seq;
+    logic [TAG_W-1:0]      tag;
+    status_e               status;
+    opcode_e               opcode;
+  } completion_t;
+
+  // INTERRUPT CAUSES
+  localparam int IRQ_AD_CORRECTED = 0;
+  localparam int IRQ_AD_UNCORRECTABLE = 1;
+  localparam int IRQ_SHADOW_ERROR = 2;
+  localparam int IRQ_CMD_ERROR = 3;
+  localparam int IRQ_PARITY = 4;
+  localparam int IRQ_SHADOW_CORRECTED = 5;
+  localparam int NUM_IRQ = 6;
+
+endpackage
