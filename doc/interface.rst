@@ -93,8 +93,9 @@ high. During reset and until E3 every ready and valid output is low.
 - ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` can first be
   high at E3.
 - ``s_axis_cmd_tready`` stays low until the initialization has cleared every
-  bank row and shadow word, which takes at most 4,096 cycles (release build).
-  ``STATUS.init_done`` rises when it has finished.
+  bank row and shadow word, which takes at most 4,096 cycles from E2 (release
+  build). ``STATUS.init_done`` rises when it has finished, and
+  ``s_axis_cmd_tready`` follows one cycle later.
 
 Reset empties every table: every bank is unassigned, every table is raw,
 every row is invalid, all configuration registers, counters and hit bits are
@@ -206,9 +207,9 @@ Result
 
 ``m_axis_res`` has no TREADY. The receiver must take a result in every cycle
 in which ``m_axis_res_tvalid`` is high, which AXI4-Stream permits. A request
-accepted at clock edge ``t`` gives ``m_axis_res_tvalid`` high in the cycle
-that begins 16 edges later, whatever else the block is doing (commands, bank
-moves, refreshes). Results leave in request order with one cycle per result
+transferred at clock edge ``t`` has its result transferred at edge ``t+16``
+(``m_axis_res_tvalid`` is high in the cycle that ends at that edge), whatever
+else the block is doing (commands, bank moves, refreshes). Results leave in request order with one cycle per result
 and no gaps other than the request gaps.
 
 .. list-table::
@@ -228,7 +229,8 @@ and no gaps other than the request gaps.
    * - [59:36]
      - action
      - associated data [23:0] of the ACL winner; the profile's
-       ``default_action`` on a miss; 0 when ``acl_error`` is set
+       ``default_action`` on a miss or when the ACL table is not searched; 0
+       when ``acl_error`` is set
    * - [60]
      - route_hit
      - the route table was searched and an entry matched
@@ -244,9 +246,13 @@ and no gaps other than the request gaps.
 
 Associated data is protected by SECDED. A single-bit error is corrected in
 the result and counted. Any error seen by a lookup, correctable or not,
-raises its interrupt cause and queues a refresh of the word from the shadow
-store. A later lookup that wins the same entry after the refresh has
-completed gets the correct value.
+raises its interrupt cause and queues a refresh of the entry from the shadow
+store, unless a refresh of the same slot is already waiting. When the route
+and the ACL winner of one lookup both fail, both are counted and both are
+queued, the route one first. When the shadow copy is correctable, lookups that
+win the entry after the refresh has executed get the correct value. When the
+shadow copy is uncorrectable too, the refresh writes nothing and reports an
+uncorrectable shadow word. A refresh leaves the hit bit as it is.
 
 Sequence numbers and commit
 ---------------------------
@@ -261,7 +267,10 @@ commands commit at the same ``N`` when no request arrives between them.
 For a command that changes no lookup-visible state (a failed command,
 TABLE_MODE, HIT_QUERY), ``commit_seq`` is the sequence number of the first
 lookup not yet searched when the command was decided. It is ordered with the
-other commands' numbers in the same way.
+other commands' numbers in the same way. Associated-data and hit-bit changes
+follow the same boundary as the command's other effects, including for
+HIT_QUERY, whose read and clear take effect exactly between lookups
+``commit_seq - 1`` and ``commit_seq``.
 
 Commands
 --------
@@ -269,13 +278,14 @@ Commands
 Stream and acceptance
 ~~~~~~~~~~~~~~~~~~~~~
 
-A command is one to seven 128-bit beats, the last with TLAST. Beats before
-the last one are taken into the command buffer as it has room. The last beat
-is accepted only when the previous command has finished completely
-(including any ripple), the initialization has finished, and the completion
-queue has room. Accepting the last beat starts execution, and the update
-latency targets are measured from that edge to the commit. Queueing of
-commands happens upstream of the block.
+A command is one to seven 128-bit beats, the last with TLAST.
+``s_axis_cmd_tready`` is a register. It is high while no command executes,
+the initialization has finished and the completion queue has room, and it
+drops in the cycle after a last beat is accepted. Accepting the last beat
+starts execution, and the update latency targets are measured from that edge
+to the commit. Queueing of commands happens upstream of the block. Beats past
+the seventh are accepted and discarded until TLAST, and the command completes
+MALFORMED with reason 2.
 
 Commands execute one at a time in arrival order. Each produces exactly one
 completion, and completions leave in command order. ``m_axis_cpl`` follows
@@ -329,7 +339,8 @@ Beat 0
      - 1 + 2V, V = 1 (R4), 2 (R6, A4), 3 (A6)
    * - BANK_MOVE
      - 0x06
-     - [43:40] bank, [50:48] destination (0 to 3 a table, 4 none), [59:56] rank
+     - [43:40] bank, [50:48] destination (0 to 3 a table, 4 none), [59:56]
+       rank; the table id is ignored, and so is the rank for destination 4
      - 1
    * - TABLE_MODE
      - 0x07
@@ -360,7 +371,7 @@ Completion
    * - bits
      - field
    * - [7:0]
-     - opcode of the command (0 if beat 0 never arrived complete)
+     - opcode of the command, as received
    * - [15:8]
      - status
    * - [31:16]
@@ -370,10 +381,10 @@ Completion
    * - [79:64]
      - number of moves the command made
    * - [80]
-     - HIT_QUERY: the entry's hit bit before any clear
+     - HIT_QUERY: the entry's hit bit before any clear, 0 on failure
    * - [127:96]
-     - detail: the failing slot for SHADOW_ERROR (``{bank, row}``), the
-       reason code for MALFORMED, 0 otherwise
+     - detail: the failing slot for SHADOW_ERROR (bank in [15:8], row in
+       [7:0]), the reason code for MALFORMED, 0 otherwise
 
 .. list-table::
    :header-rows: 1
@@ -493,7 +504,7 @@ HIT_QUERY
 ~~~~~~~~~
 
 Returns the hit bit of one entry in the completion and, when ``clear`` is
-set, clears it. The bit reports whether any lookup with a sequence number
+set, clears it. A query of an invalid raw entry is OK and returns its bit. The bit reports whether any lookup with a sequence number
 below ``commit_seq`` won this entry since the bit was last cleared. A lookup
 at ``commit_seq`` or later sets it again after the clear.
 
@@ -510,10 +521,13 @@ Hit bits
 --------
 
 Every row has a hit bit, and an entry's hit bit is the bit of its first row.
-A lookup sets the bit of each winning entry. The bits are read through the
+The bits of the other rows of a wide entry stay 0. A lookup sets the bit of
+each winning entry, also when its associated data is uncorrectable. The bits are read through the
 HIT registers and cleared by writing ones to them, or read and cleared in
-order with commands by HIT_QUERY. A register clear and a set in the same
-cycle leave the bit set. When a managed table moves an entry, the hit bit
+order with commands by HIT_QUERY. A lookup accepted eight or more edges
+before the W transfer of a HIT register clear has its set cleared, a lookup
+accepted after the B transfer keeps it, and a lookup accepted in between may
+do either. When a managed table moves an entry, the hit bit
 follows the entry at the retirement of its old slot.
 
 Registers
@@ -521,9 +535,13 @@ Registers
 
 Registers are 32 bits wide. Only full-word writes are accepted: a write with
 ``WSTRB`` other than ``0xF`` changes nothing and returns SLVERR. An address
-outside the map returns SLVERR, and a read of it returns 0. Bits not named
-read 0 and ignore writes. The slave serves one access at a time, a write
-before a read when both are waiting.
+outside the map or not a multiple of 4 returns SLVERR, and a read of it
+returns 0. Inside the map every access returns OKAY: bits not named read 0
+and ignore writes, a write to a read-only register is ignored, and a read of
+a write-only register returns 0. The slave serves one access at a time, a
+write before a read when both are waiting. Access types: RO read only, RW
+read and write, W1C write one to clear, WO write only, WC read only with any
+write clearing it (reads never clear).
 
 .. list-table::
    :header-rows: 1
@@ -565,8 +583,10 @@ before a read when both are waiting.
      - ERR_INJECT
      - RW
      - [1:0] code bits to invert in the next associated-data write, [3:2] in
-       the next shadow word write, [4] invert the parity of the next bank row
-       write; each field clears itself when used
+       the next shadow word write, [4] invert the parity of the first row of
+       the next bank write; each field clears itself when used by a slot
+       operation (refreshes included, the initialization excluded), and an
+       arming write in the cycle of a use wins
    * - 0x0020
      - TABLE_MODES
      - RO
@@ -581,31 +601,31 @@ before a read when both are waiting.
      - [8:0] valid rows in bank ``b``
    * - 0x0100 + 16t
      - LOOKUP_CNT[t]
-     - RC
+     - WC
      - lookups that searched table ``t``
    * - 0x0104 + 16t
      - HIT_CNT[t]
-     - RC
+     - WC
      - lookups that hit in table ``t``
    * - 0x0108 + 16t
      - UPDATE_CNT[t]
-     - RC
+     - WC
      - SLOT_WRITE, insert and delete commands on table ``t`` completed OK
    * - 0x0140
      - AD_CORR_CNT
-     - RC
+     - WC
      - corrected associated-data errors seen by lookups
    * - 0x0144
      - AD_UNCORR_CNT
-     - RC
+     - WC
      - uncorrectable associated-data errors seen by lookups
    * - 0x0148
      - CMD_ERR_CNT
-     - RC
+     - WC
      - completions with a status other than OK
    * - 0x014C
      - SHADOW_ERR_CNT
-     - RC
+     - WC
      - uncorrectable shadow words found
    * - 0x0150
      - AD_ERR_SLOT
@@ -617,7 +637,7 @@ before a read when both are waiting.
      - [31] valid, [15:0] ``{bank, row}`` of the last uncorrectable shadow word
    * - 0x0158
      - REFRESH_DROP_CNT
-     - RC
+     - WC
      - refresh requests dropped because the refresh queue was full
    * - 0x0200 + 4i
      - RANGE[i]
@@ -633,8 +653,14 @@ before a read when both are waiting.
      - bit ``j`` is the hit bit of flat row ``32k + j``, where flat row is
        ``bank * BANK_ROWS + row``
 
-RC counters wrap at 2\ :sup:`32` and are cleared by any write. An event in
-the cycle of the clearing write is counted after the clear.
+WC counters wrap at 2\ :sup:`32`. An event in the cycle of the clearing
+write is counted after the clear. LOOKUP_CNT counts every lookup whose
+profile selects the table, whether or not the table owns banks. When the
+route and the ACL winner of one lookup both have associated-data errors, the
+error counters go up by two and AD_ERR_SLOT keeps the route slot. Slots in
+AD_ERR_SLOT and SHADOW_ERR_SLOT have the bank in [15:8] and the row in
+[7:0]. UPDATE_CNT, CMD_ERR_CNT and interrupt cause 3 change when the
+completion is queued.
 
 Profile words:
 
@@ -659,10 +685,12 @@ Profile words:
      - reserved
 
 Profile and range registers take effect at once and are not aligned to
-sequence numbers. A lookup reads its profile and the comparators once, in
-the second cycle after its acceptance, so it never sees a mix of old and new
-fields. A lookup accepted between a write's W transfer and its B response can
-see either value. Software changes a profile in use by writing a spare one
+sequence numbers. A lookup reads its profile once, in the cycle after its
+acceptance, and the comparators once, in the cycle after that, so it never
+sees a mix of old and new fields of one register. A lookup accepted before
+the edge of a write's W transfer sees the old value, one accepted after the
+edge of its B transfer sees the new value, and one accepted at or between
+those edges can see either. Software changes a profile in use by writing a spare one
 and switching the parser to it.
 
 Interrupt causes (bit of IRQ_STATUS, IRQ_ENABLE and IRQ_TEST):
@@ -701,8 +729,8 @@ Meeting points
      - by sequence number against ``commit_seq``
    * - a lookup and a profile or range write
      - either value for lookups accepted between W and B, never a mix
-   * - a lookup's hit and a HIT register clear in one cycle
-     - the bit stays set
+   * - a lookup's hit and a HIT register clear
+     - see Hit bits: by acceptance edge against the W and B transfers
    * - a lookup's hit and HIT_QUERY
      - by sequence number against ``commit_seq``
    * - a counter event and a clearing write in one cycle
@@ -716,5 +744,9 @@ Meeting points
      entry
      - executed in order by the single writer; the refresh writes the
        entry's contents at the time it executes
+   * - a refresh request and a long command
+     - the writer alternates between the command's operations and waiting
+       refreshes, so the refresh at the head of its queue waits at most one
+       command operation and one shadow fix
    * - two commands
      - strictly in arrival order
