@@ -39,9 +39,10 @@ module sol_keybld_chk
 
   default disable iff (!out_of_reset_q);
 
-  // Checked in reset as well
+  // Checked in reset as well, once the reset has first been applied
   a_ready :
-  assert property (disable iff (1'b0) s_axis_req_tready == out_of_reset_q);
+  assert property (disable iff (1'b0)
+                   !$isunknown(out_of_reset_q) |-> s_axis_req_tready == out_of_reset_q);
 
   // REQUEST STREAM
   a_tvalid_known :

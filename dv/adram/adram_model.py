@@ -1,0 +1,65 @@
+BANK_ROWS = 256
+BANK_W = 4
+ROW_W = 8
+AD_W = 24
+SLOT_W = BANK_W + ROW_W
+
+
+def pack_slot(bank, row):
+    return (bank << ROW_W) | row
+
+
+def pack_winner(hit, bank, row):
+    return (int(hit) << SLOT_W) | pack_slot(bank, row)
+
+
+def pack_write(en, bank, row, data, flips):
+    return (int(en) << (SLOT_W + AD_W + 2)) | (pack_slot(bank, row) << (AD_W + 2)) | (data << 2) | flips
+
+
+class Outcome:
+    """What one lookup side shows at stage 10."""
+
+    def __init__(self, hit, slot=None, data=None, flips=0):
+        self.hit = hit
+        self.slot = slot
+        self.data = data
+        self.corrected = hit and flips == 1
+        self.uncorrectable = hit and flips >= 2
+
+    @property
+    def failed(self):
+        return self.corrected or self.uncorrectable
+
+
+class AdramModel:
+    """Stored words by slot. A lookup sees the write of its own cycle, and
+    its outcome shows at the stage-10 outputs two cycles later."""
+
+    def __init__(self):
+        self.words = {}
+        self.err_slot = 0
+
+    def write(self, slot, data, flips):
+        self.words[slot] = (data, flips)
+
+    def cycle(self, write, lookups):
+        """write: None or (slot, data, flips); lookups: per side None or slot.
+        Returns the per-side outcomes."""
+        if write is not None:
+            self.write(*write)
+        outcomes = []
+        for slot in lookups:
+            if slot is None:
+                outcomes.append(Outcome(False))
+            else:
+                data, flips = self.words[slot]
+                outcomes.append(Outcome(True, slot, data, flips))
+        return outcomes
+
+    def capture(self, outcomes):
+        """Error capture at stage 10: the last failing slot, route first."""
+        for outcome in outcomes:
+            if outcome.failed:
+                self.err_slot = outcome.slot
+                break
