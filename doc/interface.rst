@@ -267,7 +267,8 @@ commands commit at the same ``N`` when no request arrives between them.
 For a command that changes no lookup-visible state (a failed command,
 TABLE_MODE, HIT_QUERY), ``commit_seq`` is the sequence number of the first
 lookup not yet searched when the command was decided. It is ordered with the
-other commands' numbers in the same way. Associated-data and hit-bit changes
+other commands' numbers in the same way. HIT_QUERY reports the boundary at
+which its read took effect. Associated-data and hit-bit changes
 follow the same boundary as the command's other effects, including for
 HIT_QUERY, whose read and clear take effect exactly between lookups
 ``commit_seq - 1`` and ``commit_seq``.
@@ -320,7 +321,8 @@ Beat 0
    * - ROUTE_INSERT
      - 0x01
      - [47:40] prefix length, [59:48] VRF, [83:64] next hop
-     - 2: beat 1 holds the address (R4 in [31:0])
+     - 2: beat 1 holds the address (R4 in [31:0], with [127:32] ignored; R6
+       in [127:0])
    * - ROUTE_DELETE
      - 0x02
      - [47:40] prefix length, [59:48] VRF
@@ -328,7 +330,8 @@ Beat 0
    * - ACL_INSERT
      - 0x03
      - [47:40] class, [59:48] rule id, [87:64] action
-     - 1 + 2V: V value beats then V mask beats, V = 2 (A4) or 3 (A6)
+     - 1 + 2V: V value beats then V mask beats, V = 2 (A4) or 3 (A6); with a
+       route table id, V of that table (1 for R4, 2 for R6)
    * - ACL_DELETE
      - 0x04
      - [59:48] rule id
@@ -471,7 +474,8 @@ earlier command left. A command that fails a check changes nothing.
      - managed mode is not available in this release
      - TABLE_MODE with managed set
 
-When several checks fail, the lowest reason number is reported.
+When several checks fail, the lowest reason number is reported. The form of
+HIT_QUERY follows the table's mode, so its reasons 4 and 5 are state checks.
 
 SLOT_WRITE
 ~~~~~~~~~~

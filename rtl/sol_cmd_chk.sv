@@ -1,0 +1,203 @@
+// Assertions on the command stream, the dispatch handshakes and completions.
+module sol_cmd_chk
+  import sol_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       s_axis_cmd_tvalid,
+    input logic                       s_axis_cmd_tready,
+    input logic      [     CMD_W-1:0] s_axis_cmd_tdata,
+    input logic                       s_axis_cmd_tlast,
+    input logic                       m_axis_cpl_tvalid,
+    input logic                       m_axis_cpl_tready,
+    input logic      [     CPL_W-1:0] m_axis_cpl_tdata,
+    input logic                       writer_cmd_init_done,
+    input logic                       cmd_writer_op_valid,
+    input logic                       writer_cmd_op_ready,
+    input slot_op_t                   cmd_writer_op,
+    input logic                       writer_cmd_resp_valid,
+    input logic                       cmd_bankmap_move_valid,
+    input logic                       bankmap_cmd_move_ready,
+    input bank_idx_t                  cmd_bankmap_move_bank,
+    input logic      [           2:0] cmd_bankmap_move_dest,
+    input bank_idx_t                  cmd_bankmap_move_rank,
+    input logic                       bankmap_cmd_move_done,
+    input logic      [NUM_TABLES-1:0] cmd_csr_table_managed,
+    input logic                       cmd_csr_busy,
+    input logic                       cpl_in_ready,
+    input logic                       cpl_push,
+    input opcode_e                    cpl_opcode,
+    input status_e                    cpl_status,
+    input seq_t                       cpl_commit_seq
+);
+
+  logic out_of_reset_q;
+  logic last_accept;
+  logic op_accept;
+  logic move_accept;
+  logic cmd_open_q;
+  logic op_open_q;
+  logic move_open_q;
+  logic seq_seen_q;
+  seq_t last_commit_seq_q;
+
+  assign last_accept = s_axis_cmd_tvalid && s_axis_cmd_tready && s_axis_cmd_tlast;
+  assign op_accept   = cmd_writer_op_valid && writer_cmd_op_ready;
+  assign move_accept = cmd_bankmap_move_valid && bankmap_cmd_move_ready;
+
+  // The assertions are disabled by this flop rather than by rst_n, so that
+  // rst_n is never used as data next to its use as an asynchronous reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  // OUTSTANDING WORK
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_open_q  <= 1'b0;
+      op_open_q   <= 1'b0;
+      move_open_q <= 1'b0;
+    end else begin
+      if (last_accept) begin
+        cmd_open_q <= 1'b1;
+      end else if (cpl_push) begin
+        cmd_open_q <= 1'b0;
+      end
+      if (op_accept) begin
+        op_open_q <= 1'b1;
+      end else if (writer_cmd_resp_valid) begin
+        op_open_q <= 1'b0;
+      end
+      if (move_accept) begin
+        move_open_q <= 1'b1;
+      end else if (bankmap_cmd_move_done) begin
+        move_open_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_seen_q        <= 1'b0;
+      last_commit_seq_q <= '0;
+    end else if (cpl_push) begin
+      seq_seen_q        <= 1'b1;
+      last_commit_seq_q <= cpl_commit_seq;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!out_of_reset_q);
+
+  // COMMAND STREAM
+  a_ready_after_init :
+  assert property (disable iff (1'b0) !writer_cmd_init_done |-> !s_axis_cmd_tready);
+
+  a_cmd_valid_known :
+  assert property (!$isunknown({s_axis_cmd_tvalid, s_axis_cmd_tready}));
+
+  a_cmd_beat_stable :
+  assert property (s_axis_cmd_tvalid && !s_axis_cmd_tready |=> s_axis_cmd_tvalid && $stable(
+      {s_axis_cmd_tdata, s_axis_cmd_tlast}
+  ));
+
+  a_last_when_idle :
+  assert property (last_accept |-> !cmd_open_q && cpl_in_ready);
+
+  a_busy :
+  assert property (cmd_csr_busy == cmd_open_q);
+
+  // SLOT OPERATIONS
+  a_op_stable :
+  assert property (cmd_writer_op_valid && !writer_cmd_op_ready |=> cmd_writer_op_valid && $stable(
+      cmd_writer_op
+  ));
+
+  a_op_single :
+  assert property (cmd_writer_op_valid |-> !op_open_q && cmd_open_q);
+
+  a_resp_expected :
+  assert property (writer_cmd_resp_valid |-> op_open_q);
+
+  a_op_aligned :
+  assert property (cmd_writer_op_valid |->
+      (cmd_writer_op.dst.row & ((row_idx_t'(1) << cmd_writer_op.width_log2) - 1'b1)) == '0);
+
+  // BANK MOVES
+  a_move_stable :
+  assert property (cmd_bankmap_move_valid && !bankmap_cmd_move_ready |=>
+      cmd_bankmap_move_valid && $stable(
+      {cmd_bankmap_move_bank, cmd_bankmap_move_dest, cmd_bankmap_move_rank}
+  ));
+
+  a_move_single :
+  assert property (cmd_bankmap_move_valid |-> !move_open_q && cmd_open_q);
+
+  a_done_expected :
+  assert property (bankmap_cmd_move_done |-> move_open_q);
+
+  // COMPLETIONS
+  a_push_room :
+  assert property (cpl_push |-> cpl_in_ready && cmd_open_q);
+
+  a_push_idle :
+  assert property (cpl_push |-> !op_open_q && !move_open_q);
+
+  a_commit_order :
+  assert property (cpl_push && seq_seen_q |-> cpl_commit_seq >= last_commit_seq_q);
+
+  a_managed_refused :
+  assert property (cpl_push && cpl_opcode inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE,
+      OP_ACL_INSERT, OP_ACL_DELETE} |-> cpl_status == ST_MALFORMED);
+
+  a_cpl_valid_known :
+  assert property (!$isunknown(m_axis_cpl_tvalid));
+
+  a_cpl_stable :
+  assert property (m_axis_cpl_tvalid && !m_axis_cpl_tready |=> m_axis_cpl_tvalid && $stable(
+      m_axis_cpl_tdata
+  ));
+
+  a_cpl_known :
+  assert property (m_axis_cpl_tvalid |-> !$isunknown(m_axis_cpl_tdata));
+
+  a_tables_raw :
+  assert property (cmd_csr_table_managed == '0);
+
+endmodule
+
+bind sol_cmd sol_cmd_chk u_cmd_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .s_axis_cmd_tvalid     (s_axis_cmd_tvalid),
+    .s_axis_cmd_tready     (s_axis_cmd_tready),
+    .s_axis_cmd_tdata      (s_axis_cmd_tdata),
+    .s_axis_cmd_tlast      (s_axis_cmd_tlast),
+    .m_axis_cpl_tvalid     (m_axis_cpl_tvalid),
+    .m_axis_cpl_tready     (m_axis_cpl_tready),
+    .m_axis_cpl_tdata      (m_axis_cpl_tdata),
+    .writer_cmd_init_done  (writer_cmd_init_done),
+    .cmd_writer_op_valid   (cmd_writer_op_valid),
+    .writer_cmd_op_ready   (writer_cmd_op_ready),
+    .cmd_writer_op         (cmd_writer_op),
+    .writer_cmd_resp_valid (writer_cmd_resp_valid),
+    .cmd_bankmap_move_valid(cmd_bankmap_move_valid),
+    .bankmap_cmd_move_ready(bankmap_cmd_move_ready),
+    .cmd_bankmap_move_bank (cmd_bankmap_move_bank),
+    .cmd_bankmap_move_dest (cmd_bankmap_move_dest),
+    .cmd_bankmap_move_rank (cmd_bankmap_move_rank),
+    .bankmap_cmd_move_done (bankmap_cmd_move_done),
+    .cmd_csr_table_managed (cmd_csr_table_managed),
+    .cmd_csr_busy          (cmd_csr_busy),
+    .cpl_in_ready          (cpl_in_ready),
+    .cpl_push              (cpl_push),
+    .cpl_opcode            (cpl_entry.opcode),
+    .cpl_status            (cpl_entry.status),
+    .cpl_commit_seq        (cpl_entry.commit_seq)
+);
