@@ -1,0 +1,102 @@
+SHELL := bash
+MAKEFLAGS += --no-print-directory
+
+TOP_MODULE := sol_tcam_top
+RELEASE_BUILDS := sol_tcam sol_tcam_layout
+BUILD_DIR := $(CURDIR)/build
+
+include tools/sim.mk
+include tools/tools.mk
+include dv/tests.mk
+
+.PHONY: ci lint elab test test-list model mutants clean
+
+# CI
+# Tests run last so that their closing count is the last line.
+ci:
+	@status=0; \
+	$(MAKE) -k lint elab || status=1; \
+	$(MAKE) test || status=1; \
+	exit $$status
+
+# LINT
+lint: $(addprefix lint-,$(RELEASE_BUILDS))
+
+lint-%:
+	@test -f rtl/$*.f || { echo "FAIL: lint $*: rtl/$*.f is missing"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/lint/$*
+	@verilator --lint-only --quiet -Wall --top-module $(TOP_MODULE) --Mdir $(BUILD_DIR)/lint/$* \
+	  rtl/lint_waivers.vlt -F rtl/$*.f || { echo "FAIL: lint $*: Verilator"; exit 1; }
+	@slang -q -Werror --top $(TOP_MODULE) -F rtl/$*.f || { echo "FAIL: lint $*: slang"; exit 1; }
+	@echo "lint $*: pass"
+
+# ELABORATION
+elab: $(addprefix elab-,$(RELEASE_BUILDS))
+
+elab-%:
+	@test -f rtl/$*.f || { echo "FAIL: elab $*: rtl/$*.f is missing"; exit 1; }
+	$(call elab_run,$*,rtl/$*.f,$(BUILD_DIR)/elab/$*)
+
+# TESTS
+# TEST_SRC and TEST_OUT let the mutant runner point a test at a changed copy.
+TEST_SRC ?= $(CURDIR)
+TEST_OUT ?= $(BUILD_DIR)/test
+
+define test_rule
+test-run-$(1) test-compile-$(1): BUILD = $(TEST_OUT)/$(1)
+test-run-$(1) test-compile-$(1): TOP = $$($(1)_TOP)
+test-run-$(1) test-compile-$(1): F = $(TEST_SRC)/$$($(1)_F)
+test-run-$(1) test-compile-$(1): MOD = $$($(1)_MOD)
+test-run-$(1) test-compile-$(1): PYDIR = $(TEST_SRC)/$$($(1)_PYDIR)
+test-run-$(1) test-compile-$(1): DEFS = $$($(1)_DEFS)
+
+test-run-$(1):
+	$$(sim_exec)
+
+test-compile-$(1):
+	$$(sim_compile)
+
+test-$(1): test-run-$(1)
+	@$$(PYTHON) dv/check_results.py $(TEST_OUT)/$(1)
+endef
+$(foreach name,$(TESTS),$(eval $(call test_rule,$(name))))
+
+test: $(addprefix test-run-,$(TESTS))
+	@$(PYTHON) dv/check_results.py --total test $(addprefix $(TEST_OUT)/,$(TESTS))
+
+test-list:
+	@echo $(TESTS)
+
+# PROTOCOL MODELS
+MURPHI_MODELS := $(wildcard dv/murphi/*.m)
+MODEL_TIMEOUT ?= 300
+
+model: $(patsubst dv/murphi/%.m,model-%,$(MURPHI_MODELS))
+	@test -n "$(MURPHI_MODELS)" || { echo "FAIL: model: no dv/murphi/*.m"; exit 1; }
+
+.PHONY: rumur-installed
+rumur-installed:
+	@command -v rumur > /dev/null || \
+	  { apt-get update -qq && apt-get install -y -qq rumur > /dev/null; }
+
+model-%: | rumur-installed
+	@mkdir -p $(BUILD_DIR)/model/$*
+	@cd $(BUILD_DIR)/model/$* && \
+	  rumur --output $*.c $(CURDIR)/dv/murphi/$*.m > rumur.log 2>&1 && \
+	  cc -O2 -mcx16 -o $* $*.c -lpthread > cc.log 2>&1 || \
+	  { cat rumur.log cc.log 2> /dev/null; echo "FAIL: model $*: does not build"; exit 1; }
+	@cd $(BUILD_DIR)/model/$* || exit 1; status=0; \
+	  timeout $(MODEL_TIMEOUT) ./$* > check.log 2>&1 < /dev/null || status=$$?; \
+	  if [ $$status = 124 ]; then echo "FAIL: model $*: over $(MODEL_TIMEOUT) s"; exit 1; fi; \
+	  if [ $$status != 0 ] || ! grep -q "No error found" check.log; then \
+	    tail -n 60 check.log; echo "FAIL: model $*: error found"; exit 1; fi; \
+	  echo "model $*: pass, $$(grep -o '[0-9]* states, [0-9]* rules fired' check.log | tail -n 1)"
+
+# MUTANTS
+MUTANT_JOBS ?= 2
+
+mutants:
+	@$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS)
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,116 @@
+# Test list. Each test set is declared by name, with paths from the
+# repository root:
+#
+#   TESTS += keybld
+#   keybld_TOP = sol_keybld
+#   keybld_F = dv/keybld/tb.f
+#   keybld_MOD = test_keybld
+#   keybld_PYDIR = dv/keybld
+#   keybld_DEFS = +define+SOL_CFG_LAYOUT   (optional)
+#
+# make test-keybld runs one set. Results go to build/test/<name>/.
+
+TESTS :=
+
+TESTS += keybld
+keybld_TOP = sol_keybld
+keybld_F = dv/keybld/tb.f
+keybld_MOD = test_keybld
+keybld_PYDIR = dv/keybld
+
+TESTS += keybld_layout
+keybld_layout_TOP = sol_keybld
+keybld_layout_F = dv/keybld/tb.f
+keybld_layout_MOD = test_keybld
+keybld_layout_PYDIR = dv/keybld
+keybld_layout_DEFS = +define+SOL_CFG_LAYOUT
+
+TESTS += tcam_bank
+tcam_bank_TOP = sol_tcam_bank_tb
+tcam_bank_F = dv/tcam_bank/tb.f
+tcam_bank_MOD = test_tcam_bank
+tcam_bank_PYDIR = dv/tcam_bank
+
+TESTS += tcam_bank_layout
+tcam_bank_layout_TOP = sol_tcam_bank_tb
+tcam_bank_layout_F = dv/tcam_bank/tb.f
+tcam_bank_layout_MOD = test_tcam_bank
+tcam_bank_layout_PYDIR = dv/tcam_bank
+tcam_bank_layout_DEFS = +define+SOL_CFG_LAYOUT
+
+TESTS += prio
+prio_TOP = sol_prio_tb
+prio_F = dv/prio/tb.f
+prio_MOD = test_prio
+prio_PYDIR = dv/prio
+
+TESTS += prio_layout
+prio_layout_TOP = sol_prio_tb
+prio_layout_F = dv/prio/tb.f
+prio_layout_MOD = test_prio
+prio_layout_PYDIR = dv/prio
+prio_layout_DEFS = +define+SOL_CFG_LAYOUT
+
+TESTS += secded
+secded_TOP = tb_secded
+secded_F = dv/secded/tb.f
+secded_MOD = test_secded
+secded_PYDIR = dv/secded
+
+TESTS += wrappers
+wrappers_TOP = tb_wrappers
+wrappers_F = dv/adram/tb_wrappers.f
+wrappers_MOD = test_wrappers
+wrappers_PYDIR = dv/adram
+
+TESTS += wrappers_macros
+wrappers_macros_TOP = tb_wrappers
+wrappers_macros_F = dv/adram/tb_wrappers_macros.f
+wrappers_macros_MOD = test_wrappers
+wrappers_macros_PYDIR = dv/adram
+wrappers_macros_DEFS = +define+SOL_MACROS
+
+TESTS += adram
+adram_TOP = sol_adram
+adram_F = dv/adram/tb.f
+adram_MOD = test_adram
+adram_PYDIR = dv/adram
+
+TESTS += adram_macros
+adram_macros_TOP = sol_adram
+adram_macros_F = dv/adram/tb_macros.f
+adram_macros_MOD = test_adram
+adram_macros_PYDIR = dv/adram
+adram_macros_DEFS = +define+SOL_MACROS
+
+TESTS += result
+result_TOP = sol_result
+result_F = dv/result/tb.f
+result_MOD = test_result
+result_PYDIR = dv/result
+
+TESTS += cmd
+cmd_TOP = sol_cmd
+cmd_F = dv/cmd/tb.f
+cmd_MOD = test_cmd
+cmd_PYDIR = dv/cmd
+
+TESTS += cmd_layout
+cmd_layout_TOP = sol_cmd
+cmd_layout_F = dv/cmd/tb.f
+cmd_layout_MOD = test_cmd
+cmd_layout_PYDIR = dv/cmd
+cmd_layout_DEFS = +define+SOL_CFG_LAYOUT
+
+TESTS += bankmap
+bankmap_TOP = sol_bankmap
+bankmap_F = dv/bankmap/tb.f
+bankmap_MOD = test_bankmap
+bankmap_PYDIR = dv/bankmap
+
+TESTS += bankmap_layout
+bankmap_layout_TOP = sol_bankmap
+bankmap_layout_F = dv/bankmap/tb.f
+bankmap_layout_MOD = test_bankmap
+bankmap_layout_PYDIR = dv/bankmap
+bankmap_layout_DEFS = +define+SOL_CFG_LAYOUT

@@ -1,0 +1,1 @@
+-F sol_tcam_src.f

@@ -1,0 +1,10 @@
+sol_fifo_chk.sv
+sol_keybld_chk.sv
+sol_tcam_bank_chk.sv
+sol_prio_chk.sv
+sol_adram_chk.sv
+sol_result_chk.sv
+sol_cmd_chk.sv
+sol_bankmap_chk.sv
+sol_slot_writer_chk.sv
+sol_csr_chk.sv

@@ -1,0 +1,22 @@
+sol_pkg.sv
+sol_ram_1p.sv
+sol_ram_1r1w.sv
+sol_clock_gate.sv
+sol_reset_sync.sv
+sol_secded_enc.sv
+sol_secded_dec.sv
+sol_fifo.sv
+sol_keybld_range.sv
+sol_keybld_xbar.sv
+sol_keybld.sv
+sol_tcam_bank.sv
+sol_prio_bank.sv
+sol_prio.sv
+sol_adram.sv
+sol_result.sv
+sol_cmd.sv
+sol_bankmap.sv
+sol_shadow.sv
+sol_slot_writer.sv
+sol_csr.sv
+sol_tcam_top.sv
