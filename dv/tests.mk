@@ -114,3 +114,16 @@ bankmap_layout_F = dv/bankmap/tb.f
 bankmap_layout_MOD = test_bankmap
 bankmap_layout_PYDIR = dv/bankmap
 bankmap_layout_DEFS = +define+SOL_CFG_LAYOUT
+
+TESTS += writer
+writer_TOP = sol_slot_writer_tb
+writer_F = dv/writer/tb.f
+writer_MOD = test_writer
+writer_PYDIR = dv/writer
+
+TESTS += writer_layout
+writer_layout_TOP = sol_slot_writer_tb
+writer_layout_F = dv/writer/tb.f
+writer_layout_MOD = test_writer
+writer_layout_PYDIR = dv/writer
+writer_layout_DEFS = +define+SOL_CFG_LAYOUT

@@ -1,0 +1,8 @@
+../../rtl/sol_pkg.sv
+../../rtl/sol_ram_1p.sv
+../../rtl/sol_secded_enc.sv
+../../rtl/sol_secded_dec.sv
+../../rtl/sol_shadow.sv
+../../rtl/sol_slot_writer.sv
+../../rtl/sol_slot_writer_chk.sv
+sol_slot_writer_tb.sv

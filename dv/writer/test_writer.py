@@ -1,0 +1,449 @@
+import cocotb
+from writer_bench import WriterBench
+from writer_model import (
+    MAX_GROUP,
+    SOP_AD_WRITE,
+    SOP_CHECK,
+    SOP_HIT_QUERY,
+    SOP_INVALIDATE,
+    SOP_MOVE,
+    SOP_WRITE,
+    Inject,
+    Op,
+)
+
+RANDOM_OPS = 1000
+
+
+def at(cfg, bank, row):
+    # Directed slots wrap so that the same tests run on the smaller builds
+    return cfg.slot(bank % cfg.num_banks, row % cfg.bank_rows)
+
+
+def entry(bench, dst, width_log2, ad=None, owner=None, valid=None, retire_to=None):
+    """A WRITE of random ternary data into the group at dst."""
+    cfg = bench.cfg
+    rng = bench.rng
+    mask = (1 << cfg.row_w) - 1
+    care = [rng.getrandbits(cfg.row_w) for _ in range(MAX_GROUP)]
+    value = [rng.getrandbits(cfg.row_w) & care[lane] for lane in range(MAX_GROUP)]
+    rows = 1 << width_log2
+    op = Op(
+        SOP_WRITE,
+        dst=dst,
+        width_log2=width_log2,
+        valid=(valid if valid is not None else [1] * rows) + [0] * (MAX_GROUP - rows),
+        x=[value[lane] & care[lane] & mask for lane in range(MAX_GROUP)],
+        y=[~value[lane] & care[lane] & mask for lane in range(MAX_GROUP)],
+        ad=rng.getrandbits(24) if ad is None else ad,
+        owner=rng.getrandbits(13) if owner is None else owner,
+    )
+    if retire_to is not None:
+        op.retire_moved = 1
+        op.moved_to = retire_to
+    return op
+
+
+def move(src, dst, width_log2, retire_to=None):
+    op = Op(SOP_MOVE, dst=dst, src=src, width_log2=width_log2)
+    if retire_to is not None:
+        op.retire_moved = 1
+        op.moved_to = retire_to
+    return op
+
+
+def set_tables(bench, tables):
+    for bank, table in enumerate(tables[: bench.cfg.num_banks]):
+        bench.bank_map[bank] = {"assigned": 1, "table_id": table, "rank": 0}
+
+
+def inject_on(bench, index, inject):
+    """Set an injection right after the index-th accepted request."""
+
+    def after(accept):
+        if len(bench.accepts) - 1 == index:
+            return inject
+        return None
+
+    bench.inject_after_accept = after
+
+
+def raise_on_accept(bench, trigger, requests):
+    """Raise maintenance requests a few cycles after an accepted engine op."""
+
+    def hook(accept):
+        if accept.source == "engine" and trigger(accept):
+            for delay, port, slot in requests(accept):
+                bench.request(port, slot, accept.cycle + delay)
+
+    bench.accept_hooks.append(hook)
+
+
+# INITIALIZATION
+@cocotb.test()
+async def init_sweep_and_no_early_service(dut):
+    """Every request is held from the first cycle after reset until init done."""
+    bench = WriterBench(dut, seed=11)
+    cfg = bench.cfg
+    bench.search = lambda cycle: cycle % 3 == 0
+    bench.send(entry(bench, at(cfg, 0, 0), 0), Op(SOP_CHECK, src=at(cfg, 0, 0)))
+    bench.request("adram", at(cfg, cfg.num_banks - 1, 5))
+    bench.request("scrub_refresh", at(cfg, 0, 0))
+    bench.request("scrub_fix", at(cfg, 1, 7))
+    await bench.start()
+    await bench.drain()
+    bench.check()
+    assert bench.init_done_cycle - bench.release_cycle <= cfg.num_quads + 2
+    dut._log.info(f"initialization took {bench.init_done_cycle - bench.release_cycle} cycles")
+
+
+# EVERY OPERATION
+@cocotb.test()
+async def every_operation(dut):
+    bench = WriterBench(dut, seed=12)
+    cfg = bench.cfg
+    last = cfg.num_banks - 1
+    set_tables(bench, [0, 1, 2, 3] * (cfg.num_banks // 4 + 1))
+    bench.search = lambda cycle: (cycle * 7) % 5 < 2
+    a = at(cfg, 0, 8)
+    b = at(cfg, 0, 12)
+    wide = at(cfg, 3, cfg.bank_rows - 4)
+    bench.send(
+        entry(bench, a, 0),
+        entry(bench, at(cfg, 1, 2), 1, valid=[1, 0]),
+        entry(bench, wide, 2),
+        move(a, b, 0),
+        move(wide, at(cfg, last, 0), 2, retire_to=at(cfg, 2, 0)),
+        entry(bench, a, 0, retire_to=b),
+        Op(SOP_AD_WRITE, dst=at(cfg, 1, 2), width_log2=1, ad=0xABCDE),
+        move(at(cfg, 1, 2), at(cfg, 1, 6), 1),
+        Op(SOP_CHECK, src=wide, width_log2=2),
+        Op(SOP_INVALIDATE, dst=wide, width_log2=2),
+        Op(SOP_INVALIDATE, dst=b, width_log2=0, retire_moved=1, moved_to=a),
+        Op(SOP_HIT_QUERY, dst=a, hit_clear=1),
+        Op(SOP_HIT_QUERY, dst=b, hit_clear=0),
+        move(at(cfg, 5, 40), at(cfg, 6, 40), 2),
+    )
+    bench.hit_bit = lambda cycle: cycle % 2
+    await bench.start()
+    await bench.drain()
+    bench.request("adram", at(cfg, 1, 3))
+    bench.request("adram", at(cfg, 3, cfg.bank_rows - 3))
+    bench.request("scrub_refresh", at(cfg, 0, 8))
+    bench.request("scrub_fix", a)
+    await bench.drain()
+    bench.check()
+    kinds = {kind for kind, _, _ in bench.effect_cycles}
+    assert {SOP_WRITE, SOP_MOVE, SOP_INVALIDATE, SOP_AD_WRITE, SOP_CHECK, SOP_HIT_QUERY} <= kinds
+
+
+# STAMPS
+@cocotb.test()
+async def stamp_against_search_collisions(dut):
+    """Search pulses land before, in and after the bank-write cycle."""
+    bench = WriterBench(dut, seed=13)
+    cfg = bench.cfg
+    offsets = list(range(10))
+
+    def schedule(accept):
+        if accept.source == "engine":
+            index = sum(1 for item in bench.accepts if item.source == "engine") - 1
+            bench.search_extra.add(accept.cycle + offsets[index % len(offsets)])
+            bench.search_extra.add(accept.cycle + offsets[(index * 3 + 1) % len(offsets)])
+
+    bench.accept_hooks.append(schedule)
+    ops = []
+    for index in range(60):
+        slot = at(cfg, index % cfg.num_banks, (index * 4) % cfg.bank_rows)
+        ops.append(entry(bench, slot, index % 3))
+        ops.append(move(slot, at(cfg, (index + 1) % cfg.num_banks, 0), index % 3))
+        if index % 5 == 0:
+            ops.append(Op(SOP_CHECK, src=slot, width_log2=index % 3))
+            ops.append(Op(SOP_AD_WRITE, dst=slot, width_log2=index % 3, ad=index))
+            ops.append(Op(SOP_HIT_QUERY, dst=slot))
+    bench.send(*ops)
+    await bench.start()
+    await bench.drain()
+
+    # Every pattern of steady searching
+    for pattern in [lambda cycle: 1, lambda cycle: 0, lambda cycle: cycle % 2, lambda cycle: cycle % 3 == 1]:
+        bench.search = pattern
+        bench.send(entry(bench, at(cfg, 2, 16), 2), move(at(cfg, 2, 16), at(cfg, 2, 20), 2),
+                   Op(SOP_HIT_QUERY, dst=at(cfg, 2, 20)), Op(SOP_AD_WRITE, dst=at(cfg, 2, 20), width_log2=2, ad=7))
+        await bench.drain()
+    bench.check()
+
+    searched = {cycle for cycle in range(2, bench.cycle + 1) if bench.searches(cycle) != bench.searches(cycle - 1)}
+    seen = {offset: 0 for offset in (-1, 0, 1)}
+    for _, effect_cycle, bank_cycle in bench.effect_cycles:
+        if bank_cycle is None:
+            continue
+        for offset in seen:
+            if bank_cycle + offset in searched:
+                seen[offset] += 1
+    dut._log.info(f"bank writes with a search at offset -1, 0, +1: {seen}")
+    assert all(seen.values()), f"a search offset was never met: {seen}"
+
+
+# REFRESH AND SHADOW FIX RACING MOVES
+@cocotb.test()
+async def refresh_racing_move_chain(dut):
+    """Refreshes of a slot arrive while entries are moved into and out of it."""
+    bench = WriterBench(dut, seed=14)
+    cfg = bench.cfg
+    set_tables(bench, [1] * cfg.num_banks)  # pairs
+    slots = [at(cfg, 4, row) for row in range(0, 16, 2)]
+    target = slots[3]
+    ops = [entry(bench, slot, 1) for slot in slots[:6]]
+    for step in range(20):
+        # Out of the target, then into it from a neighbour, then back
+        free = slots[6 + step % 2]
+        ops.append(move(target, free, 1))
+        ops.append(move(slots[step % 3], target, 1, retire_to=free))
+        ops.append(move(free, slots[step % 3], 1, retire_to=target))
+    bench.send(*ops)
+
+    def requests(accept):
+        delay = accept.cycle % 5
+        return [(delay, "adram", target + (accept.cycle % 2)), (delay + 2, "scrub_refresh", target)]
+
+    raise_on_accept(bench, lambda accept: accept.op.kind == SOP_MOVE, requests)
+    bench.search = lambda cycle: cycle % 4 != 0
+    await bench.start()
+    await bench.drain()
+    bench.check()
+    refreshes = sum(1 for accept in bench.accepts if accept.source != "engine")
+    assert refreshes >= 60, f"only {refreshes} refreshes ran"
+
+
+@cocotb.test()
+async def shadow_fix_racing_move(dut):
+    """A shadow fix of a word with one flipped bit races moves through it."""
+    bench = WriterBench(dut, seed=15)
+    cfg = bench.cfg
+    set_tables(bench, [0] * cfg.num_banks)
+    spot = at(cfg, 7, 33)
+    spare = at(cfg, 7, 34)
+    other = at(cfg, 7, 35)
+    ops = [entry(bench, spot, 0), entry(bench, other, 0)]
+    for step in range(12):
+        ops.append(move(spot, spare, 0))
+        ops.append(move(other, spot, 0, retire_to=spare))
+        ops.append(move(spare, other, 0))
+    bench.send(*ops)
+
+    # A single flipped bit in the word at the spot before each chain step
+    def after(accept):
+        if accept.source == "engine" and accept.op.kind in (SOP_WRITE, SOP_MOVE) and accept.op.dst == spot:
+            return Inject(shadow=1)
+        return None
+
+    bench.inject_after_accept = after
+    raise_on_accept(bench, lambda accept: accept.op.dst in (spot, spare),
+                    lambda accept: [(accept.cycle % 4, "scrub_fix", spot)])
+    await bench.start()
+    await bench.drain()
+    bench.request("adram", spot)
+    await bench.drain()
+    bench.check()
+    fixes = len(bench.shadow_fixes)
+    dut._log.info(f"{fixes} shadow words written back")
+    assert fixes > 0
+
+
+# ERROR INJECTION
+@cocotb.test()
+async def injected_shadow_errors(dut):
+    """Single and double flips on a move source, a check, a refresh and an AD write."""
+    bench = WriterBench(dut, seed=16)
+    cfg = bench.cfg
+    set_tables(bench, [2] * cfg.num_banks)
+    single = at(cfg, 9, 20)
+    double = at(cfg, 9, 24)
+    pair = at(cfg, 10, 0)
+    ops = [
+        entry(bench, single, 1),  # 0 one flip
+        entry(bench, double, 1),  # 1 two flips
+        entry(bench, pair, 1),  # 2 AD and parity injection
+        move(single, at(cfg, 9, 40), 1),
+        move(double, at(cfg, 9, 44), 1),
+        Op(SOP_CHECK, src=single, width_log2=1),
+        Op(SOP_CHECK, src=double, width_log2=1),
+        Op(SOP_AD_WRITE, dst=double, width_log2=1, ad=5),
+    ]
+    plan = {0: Inject(shadow=1), 1: Inject(shadow=2), 2: Inject(ad=1, parity=1)}
+    bench.inject_after_accept = lambda accept: plan.get(len(bench.accepts) - 1)
+    bench.send(*ops)
+    await bench.start()
+    await bench.drain()
+
+    # Refreshes of both words, then the single-flip word again once clean
+    bench.request("adram", single + 1)
+    bench.request("scrub_refresh", double)
+    await bench.drain()
+    bench.request("adram", single)
+    await bench.drain()
+
+    # Two flips on a refresh write-back make the pair unreadable
+    bench.inject_after_accept = lambda accept: Inject(shadow=2) if accept.source == "adram" else None
+    bench.request("adram", pair + 1)
+    await bench.drain()
+    bench.inject_after_accept = None
+    bench.send(move(pair, at(cfg, 10, 8), 1), Op(SOP_CHECK, src=pair, width_log2=1),
+               Op(SOP_AD_WRITE, dst=pair, width_log2=1, ad=9))
+    bench.request("scrub_refresh", pair)
+    await bench.drain()
+
+    # Two flips on the second row of a quad, read as a whole group
+    quad = at(cfg, 11, 8)
+    bench.send(entry(bench, quad, 2), entry(bench, quad + 2, 0))
+    bench.inject_after_accept = lambda accept: (
+        Inject(shadow=2) if accept.source == "engine" and accept.op.dst == quad + 2 else None)
+    await bench.drain()
+    bench.inject_after_accept = None
+    bench.send(Op(SOP_CHECK, src=quad, width_log2=2), move(quad, at(cfg, 11, 16), 2))
+    await bench.drain()
+    bench.check()
+    assert bench.responses[-1].value["err_slot"] == quad + 2
+    assert len(bench.shadow_errors) >= 3
+    assert any(event.value["status"] == 1 for event in bench.responses)
+
+
+# ARBITER
+@cocotb.test()
+async def arbiter_bound_under_stream(dut):
+    """Continuous engine operations with every maintenance port busy."""
+    bench = WriterBench(dut, seed=17)
+    cfg = bench.cfg
+    ops = []
+    for index in range(120):
+        slot = at(cfg, index % 4, 4 * (index % 16))
+        ops.append(entry(bench, slot, 2) if index % 2 == 0 else move(slot, at(cfg, 5, 4 * (index % 16)), 2))
+    bench.send(*ops)
+    for index in range(80):
+        bench.request("adram", at(cfg, index % 4, index % 64))
+    for index in range(40):
+        bench.request("scrub_refresh", at(cfg, 5, index % 64))
+        bench.request("scrub_fix", at(cfg, index % 4, index % 64))
+    await bench.start()
+    await bench.drain()
+    bench.check()
+
+    # Only the adram port and the engine
+    for index in range(60):
+        bench.send(entry(bench, at(cfg, 6, index % 64), 0))
+        bench.request("adram", at(cfg, 6, (index * 7) % 64))
+    await bench.drain()
+    bench.check()
+    dut._log.info(f"most operations passed while waiting: {bench.most_passed}")
+    assert bench.most_passed["maintenance"] == 1, "the refreshes never met an engine operation"
+
+
+# RESET
+@cocotb.test()
+async def reset_in_mid_traffic(dut):
+    """A reset during operations restarts the sweep, the counts and the stamps."""
+    bench = WriterBench(dut, seed=18)
+    cfg = bench.cfg
+    bench.search = lambda cycle: 1
+    bench.send(*[entry(bench, at(cfg, 1, 4 * index), 2) for index in range(10)])
+    bench.send(*[move(at(cfg, 1, 4 * index), at(cfg, 2, 4 * index), 2) for index in range(10)])
+    await bench.start()
+    await bench.drain()
+    bench.check()
+    bench.send(*[entry(bench, at(cfg, 3, 4 * index), 2) for index in range(10)])
+    for port in ("adram", "scrub_refresh"):
+        bench.request(port, at(cfg, 1, 0))
+    while len(bench.accepts) < 25:
+        await bench.step()
+    await bench.run(2)
+
+    # Requests are held from the first cycle after the reset
+    again = WriterBench(dut, seed=19)
+    again.search = lambda cycle: cycle % 2
+    again.send(move(at(cfg, 1, 0), at(cfg, 4, 0), 2), Op(SOP_CHECK, src=at(cfg, 2, 0), width_log2=2),
+               entry(bench, at(cfg, 1, 0), 0))
+    again.request("adram", at(cfg, 3, 0))
+    await again.reset(2)
+    await again.drain()
+    again.check()
+    assert again.counts[-1] == again.model.valid_counts()
+
+
+# RANDOM
+@cocotb.test()
+async def random_operations(dut):
+    """Random operations, refreshes, fixes, injections and searches on a fixed seed."""
+    bench = WriterBench(dut, seed=2024)
+    cfg = bench.cfg
+    rng = bench.rng
+    set_tables(bench, [rng.randrange(4) for _ in range(cfg.num_banks)])
+    hot_banks = [0, 1, cfg.num_banks - 1]
+
+    def random_slot(width_log2):
+        if rng.random() < 0.8:
+            bank = rng.choice(hot_banks)
+            row = rng.randrange(16)
+        else:
+            bank = rng.randrange(cfg.num_banks)
+            row = rng.randrange(cfg.bank_rows)
+        return cfg.base(at(cfg, bank, row), width_log2)
+
+    def random_op():
+        width = rng.randrange(3)
+        kind = rng.choices(
+            [SOP_WRITE, SOP_MOVE, SOP_INVALIDATE, SOP_AD_WRITE, SOP_CHECK, SOP_HIT_QUERY],
+            weights=[30, 30, 10, 10, 12, 8],
+        )[0]
+        retire = random_slot(width) if rng.random() < 0.3 else None
+        if kind == SOP_WRITE:
+            rows = 1 << width
+            return entry(bench, random_slot(width), width, valid=[rng.getrandbits(1) | (lane == 0) for lane in range(rows)],
+                         retire_to=retire)
+        if kind == SOP_MOVE:
+            return move(random_slot(width), random_slot(width), width, retire_to=retire)
+        if kind == SOP_INVALIDATE:
+            op = Op(SOP_INVALIDATE, dst=random_slot(width), width_log2=width)
+            if retire is not None:
+                op.retire_moved = 1
+                op.moved_to = retire
+            return op
+        if kind == SOP_AD_WRITE:
+            return Op(SOP_AD_WRITE, dst=random_slot(width), width_log2=width, ad=rng.getrandbits(24))
+        if kind == SOP_CHECK:
+            return Op(SOP_CHECK, src=random_slot(width), width_log2=width)
+        return Op(SOP_HIT_QUERY, dst=random_slot(width), width_log2=width, hit_clear=rng.getrandbits(1))
+
+    def random_inject(accept):
+        if rng.random() < 0.12:
+            kind = rng.choice(["ad", "shadow", "shadow", "parity"])
+            value = 1 if kind == "parity" else rng.choice([1, 1, 2])
+            return Inject(**{kind: value})
+        return None
+
+    def maintenance(accept):
+        if accept.source == "engine" and rng.random() < 0.25:
+            port = rng.choice(["adram", "adram", "scrub_refresh", "scrub_fix"])
+            bench.request(port, random_slot(0), accept.cycle + rng.randrange(6))
+
+    bench.inject_after_accept = random_inject
+    bench.accept_hooks.append(maintenance)
+    bench.search = lambda cycle: rng.random() < 0.6
+
+    ops = [random_op() for _ in range(RANDOM_OPS)]
+    await bench.start()
+    for start in range(0, RANDOM_OPS, 50):
+        bench.send(*ops[start:start + 50])
+        while bench.engine_queue:
+            await bench.step()
+        # Occasional idle gaps and a bank map change between batches
+        await bench.run(rng.randrange(4))
+        bank = rng.randrange(cfg.num_banks)
+        bench.bank_map[bank] = {"assigned": 1, "table_id": rng.randrange(4), "rank": 0}
+    await bench.drain()
+    bench.check()
+    engine_ops = sum(1 for accept in bench.accepts if accept.source == "engine")
+    statuses = [event.value["status"] for event in bench.responses]
+    dut._log.info(f"{engine_ops} engine ops, {len(bench.accepts) - engine_ops} maintenance, "
+                  f"{statuses.count(1)} shadow errors reported, {len(bench.shadow_fixes)} fixes")
+    assert engine_ops == RANDOM_OPS

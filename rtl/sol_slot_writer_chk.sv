@@ -1,0 +1,260 @@
+// Bound assertions of the slot writer.
+module sol_slot_writer_chk
+  import sol_pkg::*;
+(
+    // verilator lint_off UNUSEDSIGNAL
+    // Whole port structs are bound, and only some fields are checked.
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     cmd_writer_op_valid,
+    input logic                                     writer_cmd_op_ready,
+    input slot_op_t                                 cmd_writer_op,
+    input logic                                     writer_cmd_resp_valid,
+    input slot_resp_t                               writer_cmd_resp,
+    input logic                                     adram_writer_refresh_valid,
+    input logic                                     writer_adram_refresh_ready,
+    input slot_t                                    adram_writer_refresh_slot,
+    input logic                                     scrub_writer_refresh_valid,
+    input logic                                     writer_scrub_refresh_ready,
+    input slot_t                                    scrub_writer_refresh_slot,
+    input logic                                     scrub_writer_fix_valid,
+    input logic                                     writer_scrub_fix_ready,
+    input slot_t                                    scrub_writer_fix_slot,
+    input seq_t                                     writer_cmd_search_seq,
+    input bank_write_t                              writer_bank_write,
+    input ad_write_t                                writer_adram_write,
+    input hit_op_t                                  writer_csr_hit_op,
+    input logic        [NUM_BANKS-1:0][ROW_IDX_W:0] writer_valid_count,
+    input logic                                     writer_init_done,
+    input logic                                     init_active,
+    input logic                                     effect,
+    input logic                                     effect_ad,
+    input hit_op_e                                  effect_hit,
+    input logic                                     shadow_read_en,
+    input logic                                     shadow_write_en
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  localparam int INIT_LIMIT = 4096;
+
+  logic engine_accept;
+  logic [1:0] ops_open_q;
+  logic stamp_seen_q;
+  seq_t last_stamp_q;
+  int unsigned init_cycles_q;
+  int group_rows;
+
+  assign engine_accept = cmd_writer_op_valid && writer_cmd_op_ready;
+  assign group_rows = 1 << writer_bank_write.width_log2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ops_open_q <= '0;
+      stamp_seen_q <= 1'b0;
+      last_stamp_q <= '0;
+      init_cycles_q <= 0;
+    end else begin
+      ops_open_q <= ops_open_q + 2'(engine_accept) - 2'(writer_cmd_resp_valid);
+      if (writer_cmd_resp_valid) begin
+        stamp_seen_q <= 1'b1;
+        last_stamp_q <= writer_cmd_resp.stamp;
+      end
+      if (!writer_init_done) begin
+        init_cycles_q <= init_cycles_q + 1;
+      end
+    end
+  end
+
+  // HANDSHAKES
+  op_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_writer_op_valid && !writer_cmd_op_ready |=>
+      cmd_writer_op_valid && $stable(
+      cmd_writer_op
+  ))
+  else $error("engine operation changed while waiting");
+
+  adram_refresh_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adram_writer_refresh_valid && !writer_adram_refresh_ready |=>
+      adram_writer_refresh_valid && $stable(
+      adram_writer_refresh_slot
+  ))
+  else $error("refresh request changed while waiting");
+
+  scrub_refresh_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_writer_refresh_valid && !writer_scrub_refresh_ready |=>
+      scrub_writer_refresh_valid && $stable(
+      scrub_writer_refresh_slot
+  ))
+  else $error("scrub refresh request changed while waiting");
+
+  scrub_fix_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_writer_fix_valid && !writer_scrub_fix_ready |=>
+      scrub_writer_fix_valid && $stable(
+      scrub_writer_fix_slot
+  ))
+  else $error("shadow fix request changed while waiting");
+
+  op_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_accept |-> cmd_writer_op.op <= SOP_SHADOW_FIX)
+  else $error("unknown slot operation %0d", cmd_writer_op.op);
+
+  op_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_accept && cmd_writer_op.op != SOP_HIT_QUERY |->
+      cmd_writer_op.width_log2 <= 2'd2 &&
+      (int'(cmd_writer_op.dst.row) % (1 << cmd_writer_op.width_log2)) == 0 &&
+      (int'(cmd_writer_op.src.row) % (1 << cmd_writer_op.width_log2)) == 0)
+  else $error("slot operation on an unaligned group");
+
+  one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {
+        writer_cmd_op_ready,
+        writer_adram_refresh_ready,
+        writer_scrub_refresh_ready,
+        writer_scrub_fix_ready
+      }
+  ))
+  else $error("two requests granted in one cycle");
+
+  ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (writer_cmd_op_ready -> cmd_writer_op_valid) &&
+      (writer_adram_refresh_ready -> adram_writer_refresh_valid) &&
+      (writer_scrub_refresh_ready -> scrub_writer_refresh_valid) &&
+      (writer_scrub_fix_ready -> scrub_writer_fix_valid))
+  else $error("grant without a request");
+
+  // INITIALIZATION
+  no_grant_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !writer_init_done |-> !(writer_cmd_op_ready || writer_adram_refresh_ready ||
+                              writer_scrub_refresh_ready || writer_scrub_fix_ready))
+  else $error("request served before the initialization ended");
+
+  init_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !writer_init_done |-> init_cycles_q < INIT_LIMIT)
+  else $error("initialization longer than %0d cycles", INIT_LIMIT);
+
+  init_done_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) writer_init_done |=> writer_init_done)
+  else $error("init done fell without a reset");
+
+  // RESPONSES
+  response_has_op :
+  assert property (@(posedge clk) disable iff (!rst_n) writer_cmd_resp_valid |-> ops_open_q != 2'd0)
+  else $error("response without an open operation");
+
+  ops_open_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ops_open_q <= 2'd2)
+  else $error("more than two engine operations open");
+
+  stamp_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writer_cmd_resp_valid && stamp_seen_q |->
+      !(writer_cmd_resp.stamp - last_stamp_q >= seq_t'(1) << (SEQ_W - 1)))
+  else $error("stamp %0d below the previous %0d", writer_cmd_resp.stamp, last_stamp_q);
+
+  stamp_not_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writer_cmd_resp_valid |->
+      !(writer_cmd_search_seq - writer_cmd_resp.stamp >= seq_t'(1) << (SEQ_W - 1)))
+  else $error("stamp %0d ahead of the search count", writer_cmd_resp.stamp);
+
+  // BANK WRITES
+  bank_write_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writer_bank_write.en |->
+      writer_bank_write.width_log2 <= 2'd2 && (int'(writer_bank_write.slot.row) % group_rows) == 0)
+  else $error("bank write to an unaligned group");
+
+  bank_write_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) writer_bank_write.en |-> $past(
+      init_active
+  ) || effect)
+  else $error("bank write outside an operation");
+
+  shadow_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(shadow_read_en && shadow_write_en))
+  else $error("shadow read and write in one cycle");
+
+  // DELAYED WRITES
+  ad_after_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writer_bank_write.en && effect && effect_ad |-> ##AD_WRITE_DELAY
+      writer_adram_write.en &&
+      writer_adram_write.slot == $past(
+      writer_bank_write.slot, AD_WRITE_DELAY
+  ))
+  else $error("associated-data write not %0d cycles after its bank write", AD_WRITE_DELAY);
+
+  ad_has_effect :
+  assert property (@(posedge clk) disable iff (!rst_n) writer_adram_write.en |-> $past(
+      effect, AD_WRITE_DELAY
+  ))
+  else $error("associated-data write without an operation %0d cycles before", AD_WRITE_DELAY);
+
+  hit_after_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writer_bank_write.en && effect && effect_hit != HIT_NONE |-> ##AD_WRITE_DELAY
+      writer_csr_hit_op.op != HIT_NONE &&
+      (writer_csr_hit_op.op == HIT_MERGE ?
+           writer_csr_hit_op.src == $past(
+      writer_bank_write.slot, AD_WRITE_DELAY
+  ) : writer_csr_hit_op.dst == $past(
+      writer_bank_write.slot, AD_WRITE_DELAY
+  )))
+  else $error("hit operation not %0d cycles after its bank write", AD_WRITE_DELAY);
+
+  hit_has_effect :
+  assert property (@(posedge clk) disable iff (!rst_n) writer_csr_hit_op.op != HIT_NONE |-> $past(
+      effect, AD_WRITE_DELAY
+  ))
+  else $error("hit operation without an operation %0d cycles before", AD_WRITE_DELAY);
+
+  // VALID COUNTS
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_count
+    count_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(writer_valid_count[bank]) <= BANK_ROWS)
+    else $error("valid count of bank %0d over %0d", bank, BANK_ROWS);
+  end
+
+endmodule
+
+bind sol_slot_writer sol_slot_writer_chk u_sol_slot_writer_chk (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .cmd_writer_op_valid       (cmd_writer_op_valid),
+    .writer_cmd_op_ready       (writer_cmd_op_ready),
+    .cmd_writer_op             (cmd_writer_op),
+    .writer_cmd_resp_valid     (writer_cmd_resp_valid),
+    .writer_cmd_resp           (writer_cmd_resp),
+    .adram_writer_refresh_valid(adram_writer_refresh_valid),
+    .writer_adram_refresh_ready(writer_adram_refresh_ready),
+    .adram_writer_refresh_slot (adram_writer_refresh_slot),
+    .scrub_writer_refresh_valid(scrub_writer_refresh_valid),
+    .writer_scrub_refresh_ready(writer_scrub_refresh_ready),
+    .scrub_writer_refresh_slot (scrub_writer_refresh_slot),
+    .scrub_writer_fix_valid    (scrub_writer_fix_valid),
+    .writer_scrub_fix_ready    (writer_scrub_fix_ready),
+    .scrub_writer_fix_slot     (scrub_writer_fix_slot),
+    .writer_cmd_search_seq     (writer_cmd_search_seq),
+    .writer_bank_write         (writer_bank_write),
+    .writer_adram_write        (writer_adram_write),
+    .writer_csr_hit_op         (writer_csr_hit_op),
+    .writer_valid_count        (writer_valid_count),
+    .writer_init_done          (writer_init_done),
+    .init_active               (init_active_q),
+    .effect                    (effect_q),
+    .effect_ad                 (ad_pipe_q[0].en),
+    .effect_hit                (hit_pipe_q[0].op),
+    .shadow_read_en            (shadow_read_en),
+    .shadow_write_en           (init_active_q || do_shadow)
+);
