@@ -1,0 +1,635 @@
+// AXI4-Lite registers, configuration tables, hit bits, counters and interrupt.
+module sol_csr
+  import sol_pkg::*;
+(
+  input  logic                                  clk,
+  input  logic                                  rst_n,
+
+  // AXI4-Lite slave
+  input  logic                                  s_axil_awvalid,
+  output logic                                  s_axil_awready,
+  input  logic [CSR_ADDR_W-1:0]                 s_axil_awaddr,
+  input  logic [2:0]                            s_axil_awprot,
+  input  logic                                  s_axil_wvalid,
+  output logic                                  s_axil_wready,
+  input  logic [31:0]                           s_axil_wdata,
+  input  logic [3:0]                            s_axil_wstrb,
+  output logic                                  s_axil_bvalid,
+  input  logic                                  s_axil_bready,
+  output logic [1:0]                            s_axil_bresp,
+  input  logic                                  s_axil_arvalid,
+  output logic                                  s_axil_arready,
+  input  logic [CSR_ADDR_W-1:0]                 s_axil_araddr,
+  input  logic [2:0]                            s_axil_arprot,
+  output logic                                  s_axil_rvalid,
+  input  logic                                  s_axil_rready,
+  output logic [31:0]                           s_axil_rdata,
+  output logic [1:0]                            s_axil_rresp,
+
+  // Configuration to the key builder
+  output profile_table_t                        csr_keybld_profiles,
+  output range_table_t                          csr_keybld_ranges,
+  input  seq_t                                  keybld_csr_next_seq,
+
+  // Status
+  input  logic                                  writer_init_done,
+  input  logic                                  cmd_csr_busy,
+  input  logic [NUM_TABLES-1:0]                 cmd_csr_table_managed,
+  input  bank_map_t                             bankmap_csr_map,
+  input  logic [NUM_BANKS-1:0][ROW_IDX_W:0]     writer_valid_count,
+
+  // Events
+  input  logic [NUM_TABLES-1:0]                 result_csr_lookup_q11,
+  input  logic [NUM_TABLES-1:0]                 result_csr_hit_q11,
+  input  logic [NUM_TABLES-1:0]                 cmd_csr_update,
+  input  logic                                  cmd_csr_error,
+  input  logic [1:0]                            adram_csr_corrected_q10,
+  input  logic [1:0]                            adram_csr_uncorrectable_q10,
+  input  slot_t                                 adram_csr_err_slot_q10,
+  input  logic                                  adram_csr_refresh_drop,
+  input  logic                                  writer_csr_shadow_err,
+  input  slot_t                                 writer_csr_shadow_err_slot,
+  input  logic                                  writer_csr_shadow_fixed,
+  input  logic                                  scrub_csr_parity_err,
+
+  // Hit bits
+  input  winner_t                               prio_csr_route_win_q8,
+  input  winner_t                               prio_csr_acl_win_q8,
+  input  hit_op_t                               writer_csr_hit_op,
+  output logic                                  csr_writer_hit_bit,
+
+  // Error injection
+  output logic [1:0]                            csr_writer_inject_ad,
+  output logic [1:0]                            csr_writer_inject_shadow,
+  output logic                                  csr_writer_inject_parity,
+  input  logic [2:0]                            writer_csr_inject_used,
+
+  output logic                                  irq
+);
+
+  // ADDRESS MAP
+  localparam logic [CSR_ADDR_W-1:0] ADDR_ID = 16'h0000;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_CONFIG = 16'h0004;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_STATUS = 16'h0008;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_SEQ = 16'h000C;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h0010;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h0014;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_IRQ_TEST = 16'h0018;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_ERR_INJECT = 16'h001C;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_TABLE_MODES = 16'h0020;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_BANK_MAP = 16'h0040;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_VALID_COUNT = 16'h0080;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_TABLE_CNT = 16'h0100;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_AD_CORR_CNT = 16'h0140;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_AD_UNCORR_CNT = 16'h0144;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_CMD_ERR_CNT = 16'h0148;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_SHADOW_ERR_CNT = 16'h014C;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_AD_ERR_SLOT = 16'h0150;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_SHADOW_ERR_SLOT = 16'h0154;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_REFRESH_DROP_CNT = 16'h0158;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_RANGE = 16'h0200;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_PROFILE = 16'h0400;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_HIT = 16'h1000;
+
+  localparam logic [31:0] ID_VALUE = 32'h534F_4C54;
+  localparam int NUM_RANGE_REGS = 2 * NUM_RANGES;
+  localparam int PROFILE_WORDS = 16;
+  localparam int HIT_WORDS = NUM_ROWS / 32;
+  localparam int HIT_WORD_W = $clog2(HIT_WORDS);
+  localparam int MAP_WORDS = (NUM_BANKS + 3) / 4;
+  localparam int NUM_EVENT_CNT = 6;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // Misc counter slots
+  localparam int CNT_AD_CORR = 0;
+  localparam int CNT_AD_UNCORR = 1;
+  localparam int CNT_CMD_ERR = 2;
+  localparam int CNT_SHADOW_ERR = 3;
+  localparam int CNT_REFRESH_DROP = 4;
+  localparam int CNT_SPARE = 5;
+
+  // ACCESS SEQUENCER
+  // One access at a time, a write before a read when both wait.
+  typedef enum logic [2:0] {
+    AXIL_IDLE,
+    AXIL_WRITE,
+    AXIL_WRITE_RESP,
+    AXIL_READ_DECODE,
+    AXIL_READ_SELECT,
+    AXIL_READ_RESP
+  } axil_state_e;
+
+  axil_state_e          axil_state_q;
+  logic [CSR_ADDR_W-1:0] axil_addr_q;
+  logic [31:0]          axil_wdata_q;
+  logic                 axil_wfull_q;
+  logic                 axil_ready_q;  // high from the first cycle out of reset
+
+  logic write_take;
+  logic read_take;
+  logic write_do;    // one-cycle register write strobe
+  logic write_ok;
+
+  assign write_take = (axil_state_q == AXIL_IDLE) && axil_ready_q && s_axil_awvalid &&
+                      s_axil_wvalid;
+  assign read_take = (axil_state_q == AXIL_IDLE) && axil_ready_q && !write_take &&
+                     s_axil_arvalid;
+  assign write_do = (axil_state_q == AXIL_WRITE);
+
+  // Protection attributes carry no meaning here
+  logic unused_prot;
+  assign unused_prot = ^{s_axil_awprot, s_axil_arprot};
+
+  assign s_axil_awready = write_take;
+  assign s_axil_wready = write_take;
+  assign s_axil_arready = read_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axil_ready_q <= 1'b0;
+    end else begin
+      axil_ready_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axil_state_q <= AXIL_IDLE;
+    end else begin
+      case (axil_state_q)
+        AXIL_IDLE: begin
+          if (write_take) begin
+            axil_state_q <= AXIL_WRITE;
+          end else if (read_take) begin
+            axil_state_q <= AXIL_READ_DECODE;
+          end
+        end
+        AXIL_WRITE:       axil_state_q <= AXIL_WRITE_RESP;
+        AXIL_WRITE_RESP:  if (s_axil_bready) axil_state_q <= AXIL_IDLE;
+        AXIL_READ_DECODE: axil_state_q <= AXIL_READ_SELECT;
+        AXIL_READ_SELECT: axil_state_q <= AXIL_READ_RESP;
+        AXIL_READ_RESP:   if (s_axil_rready) axil_state_q <= AXIL_IDLE;
+        default:          axil_state_q <= AXIL_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axil_addr_q  <= '0;
+      axil_wdata_q <= '0;
+      axil_wfull_q <= 1'b0;
+    end else if (write_take) begin
+      axil_addr_q  <= s_axil_awaddr;
+      axil_wdata_q <= s_axil_wdata;
+      axil_wfull_q <= (s_axil_wstrb == 4'hF);
+    end else if (read_take) begin
+      axil_addr_q  <= s_axil_araddr;
+      axil_wfull_q <= 1'b0;
+    end
+  end
+
+  // ADDRESS DECODE
+  logic                     addr_is_range;
+  logic                     addr_is_profile;
+  logic                     addr_is_hit;
+  logic                     addr_is_map;
+  logic                     addr_is_valid_count;
+  logic                     addr_is_table_cnt;
+  logic [4:0]               addr_range_index;
+  logic [PROFILE_W-1:0]     addr_profile_index;
+  logic [3:0]               addr_profile_word;
+  logic [HIT_WORD_W-1:0]    addr_hit_word;
+  logic                     addr_known;
+
+  assign addr_range_index = axil_addr_q[6:2];
+  assign addr_profile_index = axil_addr_q[9:6];
+  assign addr_profile_word = axil_addr_q[5:2];
+  assign addr_hit_word = axil_addr_q[2+:HIT_WORD_W];
+
+  assign addr_is_range = (axil_addr_q[15:7] == ADDR_RANGE[15:7]) && (axil_addr_q[1:0] == 2'b00);
+  assign addr_is_profile = (axil_addr_q[15:10] == ADDR_PROFILE[15:10]) &&
+                           (axil_addr_q[1:0] == 2'b00);
+  assign addr_is_hit = (axil_addr_q >= ADDR_HIT) &&
+                       (axil_addr_q < ADDR_HIT + CSR_ADDR_W'(4 * HIT_WORDS)) &&
+                       (axil_addr_q[1:0] == 2'b00);
+  assign addr_is_map = (axil_addr_q >= ADDR_BANK_MAP) &&
+                       (axil_addr_q < ADDR_BANK_MAP + CSR_ADDR_W'(4 * MAP_WORDS)) &&
+                       (axil_addr_q[1:0] == 2'b00);
+  assign addr_is_valid_count = (axil_addr_q >= ADDR_VALID_COUNT) &&
+                               (axil_addr_q < ADDR_VALID_COUNT + CSR_ADDR_W'(4 * NUM_BANKS)) &&
+                               (axil_addr_q[1:0] == 2'b00);
+  assign addr_is_table_cnt = (axil_addr_q[15:6] == ADDR_TABLE_CNT[15:6]) &&
+                             (axil_addr_q[3:0] != 4'hC) && (axil_addr_q[1:0] == 2'b00);
+
+  always_comb begin
+    case (axil_addr_q)
+      ADDR_ID, ADDR_CONFIG, ADDR_STATUS, ADDR_SEQ, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE,
+      ADDR_IRQ_TEST, ADDR_ERR_INJECT, ADDR_TABLE_MODES, ADDR_AD_CORR_CNT, ADDR_AD_UNCORR_CNT,
+      ADDR_CMD_ERR_CNT, ADDR_SHADOW_ERR_CNT, ADDR_AD_ERR_SLOT, ADDR_SHADOW_ERR_SLOT,
+      ADDR_REFRESH_DROP_CNT:
+      addr_known = 1'b1;
+      default:
+      addr_known = addr_is_range || addr_is_profile || addr_is_hit || addr_is_map ||
+                   addr_is_valid_count || addr_is_table_cnt;
+    endcase
+  end
+
+  assign write_ok = addr_known && axil_wfull_q;
+
+  // Write strobes of the register groups
+  logic wr_strobe;
+  assign wr_strobe = write_do && write_ok;
+
+  // PROFILE WORDS AND RANGES
+  logic [NUM_PROFILES-1:0][PROFILE_WORDS-1:0][31:0] profile_words_q;
+  logic [NUM_RANGE_REGS-1:0][31:0]                  range_words_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      profile_words_q <= '0;
+    end else if (wr_strobe && addr_is_profile) begin
+      profile_words_q[addr_profile_index][addr_profile_word] <= axil_wdata_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_words_q <= '0;
+    end else if (wr_strobe && addr_is_range) begin
+      range_words_q[addr_range_index] <= axil_wdata_q;
+    end
+  end
+
+  // Register words to typed tables
+  always_comb begin
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      csr_keybld_profiles[p].route_en = profile_words_q[p][0][0];
+      csr_keybld_profiles[p].route_v6 = profile_words_q[p][0][1];
+      csr_keybld_profiles[p].acl_en = profile_words_q[p][0][2];
+      csr_keybld_profiles[p].acl_v6 = profile_words_q[p][0][3];
+      csr_keybld_profiles[p].vrf_offset = profile_words_q[p][0][8+:HDR_OFFSET_W];
+      csr_keybld_profiles[p].addr_offset = profile_words_q[p][0][16+:HDR_OFFSET_W];
+      csr_keybld_profiles[p].src_port_offset = profile_words_q[p][0][24+:HDR_OFFSET_W];
+      csr_keybld_profiles[p].dst_port_offset = profile_words_q[p][1][0+:HDR_OFFSET_W];
+      csr_keybld_profiles[p].default_next_hop = profile_words_q[p][2][NEXT_HOP_W-1:0];
+      csr_keybld_profiles[p].default_action = profile_words_q[p][3][ACTION_W-1:0];
+      for (int k = 0; k < ACL_KEY_BYTES; k++) begin
+        csr_keybld_profiles[p].acl_byte_sel[k] = profile_words_q[p][4+k/4][8*(k%4)+:BYTE_SEL_W];
+      end
+    end
+    for (int i = 0; i < NUM_RANGE_REGS; i++) begin
+      csr_keybld_ranges[i].lo = range_words_q[i][15:0];
+      csr_keybld_ranges[i].hi = range_words_q[i][31:16];
+    end
+  end
+
+  // Read-back view of a profile word: unnamed bits read 0
+  function automatic logic [31:0] profile_word_mask(logic [3:0] word);
+    case (word)
+      4'd0:    return 32'h1F1F_1F0F;
+      4'd1:    return 32'h0000_001F;
+      4'd2:    return 32'h000F_FFFF;
+      4'd3:    return 32'h00FF_FFFF;
+      4'd14,
+      4'd15:   return 32'h0000_0000;
+      default: return 32'h3F3F_3F3F;
+    endcase
+  endfunction
+
+  // IRQ
+  logic [NUM_IRQ-1:0] irq_status_q;
+  logic [NUM_IRQ-1:0] irq_enable_q;
+  logic [NUM_IRQ-1:0] irq_cause;
+  logic [NUM_IRQ-1:0] irq_clear;
+  logic [NUM_IRQ-1:0] irq_test;
+
+  assign irq_cause[IRQ_AD_CORRECTED] = |adram_csr_corrected_q10;
+  assign irq_cause[IRQ_AD_UNCORRECTABLE] = |adram_csr_uncorrectable_q10;
+  assign irq_cause[IRQ_SHADOW_ERROR] = writer_csr_shadow_err;
+  assign irq_cause[IRQ_CMD_ERROR] = cmd_csr_error;
+  assign irq_cause[IRQ_PARITY] = scrub_csr_parity_err;
+  assign irq_cause[IRQ_SHADOW_CORRECTED] = writer_csr_shadow_fixed;
+
+  assign irq_clear = (wr_strobe && axil_addr_q == ADDR_IRQ_STATUS) ?
+                     axil_wdata_q[NUM_IRQ-1:0] : '0;
+  assign irq_test = (wr_strobe && axil_addr_q == ADDR_IRQ_TEST) ?
+                    axil_wdata_q[NUM_IRQ-1:0] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_cause | irq_test;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable_q <= '0;
+    end else if (wr_strobe && axil_addr_q == ADDR_IRQ_ENABLE) begin
+      irq_enable_q <= axil_wdata_q[NUM_IRQ-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq <= 1'b0;
+    end else begin
+      irq <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  // ERROR INJECTION
+  logic [4:0] inject_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_q <= '0;
+    end else if (wr_strobe && axil_addr_q == ADDR_ERR_INJECT) begin
+      inject_q <= axil_wdata_q[4:0];
+    end else begin
+      if (writer_csr_inject_used[0]) inject_q[1:0] <= 2'd0;
+      if (writer_csr_inject_used[1]) inject_q[3:2] <= 2'd0;
+      if (writer_csr_inject_used[2]) inject_q[4] <= 1'b0;
+    end
+  end
+
+  assign csr_writer_inject_ad = inject_q[1:0];
+  assign csr_writer_inject_shadow = inject_q[3:2];
+  assign csr_writer_inject_parity = inject_q[4];
+
+  // COUNTERS
+  // A clearing write and an event in one cycle leave the counter at one.
+  logic [NUM_TABLES-1:0][2:0][31:0]    table_cnt_q;
+  logic [NUM_EVENT_CNT-1:0][31:0]      event_cnt_q;
+  logic [NUM_TABLES-1:0][2:0]          table_inc;
+  logic [NUM_EVENT_CNT-1:0]            event_inc;
+  logic [NUM_TABLES-1:0][2:0]          table_clr;
+  logic [NUM_EVENT_CNT-1:0]            event_clr;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TABLES; t++) begin
+      table_inc[t][0] = result_csr_lookup_q11[t];
+      table_inc[t][1] = result_csr_hit_q11[t];
+      table_inc[t][2] = cmd_csr_update[t];
+      for (int c = 0; c < 3; c++) begin
+        table_clr[t][c] = wr_strobe && addr_is_table_cnt &&
+                          (axil_addr_q[5:4] == 2'(t)) && (axil_addr_q[3:2] == 2'(c));
+      end
+    end
+    event_inc[CNT_AD_CORR] = |adram_csr_corrected_q10;
+    event_inc[CNT_AD_UNCORR] = |adram_csr_uncorrectable_q10;
+    event_inc[CNT_CMD_ERR] = cmd_csr_error;
+    event_inc[CNT_SHADOW_ERR] = writer_csr_shadow_err;
+    event_inc[CNT_REFRESH_DROP] = adram_csr_refresh_drop;
+    event_inc[CNT_SPARE] = 1'b0;
+    event_clr = '0;
+    event_clr[CNT_AD_CORR] = wr_strobe && (axil_addr_q == ADDR_AD_CORR_CNT);
+    event_clr[CNT_AD_UNCORR] = wr_strobe && (axil_addr_q == ADDR_AD_UNCORR_CNT);
+    event_clr[CNT_CMD_ERR] = wr_strobe && (axil_addr_q == ADDR_CMD_ERR_CNT);
+    event_clr[CNT_SHADOW_ERR] = wr_strobe && (axil_addr_q == ADDR_SHADOW_ERR_CNT);
+    event_clr[CNT_REFRESH_DROP] = wr_strobe && (axil_addr_q == ADDR_REFRESH_DROP_CNT);
+  end
+
+  // Both route and ACL errors of one lookup count as two
+  logic [1:0] ad_corr_count;
+  logic [1:0] ad_uncorr_count;
+  assign ad_corr_count = 2'(adram_csr_corrected_q10[0]) + 2'(adram_csr_corrected_q10[1]);
+  assign ad_uncorr_count = 2'(adram_csr_uncorrectable_q10[0]) +
+                           2'(adram_csr_uncorrectable_q10[1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_cnt_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TABLES; t++) begin
+        for (int c = 0; c < 3; c++) begin
+          if (table_clr[t][c] || table_inc[t][c]) begin
+            table_cnt_q[t][c] <= (table_clr[t][c] ? 32'd0 : table_cnt_q[t][c]) +
+                                 32'(table_inc[t][c]);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_cnt_q <= '0;
+    end else begin
+      for (int e = 0; e < NUM_EVENT_CNT; e++) begin
+        if (event_clr[e] || event_inc[e]) begin
+          event_cnt_q[e] <= (event_clr[e] ? 32'd0 : event_cnt_q[e]) +
+                            ((e == CNT_AD_CORR) ? 32'(ad_corr_count) :
+                             (e == CNT_AD_UNCORR) ? 32'(ad_uncorr_count) : 32'(event_inc[e]));
+        end
+      end
+    end
+  end
+
+  // Error capture
+  logic  ad_err_valid_q;
+  slot_t ad_err_slot_q;
+  logic  shadow_err_valid_q;
+  slot_t shadow_err_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_err_valid_q <= 1'b0;
+      ad_err_slot_q  <= '0;
+    end else if (|adram_csr_corrected_q10 || |adram_csr_uncorrectable_q10) begin
+      ad_err_valid_q <= 1'b1;
+      ad_err_slot_q  <= adram_csr_err_slot_q10;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_err_valid_q <= 1'b0;
+      shadow_err_slot_q  <= '0;
+    end else if (writer_csr_shadow_err) begin
+      shadow_err_valid_q <= 1'b1;
+      shadow_err_slot_q  <= writer_csr_shadow_err_slot;
+    end
+  end
+
+  // HIT BITS
+  // Writer operations see the bits before this cycle's lookup sets, which
+  // belong to lookups that already see the operation's new state.
+  localparam int FLAT_W = $clog2(NUM_ROWS);
+
+  logic [NUM_ROWS-1:0] hit_q;
+  logic [NUM_ROWS-1:0] hit_set;
+  logic [NUM_ROWS-1:0] hit_clr;
+  logic [NUM_ROWS-1:0] hit_merge;
+  logic [FLAT_W-1:0]   hit_route_flat;
+  logic [FLAT_W-1:0]   hit_acl_flat;
+  logic [FLAT_W-1:0]   hit_op_dst_flat;
+  logic [FLAT_W-1:0]   hit_op_src_flat;
+  logic                hit_src_bit;
+
+  function automatic logic [FLAT_W-1:0] flat_row(slot_t slot);
+    return FLAT_W'({slot.bank, slot.row});
+  endfunction
+
+  assign hit_route_flat = flat_row(prio_csr_route_win_q8.slot);
+  assign hit_acl_flat = flat_row(prio_csr_acl_win_q8.slot);
+  assign hit_op_dst_flat = flat_row(writer_csr_hit_op.dst);
+  assign hit_op_src_flat = flat_row(writer_csr_hit_op.src);
+  assign hit_src_bit = hit_q[hit_op_src_flat];
+  assign csr_writer_hit_bit = hit_q[hit_op_dst_flat];
+
+  always_comb begin
+    hit_set = '0;
+    if (prio_csr_route_win_q8.hit) hit_set[hit_route_flat] = 1'b1;
+    if (prio_csr_acl_win_q8.hit) hit_set[hit_acl_flat] = 1'b1;
+
+    hit_clr = '0;
+    hit_merge = '0;
+    case (writer_csr_hit_op.op)
+      HIT_QUERY: if (writer_csr_hit_op.clear) hit_clr[hit_op_dst_flat] = 1'b1;
+      HIT_MERGE: begin
+        hit_clr[hit_op_src_flat] = 1'b1;
+        hit_merge[hit_op_dst_flat] = hit_src_bit;
+      end
+      HIT_CLEAR: hit_clr[hit_op_dst_flat] = 1'b1;
+      default: ;
+    endcase
+    if (wr_strobe && addr_is_hit) begin
+      hit_clr[32*addr_hit_word+:32] = hit_clr[32*addr_hit_word+:32] | axil_wdata_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_q <= '0;
+    end else begin
+      hit_q <= (hit_q & ~hit_clr) | hit_merge | hit_set;
+    end
+  end
+
+  // READ PATH
+  // Decode cycle selects within each region, select cycle picks the region.
+  logic [31:0] rd_profile_q;
+  logic [31:0] rd_range_q;
+  logic [31:0] rd_hit_q;
+  logic [31:0] rd_map_q;
+  logic [31:0] rd_count_q;
+  logic [31:0] rd_table_cnt_q;
+  logic [31:0] rd_misc_q;
+  logic [6:0]  rd_region_q;
+  logic [31:0] rd_data_q;
+  logic [1:0]  rd_resp_q;
+  logic [1:0]  wr_resp_q;
+
+  localparam int REGION_PROFILE = 0;
+  localparam int REGION_RANGE = 1;
+  localparam int REGION_HIT = 2;
+  localparam int REGION_MAP = 3;
+  localparam int REGION_COUNT = 4;
+  localparam int REGION_TABLE_CNT = 5;
+  localparam int REGION_MISC = 6;
+
+  logic [31:0] misc_value;
+  logic [31:0] map_word;
+  logic [3:0]  map_index;
+
+  assign map_index = axil_addr_q[5:2];
+
+  always_comb begin
+    map_word = '0;
+    for (int i = 0; i < 4; i++) begin
+      if (4 * int'(map_index) + i < NUM_BANKS) begin
+        map_word[8*i+7] = bankmap_csr_map[4*map_index+i].assigned;
+        map_word[8*i+5+:2] = bankmap_csr_map[4*map_index+i].table_id;
+        map_word[8*i+:4] = 4'(bankmap_csr_map[4*map_index+i].rank);
+      end
+    end
+  end
+
+  always_comb begin
+    case (axil_addr_q)
+      ADDR_ID:               misc_value = ID_VALUE;
+      ADDR_CONFIG:           misc_value = {8'(ROW_W), 16'(BANK_ROWS), 8'(NUM_BANKS)};
+      ADDR_STATUS:           misc_value = {30'd0, cmd_csr_busy, writer_init_done};
+      ADDR_SEQ:              misc_value = keybld_csr_next_seq;
+      ADDR_IRQ_STATUS:       misc_value = 32'(irq_status_q);
+      ADDR_IRQ_ENABLE:       misc_value = 32'(irq_enable_q);
+      ADDR_ERR_INJECT:       misc_value = 32'(inject_q);
+      ADDR_TABLE_MODES:      misc_value = 32'(cmd_csr_table_managed);
+      ADDR_AD_CORR_CNT:      misc_value = event_cnt_q[CNT_AD_CORR];
+      ADDR_AD_UNCORR_CNT:    misc_value = event_cnt_q[CNT_AD_UNCORR];
+      ADDR_CMD_ERR_CNT:      misc_value = event_cnt_q[CNT_CMD_ERR];
+      ADDR_SHADOW_ERR_CNT:   misc_value = event_cnt_q[CNT_SHADOW_ERR];
+      ADDR_AD_ERR_SLOT:      misc_value = {ad_err_valid_q, 15'd0, 16'(ad_err_slot_q)};
+      ADDR_SHADOW_ERR_SLOT:  misc_value = {shadow_err_valid_q, 15'd0, 16'(shadow_err_slot_q)};
+      ADDR_REFRESH_DROP_CNT: misc_value = event_cnt_q[CNT_REFRESH_DROP];
+      default:               misc_value = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_profile_q   <= '0;
+      rd_range_q     <= '0;
+      rd_hit_q       <= '0;
+      rd_map_q       <= '0;
+      rd_count_q     <= '0;
+      rd_table_cnt_q <= '0;
+      rd_misc_q      <= '0;
+      rd_region_q    <= '0;
+    end else if (axil_state_q == AXIL_READ_DECODE) begin
+      rd_profile_q <= profile_words_q[addr_profile_index][addr_profile_word] &
+                      profile_word_mask(addr_profile_word);
+      rd_range_q <= range_words_q[addr_range_index];
+      rd_hit_q <= hit_q[32*addr_hit_word+:32];
+      rd_map_q <= map_word;
+      rd_count_q <= 32'(writer_valid_count[BANK_W'(axil_addr_q[2+:BANK_W])]);
+      rd_table_cnt_q <= (axil_addr_q[3:2] == 2'd3) ? 32'd0 :
+                        table_cnt_q[axil_addr_q[5:4]][axil_addr_q[3:2]];
+      rd_misc_q <= misc_value;
+      rd_region_q[REGION_PROFILE] <= addr_is_profile;
+      rd_region_q[REGION_RANGE] <= addr_is_range;
+      rd_region_q[REGION_HIT] <= addr_is_hit;
+      rd_region_q[REGION_MAP] <= addr_is_map;
+      rd_region_q[REGION_COUNT] <= addr_is_valid_count;
+      rd_region_q[REGION_TABLE_CNT] <= addr_is_table_cnt;
+      rd_region_q[REGION_MISC] <= addr_known && !addr_is_profile && !addr_is_range &&
+                                  !addr_is_hit && !addr_is_map && !addr_is_valid_count &&
+                                  !addr_is_table_cnt;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_data_q <= '0;
+      rd_resp_q <= RESP_OKAY;
+    end else if (axil_state_q == AXIL_READ_SELECT) begin
+      rd_data_q <= ({32{rd_region_q[REGION_PROFILE]}} & rd_profile_q) |
+                   ({32{rd_region_q[REGION_RANGE]}} & rd_range_q) |
+                   ({32{rd_region_q[REGION_HIT]}} & rd_hit_q) |
+                   ({32{rd_region_q[REGION_MAP]}} & rd_map_q) |
+                   ({32{rd_region_q[REGION_COUNT]}} & rd_count_q) |
+                   ({32{rd_region_q[REGION_TABLE_CNT]}} & rd_table_cnt_q) |
+                   ({32{rd_region_q[REGION_MISC]}} & rd_misc_q);
+      rd_resp_q <= (|rd_region_q) ? RESP_OKAY : RESP_SLVERR;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_resp_q <= RESP_OKAY;
+    end else if (write_do) begin
+      wr_resp_q <= write_ok ? RESP_OKAY : RESP_SLVERR;
+    end
+  end
+
+  assign s_axil_bvalid = (axil_state_q == AXIL_WRITE_RESP);
+  assign s_axil_bresp = wr_resp_q;
+  assign s_axil_rvalid = (axil_state_q == AXIL_READ_RESP);
+  assign s_axil_rdata = rd_data_q;
+  assign s_axil_rresp = rd_resp_q;
+
+endmodule

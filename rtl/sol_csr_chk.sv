@@ -1,0 +1,54 @@
+// Bound checks of the register port handshakes and hit-bit operations.
+module sol_csr_chk
+  import sol_pkg::*;
+(
+  input logic                  clk,
+  input logic                  rst_n,
+  input logic                  s_axil_awvalid,
+  input logic                  s_axil_awready,
+  input logic                  s_axil_wvalid,
+  input logic                  s_axil_wready,
+  input logic                  s_axil_bvalid,
+  input logic                  s_axil_bready,
+  input logic [1:0]            s_axil_bresp,
+  input logic                  s_axil_arvalid,
+  input logic                  s_axil_arready,
+  input logic                  s_axil_rvalid,
+  input logic                  s_axil_rready,
+  input logic [31:0]           s_axil_rdata,
+  input logic [1:0]            s_axil_rresp,
+  input hit_op_t               writer_csr_hit_op,
+  input logic                  irq
+);
+
+  // HANDSHAKES
+  a_b_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+
+  a_r_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata) &&
+    $stable(s_axil_rresp));
+
+  a_aw_w_together: assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_awready == s_axil_wready);
+
+  a_ready_needs_valid: assert property (@(posedge clk) disable iff (!rst_n)
+    (s_axil_awready |-> s_axil_awvalid && s_axil_wvalid) and (s_axil_arready |-> s_axil_arvalid));
+
+  // One access at a time
+  a_no_overlap: assert property (@(posedge clk) disable iff (!rst_n)
+    (s_axil_awready || s_axil_arready) |-> !s_axil_bvalid && !s_axil_rvalid);
+
+  a_not_both: assert property (@(posedge clk) disable iff (!rst_n)
+    !(s_axil_awready && s_axil_arready));
+
+  a_resp_known: assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown({s_axil_bvalid, s_axil_rvalid, irq}));
+
+  // HIT OPERATIONS
+  a_merge_distinct: assert property (@(posedge clk) disable iff (!rst_n)
+    writer_csr_hit_op.op == HIT_MERGE |-> writer_csr_hit_op.src != writer_csr_hit_op.dst);
+
+endmodule
+
+bind sol_csr sol_csr_chk u_sol_csr_chk (.*);
