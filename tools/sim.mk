@@ -4,6 +4,8 @@ VENV        ?= $(CURDIR)/.venv
 PYTHON      ?= $(VENV)/bin/python
 SIM_SEED    ?= 1
 SIM_ARGS    ?=
+# Random start state of every register and memory of the design
+SIM_RANDOM_INIT = --two-state=random:7 --two-state-module sol_tcam_top
 SIM_TIMEOUT ?= 1800
 
 # One cocotb run: TOP toplevel, F file list, MOD test modules, BUILD folder,
