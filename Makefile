@@ -9,7 +9,7 @@ include tools/sim.mk
 include tools/tools.mk
 include dv/tests.mk
 
-.PHONY: ci lint elab test test-list model mutants clean
+.PHONY: ci lint elab test test-list test-run-pymodel model mutants clean
 
 # CI
 # Tests run last so that their closing count is the last line.
@@ -49,6 +49,7 @@ test-run-$(1) test-compile-$(1): F = $(TEST_SRC)/$$($(1)_F)
 test-run-$(1) test-compile-$(1): MOD = $$($(1)_MOD)
 test-run-$(1) test-compile-$(1): PYDIR = $(TEST_SRC)/$$($(1)_PYDIR)
 test-run-$(1) test-compile-$(1): DEFS = $$($(1)_DEFS)
+test-run-$(1) test-compile-$(1): SIM_ARGS = $$($(1)_SIM_ARGS)
 
 test-run-$(1):
 	$$(sim_exec)
@@ -61,8 +62,16 @@ test-$(1): test-run-$(1)
 endef
 $(foreach name,$(TESTS),$(eval $(call test_rule,$(name))))
 
-test: $(addprefix test-run-,$(TESTS))
-	@$(PYTHON) dv/check_results.py --total test $(addprefix $(TEST_OUT)/,$(TESTS))
+# Self-tests of the reference model and the stimulus generator
+test-run-pymodel:
+	@mkdir -p $(TEST_OUT)/pymodel
+	@status=0; PYTHONPATH=$(CURDIR)/dv $(PYTHON) -m pytest -q -p no:cacheprovider \
+	  --junitxml=$(TEST_OUT)/pymodel/results.xml dv/model dv/gen \
+	  > $(TEST_OUT)/pymodel/sim.log 2>&1 < /dev/null || status=$$?; \
+	  echo "simulator exit $$status" >> $(TEST_OUT)/pymodel/sim.log
+
+test: $(addprefix test-run-,$(TESTS)) test-run-pymodel
+	@$(PYTHON) dv/check_results.py --total test $(addprefix $(TEST_OUT)/,$(TESTS) pymodel)
 
 test-list:
 	@echo $(TESTS)

@@ -127,3 +127,59 @@ writer_layout_F = dv/writer/tb.f
 writer_layout_MOD = test_writer
 writer_layout_PYDIR = dv/writer
 writer_layout_DEFS = +define+SOL_CFG_LAYOUT
+
+# TOP LEVEL
+TESTS += top_smoke
+top_smoke_TOP = sol_tcam_top
+top_smoke_F = dv/top/tb.f
+top_smoke_MOD = test_top_smoke
+top_smoke_PYDIR = dv/top
+
+TESTS += top_latency
+top_latency_TOP = sol_tcam_top
+top_latency_F = dv/top/tb.f
+top_latency_MOD = test_top_latency
+top_latency_PYDIR = dv/top
+
+TESTS += top_tables
+top_tables_TOP = sol_tcam_top
+top_tables_F = dv/top/tb.f
+top_tables_MOD = test_top_tables
+top_tables_PYDIR = dv/top
+
+TESTS += top_errors
+top_errors_TOP = sol_tcam_top
+top_errors_F = dv/top/tb.f
+top_errors_MOD = test_top_errors
+top_errors_PYDIR = dv/top
+
+TESTS += top_regs
+top_regs_TOP = sol_tcam_top
+top_regs_F = dv/top/tb.f
+top_regs_MOD = test_top_regs
+top_regs_PYDIR = dv/top
+
+TESTS += top_reset
+top_reset_TOP = sol_tcam_top
+top_reset_F = dv/top/tb.f
+top_reset_MOD = test_top_reset
+top_reset_PYDIR = dv/top
+
+TESTS += top_random
+top_random_TOP = sol_tcam_top
+top_random_F = dv/top/tb.f
+top_random_MOD = test_top_random
+top_random_PYDIR = dv/top
+
+TESTS += top_layout
+top_layout_TOP = sol_tcam_top
+top_layout_F = dv/top/tb_layout.f
+top_layout_MOD = test_top_layout
+top_layout_PYDIR = dv/top
+
+TESTS += top_random_init
+top_random_init_TOP = sol_tcam_top
+top_random_init_F = dv/top/tb.f
+top_random_init_MOD = test_top_random_init
+top_random_init_PYDIR = dv/top
+top_random_init_SIM_ARGS = $(SIM_RANDOM_INIT)

@@ -1,0 +1,234 @@
+Solstice-TCAM top-level test plan
+=================================
+
+The top-level tests drive ``sol_tcam_top`` through its five ports and
+compare everything it returns with one transaction-level model. The model
+and the tests are written from the interface specification alone. Where the
+two disagree, the specification decides.
+
+Testbench
+---------
+
+The testbench runs on cocotb. The stream and register drivers come from
+cocotbext-axi, and the monitors are our own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 50
+
+   * - part
+     - location
+     - job
+   * - reference model
+     - ``dv/model/solmodel``
+     - holds the tables, bank map, hit bits, counters and registers, and
+       answers a lookup or predicts a completion from the state at a
+       sequence number
+   * - stimulus generator
+     - ``dv/gen/solgen``
+     - standard profiles and comparators, raw-table command streams, header
+       vectors aimed at a given entry
+   * - environment
+     - ``dv/top/tcam_env.py``
+     - drivers, monitors, scoreboard, reset, register access
+   * - cover points
+     - ``dv/top/tcam_coverage.py``
+     - cocotb-coverage points, written to ``coverage.xml`` in the run folder
+   * - tests
+     - ``dv/top/test_top_*.py``
+     - one module per group below
+
+``s_axis_req`` and ``s_axis_cmd`` are driven by stream sources, ``m_axis_cpl``
+is taken by a stream sink with a pause generator, and ``s_axil`` by a lite
+master. ``m_axis_res`` has no TREADY, so a plain monitor records every cycle
+in which its TVALID is high. Every monitor samples at the falling edge of the
+400 MHz clock, so a transfer belongs to the cycle whose closing edge takes it.
+
+The scoreboard numbers each accepted request from 0 after reset. It evaluates
+lookups and commands strictly in sequence order. A command is applied to the
+model at the ``commit_seq`` its completion reports, after every lookup below
+that number. A lookup is evaluated once no outstanding command can commit at
+or below its number, which holds when the oldest outstanding command was
+accepted after the lookup's result left. Completions can therefore be held
+back for long stretches without losing the alignment.
+
+Checks on every test
+--------------------
+
+- Every result is valid exactly 16 cycles after the cycle that took its
+  request, in request order, and no result appears without a request.
+- Every result equals the model's answer at its sequence number. A lookup
+  accepted while a profile or comparator write is under way can match the
+  answer for either value, never another.
+- Every completion matches the model's opcode, status, tag, moves, hit bit and
+  detail, and its reserved bits [95:81] are zero.
+- Commit numbers never decrease, never exceed the requests accepted when the
+  completion became valid, and never fall below a lookup whose result had
+  left before the command was accepted.
+- Each register write response matches the model. Reads made in a quiet state
+  match the model exactly.
+- During reset and until E3 every ready and valid output is low, and from E3
+  ``s_axis_req_tready`` stays high.
+- A control output that is X or Z fails the test.
+
+Each test carries a time bound, and every wait in the environment has a cycle
+bound. Either one ends the test with a failure.
+
+Readings of the specification
+-----------------------------
+
+Where the interface specification leaves a choice open, the model takes these
+readings.
+
+- A request taken in cycle ``t`` has its result valid in cycle ``t + 16``,
+  so 16 clock edges pass from the edge that takes the request to the edge
+  that takes the result.
+- A lookup reads its profile two cycles after acceptance, so lookups accepted
+  from two cycles before a write's W transfer up to its B response may use
+  either value.
+- No bound is stated for the associated-data refresh. Lookups accepted 1,024
+  cycles after the lookup that found the error must get the repaired word.
+- ``ERR_INJECT[1:0]`` selects code bits, so one set bit gives a corrected
+  error and both bits an uncorrectable one (``ad_error_code_bit1`` rests on
+  this alone). Tests arm it only before a valid SLOT_WRITE, which uses every
+  armed field.
+- ``{bank, row}`` in ``AD_ERR_SLOT`` uses the index widths of the build
+  (4 and 8 bits in the release build, 1 and 6 in the layout build) and names
+  the entry's first row.
+- Completion bit 80 is zero except for a successful HIT_QUERY.
+- A command of more than seven beats completes once as MALFORMED, reason 2.
+  ACL_INSERT on a route table has no stated beat count and is never sent.
+- LOOKUP_CNT counts every lookup whose profile enables the table, with or
+  without banks. An ACL table that is not searched gives ``default_action``.
+- RC counters are cleared by writes only, as the register text says.
+- An unassigned bank reads 0 in ``BANK_MAP``. A write to a read-only register
+  changes nothing, and its response is not checked.
+- HIT registers are compared only when no lookup is in flight, because the
+  stage at which a hit sets its bit is not stated.
+- In the layout build the array registers between the layout size and the
+  release size, and profile words 14 and 15, are never accessed.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - test
+     - module
+     - content
+   * - ``smoke``
+     - ``test_top_smoke``
+     - reset, ID and CONFIG, one profile, a bank moved into R4 and A4,
+       SLOT_WRITE, hits, misses and defaults, counters
+   * - ``fixed_latency``
+     - ``test_top_latency``
+     - 4,000 lookups in consecutive cycles while random SLOT_WRITE,
+       BANK_MOVE and HIT_QUERY commands run and completions are held back
+       70% of the time
+   * - ``commit_alignment``
+     - ``test_top_latency``
+     - a lookup every cycle on one key while its winning entry is written,
+       rewritten and invalidated, for every entry width, with the entry in
+       the last aligned group of its bank, then an empty bank moved ahead of
+       the others and written
+   * - ``table_order``
+     - ``test_top_tables``
+     - copies of one entry in banks of permuted rank in all four tables,
+       removed one by one, an empty bank spliced in at rank 0, lookups that
+       search two tables
+   * - ``keys``
+     - ``test_top_tables``
+     - every ACL byte selector 0 to 63, mutations of each byte source, route
+       keys with fields at the end of the header, /0, /32 and /128,
+       comparator edges including ``lo > hi``, a profile switched 16 times
+       under a lookup every cycle where a mix of old and new fields would
+       give a third answer
+   * - ``malformed``
+     - ``test_top_errors``
+     - every reachable reason code, the lowest of several, early and late
+       TLAST, over-long commands, the two-command sequences of SLOT_WRITE and
+       BANK_MOVE in both orders, state unchanged afterwards, TABLE_MODE raw on
+       a table without banks
+   * - ``hit_bits``
+     - ``test_top_errors``
+     - 160 HIT_QUERY commands against sparse hits, HIT register read and
+       clear, a clear that meets hits, the clear by SLOT_WRITE
+   * - ``ad_errors``
+     - ``test_top_errors``
+     - corrected and uncorrectable associated-data errors on route and ACL
+       entries, counters, ``AD_ERR_SLOT``, interrupt, repair by the refresh
+   * - ``ad_error_code_bit1``
+     - ``test_top_errors``
+     - ``ERR_INJECT[1:0] = 2`` gives a corrected error
+   * - ``registers``
+     - ``test_top_regs``
+     - reset values, read-back of every RW register, partial strobes,
+       unmapped addresses, read-only writes, counters read twice and cleared,
+       a write and a read offered together, LOOKUP_CNT and SEQ read under
+       traffic within the bounds of the AR and R cycles
+   * - ``interrupts``
+     - ``test_top_regs``
+     - IRQ_TEST, IRQ_ENABLE, IRQ_STATUS clear and the ``irq`` level, cause 3
+       from a refused command
+   * - ``reset_in_traffic``
+     - ``test_top_reset``
+     - three resets with lookups, a command burst and held completions in
+       flight, then a request at E3, a register read from E3 and a command
+       after ``init_done``, everything cleared, banks reassigned and found
+       empty
+   * - ``random_seed1``, ``random_seed2``
+     - ``test_top_random``
+     - 3,000 lookups each under random raw-table command streams, 5% request
+       gaps and 50% completion backpressure
+   * - ``random_from_random_state``
+     - ``test_top_random_init``
+     - 2,000 random lookups on a design whose flops start from random values
+   * - ``layout_smoke``, ``layout_random``
+     - ``test_top_layout``
+     - the smoke and random tests on the 2 x 64 build
+
+The model and generator have their own unit tests (``dv/model/test_*.py``
+and ``dv/gen/test_gen.py``), run with pytest.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - point
+     - bins
+   * - ``top.cmd.opcode_x_status``
+     - every opcode and unknown opcodes against OK and MALFORMED, where the
+       opcode can reach the status in raw mode
+   * - ``top.cmd.reason``
+     - reasons 1 to 15 except 14, which needs a live managed rule
+   * - ``top.table.entry_width``
+     - a successful SLOT_WRITE in R4, R6, A4 and A6
+   * - ``top.lookup.table_x_rank``
+     - a winner in each table at rank 0 and at a later rank
+   * - ``top.lookup.two_tables``
+     - one lookup with both a route and an ACL winner
+   * - ``top.commit.boundary``
+     - a SLOT_WRITE commit with lookups ``N - 1`` and ``N`` taken in
+       consecutive cycles, per table
+   * - ``top.commit.bank_move``
+     - the same for a BANK_MOVE commit
+   * - ``top.csr.register_x_access``
+     - reads of every register, writes of every writable one, partial
+       strobes on RW registers, unmapped addresses
+
+Not covered yet
+---------------
+
+- Managed tables and their statuses (TABLE_FULL, KEY_MISSING, SHADOW_ERROR,
+  reason 14) and the update latency targets.
+- The scrub and the shadow store: ``ERR_INJECT[4:2]``, causes 2, 4 and 5,
+  ``SHADOW_ERR_CNT``, ``SHADOW_ERR_SLOT`` and ``REFRESH_DROP_CNT`` beyond
+  their reset value.
+- Sequence numbers past 2\ :sup:`32`.
+- Reads of ``BANK_MAP``, ``VALID_COUNT`` and ``TABLE_MODES`` while commands
+  run.

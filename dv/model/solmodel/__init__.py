@@ -1,0 +1,40 @@
+from .commands import (
+    Command,
+    Completion,
+    acl_delete,
+    acl_insert,
+    bank_move,
+    data_beats,
+    entry_bits,
+    from_bytes,
+    hit_query,
+    route_delete,
+    route_insert,
+    slot_write,
+    table_mode,
+    to_bytes,
+)
+from .keys import Profile, PortRange, acl_key, header_field, range_bits, route_key, table_key
+from .model import (
+    OKAY,
+    SLVERR,
+    REFRESH_BOUND,
+    Answer,
+    ModelError,
+    RegExpect,
+    TcamModel,
+    result_word,
+)
+from .spec import (
+    LAYOUT,
+    LOOKUP_LATENCY,
+    RELEASE,
+    ROWS_PER_ENTRY,
+    Cause,
+    Config,
+    Opcode,
+    Reason,
+    Reg,
+    Status,
+    Table,
+)

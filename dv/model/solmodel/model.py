@@ -1,0 +1,717 @@
+from dataclasses import dataclass, field as dc_field
+from itertools import product
+
+from .commands import Command, Completion, data_beats
+from .keys import PROFILE_WORD_MASKS, PortRange, Profile, acl_key, route_key, table_key
+from .spec import (
+    ACL_TABLES,
+    ID_VALUE,
+    MAX_CMD_BEATS,
+    NUM_IRQ_CAUSES,
+    NUM_PROFILES,
+    NUM_RANGES,
+    PROFILE_WORDS,
+    RELEASE,
+    ROUTE_TABLES,
+    ROWS_PER_ENTRY,
+    ROW_BITS,
+    SEQ_MODULUS,
+    DEST_NONE,
+    Cause,
+    Opcode,
+    Reason,
+    Reg,
+    Status,
+    Table,
+    ones,
+)
+
+OKAY = 0
+SLVERR = 2
+
+# A lookup reads its profile two cycles after acceptance, so a write whose W
+# transfer is in cycle w can reach lookups accepted from cycle w - 2 on.
+PROFILE_READ_LEAD = 2
+
+# The refresh of a faulty associated-data word has no stated bound. Lookups
+# accepted this many cycles after the detecting one must see it repaired.
+REFRESH_BOUND = 1024
+
+IRQ_MASK = ones(NUM_IRQ_CAUSES)
+PROFILE_DATA_WORDS = 14
+READ_ONLY = {
+    Reg.ID,
+    Reg.CONFIG,
+    Reg.STATUS,
+    Reg.SEQ,
+    Reg.TABLE_MODES,
+    Reg.BANK_MAP,
+    Reg.VALID_COUNT,
+    Reg.AD_ERR_SLOT,
+    Reg.SHADOW_ERR_SLOT,
+}
+ERR_INJECT_MASK = 0x1F
+
+
+class ModelError(Exception):
+    """The model was driven out of sequence order."""
+
+
+@dataclass
+class Entry:
+    value: int
+    mask: int
+    data: int
+    rows: int
+    fault: int = 0
+    detected_cycle: int = None
+
+    def matches(self, key):
+        return ((key ^ self.value) & self.mask) == 0
+
+
+@dataclass
+class BankState:
+    assigned: bool = False
+    table: int = 0
+    rank: int = 0
+
+
+@dataclass
+class Winner:
+    table: int
+    bank: int
+    row: int
+    rank: int
+    entry: Entry
+    repaired: bool = False
+    fresh_fault: bool = False
+    maybe_corrected: bool = False
+
+    @property
+    def slot(self):
+        return (self.bank, self.row)
+
+
+@dataclass
+class Answer:
+    result: int
+    route_table: int = None
+    acl_table: int = None
+    route: Winner = None
+    acl: Winner = None
+    config_version: int = 0
+
+    @property
+    def winners(self):
+        return [w for w in (self.route, self.acl) if w is not None]
+
+
+@dataclass
+class ConfigVersion:
+    w_cycle: int
+    b_cycle: int
+    profiles: list
+    ranges: list
+
+
+@dataclass
+class RegExpect:
+    value: int
+    resp: int = OKAY
+    slack: int = 0
+
+    def accepts(self, value, resp):
+        if resp != self.resp:
+            return False
+        return self.value <= value <= self.value + self.slack
+
+
+def result_word(tag, next_hop, action, route_hit, acl_hit, route_error, acl_error):
+    return (
+        (tag & 0xFFFF)
+        | (next_hop & ones(20)) << 16
+        | (action & ones(24)) << 36
+        | int(route_hit) << 60
+        | int(acl_hit) << 61
+        | int(route_error) << 62
+        | int(acl_error) << 63
+    )
+
+
+@dataclass
+class Counters:
+    lookup: list = dc_field(default_factory=lambda: [0] * 4)
+    hit: list = dc_field(default_factory=lambda: [0] * 4)
+    update: list = dc_field(default_factory=lambda: [0] * 4)
+    ad_corr: int = 0
+    ad_corr_maybe: int = 0
+    ad_uncorr: int = 0
+    cmd_err: int = 0
+    shadow_err: int = 0
+    refresh_drop: int = 0
+
+
+class TcamModel:
+    """Transaction-level model of the lookup block, driven in sequence order."""
+
+    def __init__(self, config=RELEASE):
+        self.config = config
+        self.reset()
+
+    # RESET
+
+    def reset(self):
+        cfg = self.config
+        self.banks = [BankState() for _ in range(cfg.num_banks)]
+        self.entries = [dict() for _ in range(cfg.num_banks)]
+        self.managed = [False] * 4
+        self.hit_bits = bytearray(cfg.total_rows)
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.err_inject = 0
+        self.counters = Counters()
+        self.ad_err_slot = 0
+        self.shadow_err_slot = 0
+        self.next_seq = 0
+        self.last_commit = 0
+        self.history = []
+        self.config_log = [
+            ConfigVersion(
+                w_cycle=-(1 << 62),
+                b_cycle=-(1 << 62),
+                profiles=[[0] * PROFILE_WORDS for _ in range(NUM_PROFILES)],
+                ranges=[0] * NUM_RANGES,
+            )
+        ]
+        self._order = {}
+
+    # TABLE STATE
+
+    def table_banks(self, table):
+        owned = [b for b, state in enumerate(self.banks) if state.assigned and state.table == table]
+        return sorted(owned, key=lambda b: self.banks[b].rank)
+
+    def table_order(self, table):
+        """Valid entries of a table in table order."""
+        if table not in self._order:
+            order = []
+            for bank in self.table_banks(table):
+                for row in sorted(self.entries[bank]):
+                    order.append((bank, row, self.entries[bank][row]))
+            self._order[table] = order
+        return self._order[table]
+
+    def valid_rows(self, bank):
+        return sum(entry.rows for entry in self.entries[bank].values())
+
+    def flat_row(self, bank, row):
+        return bank * self.config.bank_rows + row
+
+    def entry_at(self, bank, row):
+        return self.entries[bank].get(row)
+
+    def _touch(self):
+        self._order = {}
+
+    # LOOKUPS
+
+    def config_candidates(self, cycle):
+        """Profile and range versions a lookup accepted in this cycle may use."""
+        low = 0
+        high = 0
+        for index, version in enumerate(self.config_log):
+            if version.b_cycle < cycle:
+                low = index
+            if version.w_cycle - PROFILE_READ_LEAD <= cycle:
+                high = index
+        return list(range(low, max(low, high) + 1))
+
+    def _search(self, table, key):
+        for bank, row, entry in self.table_order(table):
+            if entry.matches(key):
+                return Winner(table=table, bank=bank, row=row, rank=self.banks[bank].rank, entry=entry)
+        return None
+
+    def _winner_variants(self, winner, cycle):
+        if winner is None or winner.entry.fault == 0:
+            return [winner]
+        entry = winner.entry
+        if entry.detected_cycle is None:
+            return [Winner(**{**winner.__dict__, "fresh_fault": True})]
+        if cycle >= entry.detected_cycle + REFRESH_BOUND:
+            return [Winner(**{**winner.__dict__, "repaired": True})]
+        if entry.fault == 1:
+            # A corrected word gives the same result before and after its refresh.
+            return [Winner(**{**winner.__dict__, "maybe_corrected": True})]
+        return [
+            Winner(**{**winner.__dict__}),
+            Winner(**{**winner.__dict__, "repaired": True}),
+        ]
+
+    @staticmethod
+    def _winner_output(winner, bits):
+        """Data, hit and error flag that one winner gives the result."""
+        if winner is None:
+            return None, False, False
+        entry = winner.entry
+        faulty = entry.fault != 0 and not winner.repaired
+        if faulty and entry.fault >= 2:
+            return 0, True, True
+        return entry.data & ones(bits), True, False
+
+    def answers(self, cycle, header, tuser):
+        """Every answer the specification allows for a lookup accepted in this cycle."""
+        profile_number = tuser & 0xF
+        tag = (tuser >> 4) & 0xFFFF
+        found = []
+        seen = set()
+        for version_index in self.config_candidates(cycle):
+            version = self.config_log[version_index]
+            profile = Profile.from_words(version.profiles[profile_number])
+            ranges = [PortRange.from_word(w) for w in version.ranges]
+            route_value = route_key(header, profile)
+            acl_value = acl_key(header, profile_number, profile, ranges)
+            route_table = profile.route_table
+            acl_table = profile.acl_table
+            route = None
+            acl = None
+            if route_table is not None:
+                route = self._search(route_table, table_key(route_table, route_value, acl_value))
+            if acl_table is not None:
+                acl = self._search(acl_table, table_key(acl_table, route_value, acl_value))
+            for route_variant, acl_variant in product(
+                self._winner_variants(route, cycle), self._winner_variants(acl, cycle)
+            ):
+                next_hop, route_hit, route_error = self._winner_output(route_variant, 20)
+                action, acl_hit, acl_error = self._winner_output(acl_variant, 24)
+                if next_hop is None:
+                    next_hop = profile.default_next_hop
+                if action is None:
+                    action = profile.default_action
+                result = result_word(tag, next_hop, action, route_hit, acl_hit, route_error, acl_error)
+                if result in seen:
+                    continue
+                seen.add(result)
+                found.append(
+                    Answer(
+                        result=result,
+                        route_table=route_table,
+                        acl_table=acl_table,
+                        route=route_variant,
+                        acl=acl_variant,
+                        config_version=version_index,
+                    )
+                )
+        return found
+
+    def accept_lookup(self, seq, cycle, answer):
+        """Apply the side effects of the answer the block gave for lookup seq."""
+        if seq != self.next_seq:
+            raise ModelError(f"lookup {seq} evaluated out of order (expected {self.next_seq})")
+        self.next_seq += 1
+        for table in (answer.route_table, answer.acl_table):
+            if table is not None:
+                self.counters.lookup[table] = (self.counters.lookup[table] + 1) & ones(32)
+        for winner in answer.winners:
+            table = winner.table
+            self.counters.hit[table] = (self.counters.hit[table] + 1) & ones(32)
+            self.hit_bits[self.flat_row(winner.bank, winner.row)] = 1
+            entry = winner.entry
+            if winner.repaired:
+                entry.fault = 0
+                entry.detected_cycle = None
+            elif winner.fresh_fault:
+                entry.detected_cycle = cycle
+                self.ad_err_slot = (1 << 31) | self.config.slot_id(winner.bank, winner.row)
+                if entry.fault == 1:
+                    self.counters.ad_corr += 1
+                    self.irq_status |= 1 << Cause.AD_CORRECTED
+                else:
+                    self.counters.ad_uncorr += 1
+                    self.irq_status |= 1 << Cause.AD_UNCORRECTABLE
+            elif winner.maybe_corrected:
+                self.counters.ad_corr_maybe += 1
+            elif entry.fault >= 2:
+                self.counters.ad_uncorr += 1
+                self.ad_err_slot = (1 << 31) | self.config.slot_id(winner.bank, winner.row)
+
+    # COMMANDS
+
+    def expected_beats(self, command):
+        opcode = command.opcode
+        if opcode in (Opcode.ROUTE_INSERT, Opcode.ROUTE_DELETE, Opcode.HIT_QUERY):
+            return 2
+        if opcode in (Opcode.ACL_DELETE, Opcode.BANK_MOVE, Opcode.TABLE_MODE):
+            return 1
+        if opcode == Opcode.SLOT_WRITE:
+            return 1 + 2 * data_beats(command.table)
+        if opcode == Opcode.ACL_INSERT and command.table in ACL_TABLES:
+            return 1 + 2 * data_beats(command.table)
+        # ACL_INSERT on a route table has no stated beat count, so only reason 3 is checked.
+        return None
+
+    def _slot_reasons(self, command):
+        cfg = self.config
+        rows = ROWS_PER_ENTRY[command.table]
+        if command.bank >= cfg.num_banks or command.row >= cfg.bank_rows or command.row % rows:
+            return [Reason.SLOT_RANGE]
+        return []
+
+    def format_reasons(self, command):
+        """Checks on the command alone."""
+        opcode = command.opcode
+        if opcode not in set(Opcode):
+            return [Reason.UNKNOWN_OPCODE]
+        reasons = []
+        expected = self.expected_beats(command)
+        if len(command.beats) > MAX_CMD_BEATS or (
+            expected is not None and len(command.beats) != expected
+        ):
+            reasons.append(Reason.BEAT_COUNT)
+        table = command.table
+        if opcode in (Opcode.ROUTE_INSERT, Opcode.ROUTE_DELETE):
+            if table not in ROUTE_TABLES:
+                reasons.append(Reason.TABLE_KIND)
+            else:
+                address_bits = 32 if table == Table.R4 else 128
+                length = command.prefix_length
+                address = (command.beats[1] if len(command.beats) > 1 else 0) & ones(address_bits)
+                if length > address_bits:
+                    reasons.append(Reason.PREFIX_LENGTH)
+                elif address & ones(address_bits - length):
+                    reasons.append(Reason.ADDRESS_PAST_PREFIX)
+        if opcode in (Opcode.ACL_INSERT, Opcode.ACL_DELETE) and table not in ACL_TABLES:
+            reasons.append(Reason.TABLE_KIND)
+        if opcode == Opcode.ACL_INSERT and table in ACL_TABLES:
+            value, mask = command.ternary()
+            if value & ~mask:
+                reasons.append(Reason.VALUE_UNDER_DONT_CARE)
+            if command.rule_class > 63:
+                reasons.append(Reason.CLASS_RANGE)
+        if opcode == Opcode.SLOT_WRITE:
+            value, mask = command.ternary()
+            if command.valid and value & ~mask:
+                reasons.append(Reason.VALUE_UNDER_DONT_CARE)
+            reasons += self._slot_reasons(command)
+        if opcode == Opcode.HIT_QUERY and not self.managed[table]:
+            reasons += self._slot_reasons(command)
+        if opcode == Opcode.BANK_MOVE:
+            if command.bank >= self.config.num_banks:
+                reasons.append(Reason.SLOT_RANGE)
+            if command.destination > DEST_NONE:
+                reasons.append(Reason.DESTINATION_RANGE)
+        if opcode == Opcode.TABLE_MODE and command.managed:
+            reasons.append(Reason.MANAGED_UNAVAILABLE)
+        return reasons
+
+    def state_reasons(self, command):
+        """Checks against the state left by every earlier command."""
+        opcode = command.opcode
+        table = command.table
+        reasons = []
+        if opcode in (Opcode.SLOT_WRITE, Opcode.HIT_QUERY):
+            if opcode == Opcode.SLOT_WRITE and self.managed[table]:
+                reasons.append(Reason.TABLE_MODE)
+            if command.bank < self.config.num_banks:
+                state = self.banks[command.bank]
+                if not state.assigned or state.table != table:
+                    reasons.append(Reason.BANK_OWNER)
+        if opcode in (
+            Opcode.ROUTE_INSERT,
+            Opcode.ROUTE_DELETE,
+            Opcode.ACL_INSERT,
+            Opcode.ACL_DELETE,
+        ) and not self.managed[table]:
+            reasons.append(Reason.TABLE_MODE)
+        if opcode == Opcode.BANK_MOVE and command.bank < self.config.num_banks:
+            if self.valid_rows(command.bank):
+                reasons.append(Reason.BANK_NOT_EMPTY)
+        if opcode == Opcode.TABLE_MODE and self.table_banks(table):
+            reasons.append(Reason.TABLE_OWNS_BANKS)
+        return reasons
+
+    def check_command(self, beats):
+        """Lowest failing reason of a command, or 0, against the present state."""
+        command = Command(list(beats))
+        reasons = self.format_reasons(command) + self.state_reasons(command)
+        return min(reasons) if reasons else 0
+
+    def command(self, beats, commit_seq):
+        """Execute one command at its commit number and predict its completion."""
+        if commit_seq < self.last_commit:
+            raise ModelError(f"commit {commit_seq} below the previous {self.last_commit}")
+        if self.next_seq != commit_seq:
+            raise ModelError(
+                f"command committed at {commit_seq} but lookups are evaluated up to {self.next_seq}"
+            )
+        self.last_commit = commit_seq
+        command = Command(list(beats))
+        opcode = command.opcode if command.beats else 0
+        reason = self.check_command(beats)
+        hit = 0
+        if reason:
+            status = Status.MALFORMED
+        else:
+            status = Status.OK
+            if opcode == Opcode.SLOT_WRITE:
+                self._slot_write(command)
+            elif opcode == Opcode.BANK_MOVE:
+                self._bank_move(command)
+            elif opcode == Opcode.HIT_QUERY:
+                hit = self._hit_query(command)
+        if status != Status.OK:
+            self.counters.cmd_err = (self.counters.cmd_err + 1) & ones(32)
+            self.irq_status |= 1 << Cause.COMMAND_ERROR
+        elif opcode == Opcode.SLOT_WRITE:
+            table = command.table
+            self.counters.update[table] = (self.counters.update[table] + 1) & ones(32)
+        completion = Completion(
+            opcode=opcode,
+            status=status,
+            tag=command.tag,
+            commit_seq=commit_seq,
+            moves=0,
+            hit=hit,
+            detail=reason,
+        )
+        self.history.append((commit_seq, list(beats), completion))
+        return completion
+
+    def _slot_write(self, command):
+        bank = command.bank
+        row = command.row
+        rows = ROWS_PER_ENTRY[command.table]
+        if command.valid:
+            value, mask = command.ternary()
+            code_errors = min(self.err_inject & 0x3, 2)
+            self.entries[bank][row] = Entry(
+                value=value, mask=mask, data=command.data, rows=rows, fault=code_errors
+            )
+        else:
+            self.entries[bank].pop(row, None)
+        # The write uses up every armed injection field.
+        self.err_inject = 0
+        self.hit_bits[self.flat_row(bank, row)] = 0
+        self._touch()
+
+    def _bank_move(self, command):
+        bank = command.bank
+        state = self.banks[bank]
+        if state.assigned:
+            old_table = state.table
+            for other in self.table_banks(old_table):
+                if self.banks[other].rank > state.rank:
+                    self.banks[other].rank -= 1
+            state.assigned = False
+            state.table = 0
+            state.rank = 0
+        destination = command.destination
+        if destination != DEST_NONE:
+            owned = self.table_banks(destination)
+            rank = min(command.rank, len(owned))
+            for other in owned:
+                if self.banks[other].rank >= rank:
+                    self.banks[other].rank += 1
+            state.assigned = True
+            state.table = destination
+            state.rank = rank
+        self._touch()
+
+    def _hit_query(self, command):
+        index = self.flat_row(command.bank, command.row)
+        bit = self.hit_bits[index]
+        if command.clear:
+            self.hit_bits[index] = 0
+        return bit
+
+    # REGISTERS
+
+    def register_at(self, addr):
+        """Name and index of a mapped register, None when unmapped, '?' when unstated."""
+        cfg = self.config
+        fixed = {
+            Reg.ID,
+            Reg.CONFIG,
+            Reg.STATUS,
+            Reg.SEQ,
+            Reg.IRQ_STATUS,
+            Reg.IRQ_ENABLE,
+            Reg.IRQ_TEST,
+            Reg.ERR_INJECT,
+            Reg.TABLE_MODES,
+            Reg.AD_CORR_CNT,
+            Reg.AD_UNCORR_CNT,
+            Reg.CMD_ERR_CNT,
+            Reg.SHADOW_ERR_CNT,
+            Reg.AD_ERR_SLOT,
+            Reg.SHADOW_ERR_SLOT,
+            Reg.REFRESH_DROP_CNT,
+        }
+        if addr % 4:
+            return "?", 0
+        if addr in fixed:
+            return Reg(addr), 0
+        if 0x0040 <= addr < 0x0040 + 4 * RELEASE.bank_map_words:
+            index = (addr - 0x0040) // 4
+            return (Reg.BANK_MAP, index) if index < cfg.bank_map_words else ("?", 0)
+        if 0x0080 <= addr < 0x0080 + 4 * RELEASE.num_banks:
+            index = (addr - 0x0080) // 4
+            return (Reg.VALID_COUNT, index) if index < cfg.num_banks else ("?", 0)
+        if 0x0100 <= addr < 0x0140:
+            table, offset = divmod(addr - 0x0100, 16)
+            kinds = {0: Reg.LOOKUP_CNT, 4: Reg.HIT_CNT, 8: Reg.UPDATE_CNT}
+            return (kinds[offset], table) if offset in kinds else (None, 0)
+        if 0x0200 <= addr < 0x0280:
+            return Reg.RANGE, (addr - 0x0200) // 4
+        if 0x0400 <= addr < 0x0800:
+            index = (addr - 0x0400) // 4
+            if index % PROFILE_WORDS >= PROFILE_DATA_WORDS:
+                return "?", 0
+            return Reg.PROFILE, index
+        if 0x1000 <= addr < 0x1000 + 4 * cfg.hit_words:
+            return Reg.HIT, (addr - 0x1000) // 4
+        if 0x1000 <= addr < 0x1000 + 4 * RELEASE.hit_words:
+            return "?", 0
+        return None, 0
+
+    def is_mapped(self, addr):
+        """True, False, or None where the specification leaves it open."""
+        name, _ = self.register_at(addr)
+        if name == "?":
+            return None
+        return name is not None
+
+    @property
+    def profiles(self):
+        return self.config_log[-1].profiles
+
+    @property
+    def ranges(self):
+        return self.config_log[-1].ranges
+
+    @property
+    def irq(self):
+        return bool(self.irq_status & self.irq_enable)
+
+    def bank_map_word(self, index):
+        word = 0
+        for i in range(4):
+            bank = 4 * index + i
+            if bank >= self.config.num_banks:
+                continue
+            state = self.banks[bank]
+            if state.assigned:
+                byte = 0x80 | (state.table & 3) << 5 | (state.rank & 0xF)
+                word |= byte << (8 * i)
+        return word
+
+    def hit_word(self, index):
+        word = 0
+        for j in range(32):
+            word |= self.hit_bits[32 * index + j] << j
+        return word
+
+    def read_register(self, addr, seq=None):
+        """Expected read of a register in a quiet cycle (no lookup or command in flight)."""
+        name, index = self.register_at(addr)
+        if name == "?":
+            raise ModelError(f"register 0x{addr:04x} is not defined for this build")
+        if name is None:
+            return RegExpect(0, SLVERR)
+        counters = self.counters
+        values = {
+            Reg.ID: lambda: ID_VALUE,
+            Reg.CONFIG: lambda: self.config.config_word,
+            Reg.STATUS: lambda: 1,
+            Reg.SEQ: lambda: (self.next_seq if seq is None else seq) % SEQ_MODULUS,
+            Reg.IRQ_STATUS: lambda: self.irq_status,
+            Reg.IRQ_ENABLE: lambda: self.irq_enable,
+            Reg.ERR_INJECT: lambda: self.err_inject,
+            Reg.TABLE_MODES: lambda: sum(int(m) << t for t, m in enumerate(self.managed)),
+            Reg.BANK_MAP: lambda: self.bank_map_word(index),
+            Reg.VALID_COUNT: lambda: self.valid_rows(index),
+            Reg.LOOKUP_CNT: lambda: counters.lookup[index],
+            Reg.HIT_CNT: lambda: counters.hit[index],
+            Reg.UPDATE_CNT: lambda: counters.update[index],
+            Reg.AD_CORR_CNT: lambda: counters.ad_corr,
+            Reg.AD_UNCORR_CNT: lambda: counters.ad_uncorr,
+            Reg.CMD_ERR_CNT: lambda: counters.cmd_err,
+            Reg.SHADOW_ERR_CNT: lambda: counters.shadow_err,
+            Reg.AD_ERR_SLOT: lambda: self.ad_err_slot,
+            Reg.SHADOW_ERR_SLOT: lambda: self.shadow_err_slot,
+            Reg.REFRESH_DROP_CNT: lambda: counters.refresh_drop,
+            Reg.RANGE: lambda: self.ranges[index],
+            Reg.PROFILE: lambda: self.profiles[index // PROFILE_WORDS][index % PROFILE_WORDS],
+            Reg.HIT: lambda: self.hit_word(index),
+        }
+        if name == Reg.IRQ_TEST:
+            raise ModelError("IRQ_TEST is write-only and its read value is not stated")
+        slack = counters.ad_corr_maybe if name == Reg.AD_CORR_CNT else 0
+        return RegExpect(values[name](), OKAY, slack)
+
+    def write_register(self, addr, data, strb=0xF, w_cycle=0, b_cycle=0):
+        """Apply a register write and return the expected response."""
+        name, index = self.register_at(addr)
+        if name == "?":
+            raise ModelError(f"register 0x{addr:04x} is not defined for this build")
+        if name is None or strb != 0xF:
+            return SLVERR
+        counters = self.counters
+        if name in READ_ONLY:
+            # The write is ignored, and its response is not stated.
+            return None
+        if name == Reg.IRQ_STATUS:
+            self.irq_status &= ~data & IRQ_MASK
+        elif name == Reg.IRQ_ENABLE:
+            self.irq_enable = data & IRQ_MASK
+        elif name == Reg.IRQ_TEST:
+            self.irq_status |= data & IRQ_MASK
+        elif name == Reg.ERR_INJECT:
+            self.err_inject = data & ERR_INJECT_MASK
+        elif name == Reg.LOOKUP_CNT:
+            counters.lookup[index] = 0
+        elif name == Reg.HIT_CNT:
+            counters.hit[index] = 0
+        elif name == Reg.UPDATE_CNT:
+            counters.update[index] = 0
+        elif name == Reg.AD_CORR_CNT:
+            counters.ad_corr = 0
+            counters.ad_corr_maybe = 0
+        elif name == Reg.AD_UNCORR_CNT:
+            counters.ad_uncorr = 0
+        elif name == Reg.CMD_ERR_CNT:
+            counters.cmd_err = 0
+        elif name == Reg.SHADOW_ERR_CNT:
+            counters.shadow_err = 0
+        elif name == Reg.REFRESH_DROP_CNT:
+            counters.refresh_drop = 0
+        elif name in (Reg.RANGE, Reg.PROFILE):
+            last = self.config_log[-1]
+            profiles = [list(words) for words in last.profiles]
+            ranges = list(last.ranges)
+            if name == Reg.RANGE:
+                ranges[index] = data & ones(32)
+            else:
+                profile, word = divmod(index, PROFILE_WORDS)
+                profiles[profile][word] = data & PROFILE_WORD_MASKS[word]
+            self.config_log.append(ConfigVersion(w_cycle, b_cycle, profiles, ranges))
+        elif name == Reg.HIT:
+            for j in range(32):
+                if data >> j & 1:
+                    self.hit_bits[32 * index + j] = 0
+        return OKAY
+
+    # CONVENIENCE
+
+    def set_profile(self, number, profile, cycle=0):
+        for word, value in enumerate(profile.to_words()[:PROFILE_DATA_WORDS]):
+            self.write_register(0x0400 + 64 * number + 4 * word, value, 0xF, cycle, cycle)
+
+    def set_range(self, index, port_range, cycle=0):
+        self.write_register(0x0200 + 4 * index, port_range.to_word(), 0xF, cycle, cycle)
+
+    def entry_rows(self, table, value):
+        """Split an entry value into its rows, first row first."""
+        rows = ROWS_PER_ENTRY[Table(table)]
+        return [(value >> (ROW_BITS * (rows - 1 - i))) & ones(ROW_BITS) for i in range(rows)]

@@ -1,0 +1,184 @@
+from dataclasses import dataclass
+from enum import IntEnum
+
+ROW_BITS = 80
+ROUTE_KEY_BITS = 160
+ACL_KEY_BITS = 320
+HEADER_BYTES = 32
+ACL_KEY_BYTES = 40
+LOOKUP_LATENCY = 16
+SEQ_MODULUS = 1 << 32
+CMD_BEAT_BITS = 128
+MAX_CMD_BEATS = 7
+AD_BITS = 24
+NEXT_HOP_BITS = 20
+NUM_PROFILES = 16
+PROFILE_WORDS = 16
+NUM_RANGES = 32
+NUM_IRQ_CAUSES = 6
+ID_VALUE = 0x534F4C54
+
+
+class Table(IntEnum):
+    R4 = 0
+    R6 = 1
+    A4 = 2
+    A6 = 3
+
+
+ROWS_PER_ENTRY = {Table.R4: 1, Table.R6: 2, Table.A4: 2, Table.A6: 4}
+ROUTE_TABLES = (Table.R4, Table.R6)
+ACL_TABLES = (Table.A4, Table.A6)
+DEST_NONE = 4
+
+
+class Opcode(IntEnum):
+    ROUTE_INSERT = 0x01
+    ROUTE_DELETE = 0x02
+    ACL_INSERT = 0x03
+    ACL_DELETE = 0x04
+    SLOT_WRITE = 0x05
+    BANK_MOVE = 0x06
+    TABLE_MODE = 0x07
+    HIT_QUERY = 0x08
+
+
+class Status(IntEnum):
+    OK = 0x00
+    TABLE_FULL = 0x01
+    KEY_MISSING = 0x02
+    MALFORMED = 0x03
+    SHADOW_ERROR = 0x04
+
+
+class Reason(IntEnum):
+    UNKNOWN_OPCODE = 1
+    BEAT_COUNT = 2
+    TABLE_KIND = 3
+    PREFIX_LENGTH = 4
+    ADDRESS_PAST_PREFIX = 5
+    VALUE_UNDER_DONT_CARE = 6
+    CLASS_RANGE = 7
+    SLOT_RANGE = 8
+    DESTINATION_RANGE = 9
+    TABLE_MODE = 10
+    BANK_OWNER = 11
+    BANK_NOT_EMPTY = 12
+    TABLE_OWNS_BANKS = 13
+    RULE_CLASS = 14
+    MANAGED_UNAVAILABLE = 15
+
+
+class Cause(IntEnum):
+    AD_CORRECTED = 0
+    AD_UNCORRECTABLE = 1
+    SHADOW_UNCORRECTABLE = 2
+    COMMAND_ERROR = 3
+    SCRUB_PARITY = 4
+    SCRUB_SHADOW_CORRECTED = 5
+
+
+class Reg(IntEnum):
+    ID = 0x0000
+    CONFIG = 0x0004
+    STATUS = 0x0008
+    SEQ = 0x000C
+    IRQ_STATUS = 0x0010
+    IRQ_ENABLE = 0x0014
+    IRQ_TEST = 0x0018
+    ERR_INJECT = 0x001C
+    TABLE_MODES = 0x0020
+    BANK_MAP = 0x0040
+    VALID_COUNT = 0x0080
+    LOOKUP_CNT = 0x0100
+    HIT_CNT = 0x0104
+    UPDATE_CNT = 0x0108
+    AD_CORR_CNT = 0x0140
+    AD_UNCORR_CNT = 0x0144
+    CMD_ERR_CNT = 0x0148
+    SHADOW_ERR_CNT = 0x014C
+    AD_ERR_SLOT = 0x0150
+    SHADOW_ERR_SLOT = 0x0154
+    REFRESH_DROP_CNT = 0x0158
+    RANGE = 0x0200
+    PROFILE = 0x0400
+    HIT = 0x1000
+
+
+COUNTER_STRIDE = 16
+PROFILE_STRIDE = 64
+
+
+def range_addr(index):
+    return Reg.RANGE + 4 * index
+
+
+def profile_addr(profile, word):
+    return Reg.PROFILE + PROFILE_STRIDE * profile + 4 * word
+
+
+def bank_map_addr(word):
+    return Reg.BANK_MAP + 4 * word
+
+
+def valid_count_addr(bank):
+    return Reg.VALID_COUNT + 4 * bank
+
+
+def hit_addr(word):
+    return Reg.HIT + 4 * word
+
+
+def lookup_cnt_addr(table):
+    return Reg.LOOKUP_CNT + COUNTER_STRIDE * table
+
+
+def hit_cnt_addr(table):
+    return Reg.HIT_CNT + COUNTER_STRIDE * table
+
+
+def update_cnt_addr(table):
+    return Reg.UPDATE_CNT + COUNTER_STRIDE * table
+
+
+@dataclass(frozen=True)
+class Config:
+    num_banks: int
+    bank_rows: int
+    row_bits: int = ROW_BITS
+
+    @property
+    def total_rows(self):
+        return self.num_banks * self.bank_rows
+
+    @property
+    def hit_words(self):
+        return self.total_rows // 32
+
+    @property
+    def bank_map_words(self):
+        return (self.num_banks + 3) // 4
+
+    @property
+    def config_word(self):
+        return self.num_banks | (self.bank_rows << 8) | (self.row_bits << 24)
+
+    @property
+    def row_index_bits(self):
+        return (self.bank_rows - 1).bit_length()
+
+    def slot_id(self, bank, row):
+        """Bank in [15:8] and row in [7:0], as the error registers report them."""
+        return (bank << 8) | row
+
+
+RELEASE = Config(num_banks=16, bank_rows=256)
+LAYOUT = Config(num_banks=2, bank_rows=64)
+
+
+def field(value, high, low):
+    return (value >> low) & ((1 << (high - low + 1)) - 1)
+
+
+def ones(width):
+    return (1 << width) - 1

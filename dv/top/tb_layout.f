@@ -1,0 +1,2 @@
+-F ../../rtl/sol_tcam_layout.f
+-F ../../rtl/sol_tcam_chk.f

@@ -1,0 +1,720 @@
+import logging
+import random
+import sys
+import warnings
+from collections import deque
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotbext.axi import (
+    AxiLiteBus,
+    AxiLiteMaster,
+    AxiStreamBus,
+    AxiStreamFrame,
+    AxiStreamSink,
+    AxiStreamSource,
+)
+
+# The model and generator packages sit beside this folder. Test modules
+# import this file before them so that both are on the path.
+DV = Path(__file__).resolve().parent.parent
+for package_dir in ("model", "gen"):
+    if str(DV / package_dir) not in sys.path:
+        sys.path.insert(0, str(DV / package_dir))
+
+from solmodel import (  # noqa: E402
+    LOOKUP_LATENCY,
+    RELEASE,
+    Completion,
+    ModelError,
+    Opcode,
+    Status,
+    Table,
+    TcamModel,
+    to_bytes,
+)
+from solmodel.commands import Command  # noqa: E402
+from solgen import RawTables, standard_profiles, standard_ranges  # noqa: E402
+from solmodel.model import OKAY  # noqa: E402
+from solmodel.spec import Reg  # noqa: E402
+
+import tcam_coverage as coverage  # noqa: E402
+
+CLOCK_NS = 2.5
+FOREVER = 1 << 62
+INIT_BOUND = 4096
+RELEASE_OFFSET_NS = 0.3
+
+READY_VALID_OUTPUTS = (
+    "s_axis_req_tready",
+    "s_axis_cmd_tready",
+    "m_axis_res_tvalid",
+    "m_axis_cpl_tvalid",
+    "s_axil_awready",
+    "s_axil_wready",
+    "s_axil_arready",
+    "s_axil_bvalid",
+    "s_axil_rvalid",
+)
+
+# Writes the model can place while lookups and commands run. A HIT clear is
+# exact only while the entry keeps being hit, because the stage that sets a
+# hit bit is not stated.
+TRAFFIC_SAFE_WRITES = {Reg.PROFILE, Reg.RANGE, Reg.IRQ_ENABLE, Reg.HIT}
+
+
+class TestbenchError(AssertionError):
+    pass
+
+
+def random_pause(rng, busy):
+    """Pause pattern for a stream port, busy being the fraction of paused cycles."""
+    while True:
+        yield rng.random() < busy
+
+
+@dataclass
+class LookupRecord:
+    seq: int
+    cycle: int
+    header: int
+    tuser: int
+    result: int = None
+    result_cycle: int = None
+    missing: bool = False
+    answer: object = None
+
+    @property
+    def known(self):
+        return self.result is not None or self.missing
+
+
+@dataclass
+class CommandRecord:
+    beats: list
+    accept_cycle: int = None
+    results_before: int = 0
+    accepted_when_valid: int = None
+    raw: int = None
+    cpl_cycle: int = None
+    seen: Completion = None
+    predicted: Completion = None
+    dropped: bool = False
+    done: Event = field(default_factory=Event)
+
+
+@dataclass
+class RegisterWrite:
+    addr: int
+    data: int
+    strb: int
+    w_cycle: int
+    expected_resp: int = None
+    version: object = None
+    b_cycle: int = None
+    resp: int = None
+
+
+@dataclass
+class RegisterRead:
+    addr: int
+    ar_cycle: int
+    r_cycle: int = None
+    data: int = None
+    resp: int = None
+
+
+def register_name(model, addr):
+    name, _ = model.register_at(addr & ~3)
+    if name is None:
+        return "UNMAPPED"
+    if name == "?":
+        return None
+    return Reg(name).name
+
+
+class TcamEnv:
+    """Drivers, monitors and scoreboard around sol_tcam_top."""
+
+    def __init__(self, dut, seed=1, config=RELEASE):
+        self.dut = dut
+        self.log = logging.getLogger("cocotb.tb")
+        self.config = config
+        self.rng = random.Random(seed)
+        self.model = TcamModel(self.config)
+        self.cycle = 0
+        self.errors = []
+        self.error_event = Event()
+        self.post_reset = -1
+        self.e3_cycle = None
+
+        # Power-on reset: a falling edge on rst_n, so that flops which start
+        # from random values see their asynchronous reset
+        dut.rst_n.value = 1
+        cocotb.start_soon(self._power_on_reset())
+        Clock(dut.clk, CLOCK_NS, unit="ns").start()
+        for port in ("s_axis_req", "s_axis_cmd", "m_axis_cpl", "s_axil"):
+            logging.getLogger(f"cocotb.{dut._name}.{port}").setLevel(logging.WARNING)
+        warnings.filterwarnings("ignore", category=DeprecationWarning, module=r"cocotbext\..*")
+        self.req_source = AxiStreamSource(
+            AxiStreamBus.from_prefix(dut, "s_axis_req"), dut.clk, dut.rst_n, reset_active_level=False
+        )
+        self.cmd_source = AxiStreamSource(
+            AxiStreamBus.from_prefix(dut, "s_axis_cmd"), dut.clk, dut.rst_n, reset_active_level=False
+        )
+        self.cpl_sink = AxiStreamSink(
+            AxiStreamBus.from_prefix(dut, "m_axis_cpl"), dut.clk, dut.rst_n, reset_active_level=False
+        )
+        self.axil = AxiLiteMaster(
+            AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n, reset_active_level=False
+        )
+
+        self._clear_state()
+        self.traffic_task = None
+        cocotb.start_soon(self._sampler())
+
+    # STATE
+
+    def _clear_state(self):
+        self.lookups = []
+        self.inflight = deque()
+        self.results_known = 0
+        self.sent_commands = deque()
+        self.cmd_beats = []
+        self.cmd_inflight = deque()
+        self.cmd_done = deque()
+        self.last_commit = 0
+        self.cpl_valid_count = None
+        self.aw_queue = deque()
+        self.w_queue = deque()
+        self.b_queue = deque()
+        self.ar_queue = deque()
+        self.reads = []
+        self.writes = []
+
+    @property
+    def req_count(self):
+        return len(self.lookups)
+
+    def error(self, message):
+        text = f"cycle {self.cycle}: {message}"
+        self.errors.append(text)
+        if len(self.errors) <= 30:
+            self.log.error(text)
+        self.error_event.set()
+
+    def raise_errors(self):
+        if self.errors:
+            shown = "\n".join(self.errors[:10])
+            raise TestbenchError(f"{len(self.errors)} check(s) failed, first ones:\n{shown}")
+
+    # SAMPLING
+
+    @staticmethod
+    def level(signal):
+        try:
+            return int(signal.value)
+        except ValueError:
+            return None
+
+    def _control(self, name):
+        value = self.level(getattr(self.dut, name))
+        if value is None:
+            self.error(f"{name} is not 0 or 1")
+        return value
+
+    async def _sampler(self):
+        falling = FallingEdge(self.dut.clk)
+        read_only = ReadOnly()
+        while True:
+            await falling
+            await read_only
+            try:
+                self._sample()
+            except ModelError as exc:
+                self.error(f"model driven out of order: {exc}")
+            self.cycle += 1
+
+    def _sample(self):
+        dut = self.dut
+        if self.level(dut.rst_n) != 1:
+            self.post_reset = -1
+            # Before the first rising edge a design that starts from random
+            # values has not yet applied its reset
+            if self.cycle > 0:
+                self._check_outputs_low("during reset")
+            return
+        self.post_reset += 1
+        if self.post_reset == 3:
+            self.e3_cycle = self.cycle
+        if self.post_reset < 3:
+            self._check_outputs_low("before E3")
+            return
+
+        req_ready = self._control("s_axis_req_tready")
+        if req_ready != 1:
+            self.error(f"s_axis_req_tready low {self.post_reset - 3} cycles after E3")
+        if self._control("s_axis_req_tvalid") and req_ready:
+            record = LookupRecord(
+                seq=self.req_count,
+                cycle=self.cycle,
+                header=int(dut.s_axis_req_tdata.value),
+                tuser=int(dut.s_axis_req_tuser.value),
+            )
+            self.lookups.append(record)
+            self.inflight.append(record)
+
+        self._sample_result()
+        self._sample_commands()
+        self._sample_registers()
+        while not self.cpl_sink.empty():
+            self.cpl_sink.recv_nowait()
+        self._score()
+
+    def _check_outputs_low(self, when):
+        for name in READY_VALID_OUTPUTS:
+            if self.level(getattr(self.dut, name)) != 0:
+                self.error(f"{name} not low {when}")
+
+    def _sample_result(self):
+        valid = self._control("m_axis_res_tvalid")
+        if valid:
+            data = self.level(self.dut.m_axis_res_tdata)
+            if data is None:
+                self.error("m_axis_res_tdata has X or Z bits while valid")
+                data = -1
+            if not self.inflight:
+                self.error(f"result 0x{data:016x} with no request in flight")
+            else:
+                record = self.inflight.popleft()
+                if self.cycle != record.cycle + LOOKUP_LATENCY:
+                    self.error(
+                        f"result of lookup {record.seq} (accepted in cycle {record.cycle}) "
+                        f"came after {self.cycle - record.cycle} cycles"
+                    )
+                record.result = data
+                record.result_cycle = self.cycle
+                self.results_known += 1
+        while self.inflight and self.inflight[0].cycle + LOOKUP_LATENCY < self.cycle:
+            record = self.inflight.popleft()
+            record.missing = True
+            self.results_known += 1
+            self.error(f"no result for lookup {record.seq} accepted in cycle {record.cycle}")
+
+    def _sample_commands(self):
+        dut = self.dut
+        if self._control("s_axis_cmd_tvalid") and self._control("s_axis_cmd_tready"):
+            self.cmd_beats.append(int(dut.s_axis_cmd_tdata.value))
+            if self._control("s_axis_cmd_tlast"):
+                if not self.sent_commands:
+                    self.error("a command was accepted that the testbench did not send")
+                    record = CommandRecord(beats=list(self.cmd_beats))
+                else:
+                    record = self.sent_commands.popleft()
+                    if record.beats != self.cmd_beats:
+                        self.error("command beats seen on the port differ from those sent")
+                record.accept_cycle = self.cycle
+                record.results_before = self.results_known
+                self.cmd_inflight.append(record)
+                self.cmd_beats = []
+
+        cpl_valid = self._control("m_axis_cpl_tvalid")
+        if cpl_valid and self.cpl_valid_count is None:
+            self.cpl_valid_count = self.req_count
+        if cpl_valid and self._control("m_axis_cpl_tready"):
+            data = self.level(dut.m_axis_cpl_tdata)
+            if data is None:
+                self.error("m_axis_cpl_tdata has X or Z bits while valid")
+                data = 0
+            if not self.cmd_inflight:
+                self.error(f"completion 0x{data:032x} with no command outstanding")
+            else:
+                record = self.cmd_inflight.popleft()
+                record.raw = data
+                record.cpl_cycle = self.cycle
+                record.accepted_when_valid = self.cpl_valid_count
+                self.cmd_done.append(record)
+            self.cpl_valid_count = None
+
+    def _sample_registers(self):
+        dut = self.dut
+        if self._control("s_axil_awvalid") and self._control("s_axil_awready"):
+            self.aw_queue.append((int(dut.s_axil_awaddr.value), self.cycle))
+        if self._control("s_axil_wvalid") and self._control("s_axil_wready"):
+            self.w_queue.append((int(dut.s_axil_wdata.value), int(dut.s_axil_wstrb.value), self.cycle))
+        while self.aw_queue and self.w_queue:
+            addr, aw_cycle = self.aw_queue.popleft()
+            data, strb, w_cycle = self.w_queue.popleft()
+            self.b_queue.append(self._apply_write(addr, data, strb, max(aw_cycle, w_cycle)))
+        if self._control("s_axil_bvalid") and self._control("s_axil_bready"):
+            resp = int(dut.s_axil_bresp.value)
+            if not self.b_queue:
+                self.error("write response with no write outstanding")
+            else:
+                write = self.b_queue.popleft()
+                write.b_cycle = self.cycle
+                write.resp = resp
+                if write.version is not None:
+                    write.version.b_cycle = self.cycle
+                if write.expected_resp is not None and resp != write.expected_resp:
+                    self.error(
+                        f"write 0x{write.data:08x} to 0x{write.addr:04x} strobe 0x{write.strb:x}: "
+                        f"response {resp}, expected {write.expected_resp}"
+                    )
+        if self._control("s_axil_arvalid") and self._control("s_axil_arready"):
+            self.ar_queue.append(RegisterRead(int(dut.s_axil_araddr.value), self.cycle))
+        if self._control("s_axil_rvalid") and self._control("s_axil_rready"):
+            if not self.ar_queue:
+                self.error("read data with no read outstanding")
+            else:
+                read = self.ar_queue.popleft()
+                read.r_cycle = self.cycle
+                read.data = self.level(dut.s_axil_rdata)
+                read.resp = int(dut.s_axil_rresp.value)
+                if read.data is None:
+                    self.error(f"read of 0x{read.addr:04x} returned X or Z bits")
+                    read.data = 0
+                self.reads.append(read)
+
+    def _apply_write(self, addr, data, strb, w_cycle):
+        write = RegisterWrite(addr & ~3, data, strb, w_cycle)
+        self.writes.append(write)
+        name = register_name(self.model, addr)
+        if name is None:
+            self.error(f"write to 0x{addr:04x}, whose behaviour this build does not state")
+            return write
+        kind = "write" if strb == 0xF else "partial"
+        coverage.register(name, kind)
+        reg, _ = self.model.register_at(addr & ~3)
+        if reg not in TRAFFIC_SAFE_WRITES and strb == 0xF and reg is not None and not self.idle():
+            self.error(f"write to {name} while lookups or commands are in flight is not modelled")
+        versions = len(self.model.config_log)
+        write.expected_resp = self.model.write_register(addr & ~3, data, strb, w_cycle, FOREVER)
+        if len(self.model.config_log) > versions:
+            write.version = self.model.config_log[-1]
+        return write
+
+    # SCOREBOARD
+
+    def idle(self):
+        return (
+            not self.inflight
+            and not self.sent_commands
+            and not self.cmd_inflight
+            and not self.cmd_done
+            and not self.cmd_beats
+            and self.model.next_seq == self.req_count
+        )
+
+    def _lookup_safe(self, record):
+        if self.cmd_done:
+            commit = Completion.from_int(self.cmd_done[0].raw).commit_seq
+            return record.seq < max(commit, self.model.next_seq)
+        if self.cmd_inflight:
+            result_cycle = record.cycle + LOOKUP_LATENCY
+            return self.cmd_inflight[0].accept_cycle > result_cycle
+        return True
+
+    def _score(self):
+        progress = True
+        while progress:
+            progress = False
+            if self.cmd_done and self._try_command(self.cmd_done[0]):
+                self.cmd_done.popleft()
+                progress = True
+                continue
+            seq = self.model.next_seq
+            if seq < self.req_count and self.lookups[seq].known and self._lookup_safe(self.lookups[seq]):
+                self._check_lookup(self.lookups[seq])
+                progress = True
+
+    def _check_lookup(self, record):
+        answers = self.model.answers(record.cycle, record.header, record.tuser)
+        chosen = answers[0]
+        if not record.missing:
+            matching = [a for a in answers if a.result == record.result]
+            if matching:
+                chosen = matching[0]
+            else:
+                expected = ", ".join(f"0x{a.result:016x}" for a in answers)
+                self.error(
+                    f"lookup {record.seq} (cycle {record.cycle}, tuser 0x{record.tuser:05x}, "
+                    f"header 0x{record.header:064x}): result 0x{record.result:016x}, "
+                    f"expected {expected}"
+                )
+        self.model.accept_lookup(record.seq, record.cycle, chosen)
+        record.answer = chosen
+        for winner in chosen.winners:
+            coverage.winner(Table(winner.table).name, winner.rank > 0)
+        if chosen.route is not None and chosen.acl is not None:
+            coverage.two_tables(True)
+
+    def _try_command(self, record):
+        seen = Completion.from_int(record.raw)
+        commit = seen.commit_seq
+        if commit >= self.model.next_seq and self.results_known < min(commit, self.req_count):
+            return False
+
+        if commit < self.last_commit:
+            self.error(f"commit {commit} of command tag 0x{seen.tag:04x} is below the previous {self.last_commit}")
+        if record.accepted_when_valid is not None and commit > record.accepted_when_valid:
+            self.error(
+                f"commit {commit} of command tag 0x{seen.tag:04x} is beyond the "
+                f"{record.accepted_when_valid} requests accepted when it completed"
+            )
+        if commit < record.results_before:
+            self.error(
+                f"commit {commit} of command tag 0x{seen.tag:04x} is below lookups whose "
+                f"results had left before it was accepted ({record.results_before})"
+            )
+        if Completion.reserved_bits(record.raw):
+            self.error(f"completion 0x{record.raw:032x} has reserved bits [95:81] set")
+        self.last_commit = max(self.last_commit, commit)
+
+        # Lookups below the commit see the state before the command
+        target = min(max(commit, self.model.next_seq), self.req_count)
+        while self.model.next_seq < target:
+            self._check_lookup(self.lookups[self.model.next_seq])
+        predicted = self.model.command(record.beats, target)
+        predicted = Completion(**{**predicted.__dict__, "commit_seq": commit})
+        record.seen = seen
+        record.predicted = predicted
+        if seen != predicted:
+            self.error(f"completion {seen.describe()}, expected {predicted.describe()}")
+        self._cover_command(record, commit)
+        record.done.set()
+        return True
+
+    def _cover_command(self, record, commit):
+        seen = record.seen
+        opcode = Opcode(seen.opcode).name if seen.opcode in set(Opcode) else "UNKNOWN"
+        status = Status(seen.status).name if seen.status in set(Status) else None
+        if status:
+            coverage.completion(opcode, status)
+        if seen.status == Status.MALFORMED and 1 <= seen.detail <= 15 and seen.detail != 14:
+            coverage.reason(seen.detail)
+        if seen.status != Status.OK:
+            return
+        straddled = 0 < commit < self.req_count and self.lookups[commit].cycle == self.lookups[commit - 1].cycle + 1
+        command = Command(record.beats)
+        if seen.opcode == Opcode.SLOT_WRITE:
+            coverage.entry_width(command.table.name)
+            if straddled:
+                coverage.commit_boundary(command.table.name)
+        if seen.opcode == Opcode.BANK_MOVE and straddled:
+            coverage.bank_move_boundary(True)
+
+    # CLOCK AND RESET
+
+    async def cycles(self, count):
+        await ClockCycles(self.dut.clk, count)
+        self.raise_errors()
+
+    async def wait_until(self, condition, bound, what):
+        for _ in range(bound):
+            if condition():
+                return
+            await RisingEdge(self.dut.clk)
+            if self.errors:
+                self.raise_errors()
+        if not condition():
+            raise TestbenchError(f"cycle {self.cycle}: {what} did not happen within {bound} cycles")
+
+    async def _power_on_reset(self):
+        await Timer(100, "ps")
+        self.dut.rst_n.value = 0
+
+    async def reset(self, hold=4, assert_delay_ns=None, before_release=None):
+        """Assert rst_n asynchronously, drop everything in flight, release after hold cycles."""
+        if assert_delay_ns is not None:
+            await Timer(assert_delay_ns, "ns")
+        self.dut.rst_n.value = 0
+        self.post_reset = -1
+        self.stop_traffic()
+        self.req_source.clear()
+        self.cmd_source.clear()
+        for record in list(self.sent_commands) + list(self.cmd_inflight) + list(self.cmd_done):
+            record.dropped = True
+            record.done.set()
+        self._clear_state()
+        self.model.reset()
+        await ClockCycles(self.dut.clk, hold)
+        if before_release is not None:
+            before_release()
+        await Timer(RELEASE_OFFSET_NS, "ns")
+        self.dut.rst_n.value = 1
+
+    async def wait_init(self):
+        """Poll STATUS.init_done; the initialization has a stated bound."""
+        await self.wait_until(lambda: self.post_reset >= 3, 8, "E3")
+        start = self.cycle
+        while True:
+            value, resp = await self.read(Reg.STATUS)
+            if resp == OKAY and value & 1:
+                return
+            if self.cycle - start > INIT_BOUND + 64:
+                raise TestbenchError(f"STATUS.init_done not set {self.cycle - start} cycles after E3")
+            await self.cycles(16)
+
+    async def start(self, profiles=None, ranges=None):
+        await self.reset()
+        await self.wait_init()
+        if profiles:
+            for number, profile in profiles.items():
+                await self.write_profile(number, profile)
+        if ranges:
+            for index, port_range in enumerate(ranges):
+                await self.write(Reg.RANGE + 4 * index, port_range.to_word())
+
+    # REGISTERS
+
+    async def write(self, addr, data, strb=0xF):
+        """One AXI4-Lite write; the monitor checks the response against the model."""
+        if strb == 0xF:
+            result = await self.axil.write(addr, data.to_bytes(4, "little"))
+        else:
+            low = (strb & -strb).bit_length() - 1
+            length = strb.bit_length() - low
+            assert strb == ((1 << length) - 1) << low, "strobe must be contiguous"
+            payload = (data >> (8 * low)).to_bytes(4, "little")[:length]
+            result = await self.axil.write(addr + low, payload)
+        await RisingEdge(self.dut.clk)
+        if result is None:
+            return None
+        return int(result.resp)
+
+    async def read(self, addr):
+        result = await self.axil.read(addr, 4)
+        await RisingEdge(self.dut.clk)
+        if result is None:
+            return None, None
+        name = register_name(self.model, addr)
+        if name:
+            coverage.register(name, "read")
+        return int.from_bytes(result.data, "little"), int(result.resp)
+
+    async def check_read(self, addr, what=""):
+        """Read a register in a quiet state and compare it with the model."""
+        await self.quiet()
+        value, resp = await self.read(addr)
+        expect = self.model.read_register(addr, seq=self.req_count)
+        if not expect.accepts(value, resp):
+            slack = f" to 0x{expect.value + expect.slack:08x}" if expect.slack else ""
+            self.error(
+                f"read of 0x{addr:04x} {what}gave 0x{value:08x} response {resp}, "
+                f"expected 0x{expect.value:08x}{slack} response {expect.resp}"
+            )
+        return value
+
+    async def setup_standard(self, numbers=None):
+        """Write the standard profiles and comparators; return a raw-table generator."""
+        profiles = standard_profiles()
+        numbers = sorted(profiles) if numbers is None else numbers
+        for number in numbers:
+            await self.write_profile(number, profiles[number])
+        ranges = standard_ranges()
+        for index, port_range in enumerate(ranges):
+            await self.write(Reg.RANGE + 4 * index, port_range.to_word())
+        chosen = {number: profiles[number] for number in numbers}
+        return RawTables(self.config, self.rng, chosen), ranges
+
+    async def check_irq(self):
+        await self.quiet()
+        await self.cycles(2)
+        level = self.level(self.dut.irq)
+        if level != int(self.model.irq):
+            self.error(
+                f"irq is {level}, expected {int(self.model.irq)} (status 0x{self.model.irq_status:02x}, "
+                f"enable 0x{self.model.irq_enable:02x})"
+            )
+
+    async def write_profile(self, number, profile):
+        for word, value in enumerate(profile.to_words()[:14]):
+            await self.write(Reg.PROFILE + 64 * number + 4 * word, value)
+
+    # COMMANDS
+
+    def send_command(self, beats):
+        record = CommandRecord(beats=list(beats))
+        self.sent_commands.append(record)
+        self.cmd_source.send_nowait(AxiStreamFrame(to_bytes(beats)))
+        return record
+
+    async def command(self, beats, bound=20000):
+        record = self.send_command(beats)
+        await self.wait_command(record, bound)
+        return record
+
+    async def wait_command(self, record, bound=20000):
+        await self.wait_until(record.done.is_set, bound, f"completion of command {record.beats[0]:#x}")
+        self.raise_errors()
+        if record.dropped:
+            raise TestbenchError(f"command {record.beats[0]:#x} was dropped by a reset")
+        return record
+
+    # LOOKUPS
+
+    def lookup(self, header, tuser):
+        self.req_source.send_nowait(AxiStreamFrame(header.to_bytes(32, "little"), tuser=tuser))
+
+    def start_traffic(self, next_request, depth=4):
+        """Keep the request queue filled so that a request is offered every cycle."""
+
+        async def feed():
+            while True:
+                while self.req_source.count() < depth:
+                    request = next_request()
+                    if request is None:
+                        return
+                    self.lookup(*request)
+                await RisingEdge(self.dut.clk)
+
+        self.traffic_task = cocotb.start_soon(feed())
+
+    def stop_traffic(self):
+        if self.traffic_task is not None:
+            self.traffic_task.cancel()
+            self.traffic_task = None
+
+    async def quiet(self, bound=30000):
+        """Wait until every request and command has been answered and checked."""
+        await self.wait_until(
+            lambda: self.traffic_task is None or self.traffic_task.done(), bound, "end of traffic"
+        )
+        await self.wait_until(
+            lambda: self.req_source.idle() and self.cmd_source.idle() and self.idle(),
+            bound,
+            "quiet state",
+        )
+
+    async def finish(self, path="coverage.xml"):
+        self.stop_traffic()
+        await self.quiet()
+        await self.cycles(4)
+        self.summary()
+        coverage.export(self.log, path)
+        self.raise_errors()
+
+    def request_gaps(self, first_seq=0):
+        """Cycles without a request between the first and the last accepted one."""
+        cycles = [record.cycle for record in self.lookups[first_seq:]]
+        return sum(later - earlier - 1 for earlier, later in zip(cycles, cycles[1:]))
+
+    def summary(self):
+        hits = [0] * 4
+        for record in self.lookups:
+            for winner in record.answer.winners if record.answer else []:
+                hits[winner.table] += 1
+        statuses = {}
+        for _, _, completion in self.model.history:
+            name = Status(completion.status).name
+            statuses[name] = statuses.get(name, 0) + 1
+        self.log.info(
+            "%d lookups since reset, hits by table %s, completions %s",
+            self.req_count,
+            dict(zip([t.name for t in Table], hits)),
+            statuses,
+        )
