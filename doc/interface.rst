@@ -586,8 +586,9 @@ write clearing it (reads never clear).
    * - 0x001C
      - ERR_INJECT
      - RW
-     - [1:0] code bits to invert in the next associated-data write, [3:2] in
-       the next shadow word write, [4] invert the parity of the first row of
+     - [1:0] number of code bits (0 to 2, 3 acting as 2) to invert in the
+       next associated-data write, [3:2] likewise in the next shadow word
+       write, [4] invert the parity of the first row of
        the next bank write; each field clears itself when used by a slot
        operation (refreshes included, the initialization excluded), and an
        arming write in the cycle of a use wins

@@ -473,7 +473,7 @@ module sol_cmd
       cpl_seq_q <= writer_cmd_resp.stamp;
       if (writer_cmd_resp.status == SOP_SHADOW_ERR) begin
         cpl_status_q <= ST_SHADOW_ERROR;
-        cpl_detail_q <= 32'(writer_cmd_resp.err_slot);
+        cpl_detail_q <= {16'd0, 8'(writer_cmd_resp.err_slot.bank), 8'(writer_cmd_resp.err_slot.row)};
       end else begin
         cpl_hit_q <= fields_q2.opcode == OP_HIT_QUERY && writer_cmd_resp.hit;
       end

@@ -90,6 +90,11 @@ module sol_cmd_chk
     end
   end
 
+  // Set at the first clock edge; a checker variable, so a start value is fine
+  bit ticked_q;
+  initial ticked_q = 1'b0;
+  always @(posedge clk) ticked_q <= 1'b1;
+
   default clocking @(posedge clk);
   endclocking
 
@@ -97,7 +102,7 @@ module sol_cmd_chk
 
   // COMMAND STREAM
   a_ready_after_init :
-  assert property (disable iff (1'b0) !writer_cmd_init_done |-> !s_axis_cmd_tready);
+  assert property (disable iff (1'b0) ticked_q && !writer_cmd_init_done |-> !s_axis_cmd_tready);
 
   a_cmd_valid_known :
   assert property (!$isunknown({s_axis_cmd_tvalid, s_axis_cmd_tready}));

@@ -533,6 +533,10 @@ module sol_csr
   localparam int REGION_MISC = 6;
 
   logic [31:0] misc_value;
+
+  function automatic logic [15:0] slot_word(slot_t slot);
+    return {8'(slot.bank), 8'(slot.row)};
+  endfunction
   logic [31:0] map_word;
   logic [3:0]  map_index;
 
@@ -563,8 +567,8 @@ module sol_csr
       ADDR_AD_UNCORR_CNT:    misc_value = event_cnt_q[CNT_AD_UNCORR];
       ADDR_CMD_ERR_CNT:      misc_value = event_cnt_q[CNT_CMD_ERR];
       ADDR_SHADOW_ERR_CNT:   misc_value = event_cnt_q[CNT_SHADOW_ERR];
-      ADDR_AD_ERR_SLOT:      misc_value = {ad_err_valid_q, 15'd0, 16'(ad_err_slot_q)};
-      ADDR_SHADOW_ERR_SLOT:  misc_value = {shadow_err_valid_q, 15'd0, 16'(shadow_err_slot_q)};
+      ADDR_AD_ERR_SLOT:      misc_value = {ad_err_valid_q, 15'd0, slot_word(ad_err_slot_q)};
+      ADDR_SHADOW_ERR_SLOT:  misc_value = {shadow_err_valid_q, 15'd0, slot_word(shadow_err_slot_q)};
       ADDR_REFRESH_DROP_CNT: misc_value = event_cnt_q[CNT_REFRESH_DROP];
       default:               misc_value = '0;
     endcase

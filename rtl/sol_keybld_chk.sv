@@ -34,15 +34,21 @@ module sol_keybld_chk
     end
   end
 
+  // Set at the first clock edge; a checker variable, so a start value is fine
+  bit ticked_q;
+  initial ticked_q = 1'b0;
+  always @(posedge clk) ticked_q <= 1'b1;
+
   default clocking @(posedge clk);
   endclocking
 
   default disable iff (!out_of_reset_q);
 
-  // Checked in reset as well, once the reset has first been applied
+  // Checked in reset as well, from the second clock edge on: before the first
+  // edge a design that starts from random values has not applied its reset.
   a_ready :
   assert property (disable iff (1'b0)
-                   !$isunknown(out_of_reset_q) |-> s_axis_req_tready == out_of_reset_q);
+                   ticked_q |-> s_axis_req_tready == out_of_reset_q);
 
   // REQUEST STREAM
   a_tvalid_known :

@@ -299,7 +299,8 @@ class CmdBench:
             resp_status, stamp, resp_hit, err_slot = command.resp
             assert cpl["commit_seq"] == stamp, f"{name}: commit {cpl['commit_seq']} stamp {stamp}"
             if resp_status == cm.SOP_SHADOW_ERR:
-                status, detail = cm.ST_SHADOW_ERROR, err_slot
+                err_bank, err_row = self.layout.slot_fields(err_slot)
+                status, detail = cm.ST_SHADOW_ERROR, err_bank << 8 | err_row
             elif expect.opcode == cm.OP_HIT_QUERY:
                 hit = resp_hit
         elif expect.kind == "move":
