@@ -80,8 +80,27 @@ test-list:
 MURPHI_MODELS := $(wildcard dv/murphi/*.m)
 MODEL_TIMEOUT ?= 300
 
-model: $(patsubst dv/murphi/%.m,model-%,$(MURPHI_MODELS))
+# Each naive variant switches one decision off and must give a counterexample.
+MURPHI_NAIVE := writer_msgs.NAIVE_CHECK lookup_pipe.NAIVE_AD_DELAY \
+                lookup_pipe.NAIVE_HIT_ORDER lookup_pipe.NAIVE_HIT_COPY \
+                lookup_pipe.NAIVE_SCRUB_FIX
+
+model: $(patsubst dv/murphi/%.m,model-%,$(MURPHI_MODELS)) $(addprefix naive-,$(MURPHI_NAIVE))
 	@test -n "$(MURPHI_MODELS)" || { echo "FAIL: model: no dv/murphi/*.m"; exit 1; }
+
+naive-%: | rumur-installed
+	@v=$*; m=$${v%%.*}; c=$${v##*.}; out=$(BUILD_DIR)/model/naive/$${m}_$$c; \
+	  mkdir -p $(BUILD_DIR)/model/naive; \
+	  sed "s/^  $$c: false;/  $$c: true;/" dv/murphi/$$m.m > $$out.m; \
+	  grep -q "^  $$c: true;" $$out.m || { echo "FAIL: model $$m $$c: switch not found"; exit 1; }; \
+	  rumur --output $$out.c $$out.m > $$out.rumur.log 2>&1 && \
+	  cc -O2 -mcx16 -o $$out $$out.c -lpthread > $$out.cc.log 2>&1 || \
+	  { echo "FAIL: model $$m $$c: does not build"; exit 1; }; \
+	  status=0; timeout $(MODEL_TIMEOUT) $$out > $$out.log 2>&1 < /dev/null || status=$$?; \
+	  if [ $$status = 124 ]; then echo "FAIL: model $$m $$c: over $(MODEL_TIMEOUT) s"; exit 1; fi; \
+	  grep -q 'error trace for the error' $$out.log || \
+	    { echo "FAIL: model $$m $$c: no counterexample"; exit 1; }; \
+	  echo "model $$m $$c: counterexample as expected"
 
 .PHONY: rumur-installed
 rumur-installed:
