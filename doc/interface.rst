@@ -596,6 +596,22 @@ write clearing it (reads never clear).
      - TABLE_MODES
      - RO
      - bit ``t`` set when table ``t`` is managed
+   * - 0x0030
+     - SCRUB_CTRL
+     - RW
+     - [0] bank sweep enable, [1] shadow sweep enable; reset value 0x3
+   * - 0x0034
+     - SCRUB_PASSES
+     - WC
+     - completed bank sweeps
+   * - 0x0038
+     - PARITY_ERR_CNT
+     - WC
+     - bank rows found with a parity error and refreshed
+   * - 0x003C
+     - PARITY_ERR_SLOT
+     - RO
+     - [31] valid, [15:0] bank and row of the last parity error
    * - 0x0040 + 4k
      - BANK_MAP[k]
      - RO
@@ -720,6 +736,23 @@ Interrupt causes (bit of IRQ_STATUS, IRQ_ENABLE and IRQ_TEST):
 
 ``irq`` is high while any cause is set and enabled. A cause set and cleared
 in the same cycle stays set.
+
+Scrub
+-----
+
+The scrub reads every bank row in turn and checks its parity. A row whose
+parity is wrong on two reads in a row is refreshed from the shadow store
+(its whole entry), counted in PARITY_ERR_CNT, captured in PARITY_ERR_SLOT and
+raises cause 4. A bank sweep covers every row within 20,000 cycles (release
+build) while lookups and commands run, and each completed sweep counts in
+SCRUB_PASSES. The scrub also asks the writer to check every shadow word in
+turn. A word with a single-bit error is corrected and written back (cause 5),
+and an uncorrectable word is counted in SHADOW_ERR_CNT, captured in
+SHADOW_ERR_SLOT and raises cause 2. ``ERR_INJECT[4]`` and ``ERR_INJECT[3:2]``
+let software plant a parity error or a shadow error and watch the repair.
+Clearing a SCRUB_CTRL bit stops that sweep at once, and setting it resumes
+the sweep where it stopped. Neither sweep starts before the initialization
+has finished.
 
 Meeting points
 --------------

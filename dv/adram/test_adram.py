@@ -282,3 +282,33 @@ async def test_reset_mid_traffic(dut):
         await bench.step(route=random_slot(bench.rng, ROUTE_BANKS), acl=random_slot(bench.rng, ACL_BANKS))
     await bench.drain()
     bench.check_refresh(expect_drops=False)
+
+
+@cocotb.test()
+async def test_repeated_failures_merge(dut):
+    """A burst of lookups on one bad word queues one refresh and drops
+    nothing, and the same slot is queued again once the writer took it."""
+    bench = Bench(dut, random.Random(206))
+    await bench.start()
+    await bench.fill()
+    slot = (ROUTE_BANKS[0], 17)
+    other = (ROUTE_BANKS[1], 18)
+    await bench.step(write=(slot, bench.rng.getrandbits(AD_W), 1), ready=0)
+    await bench.step(write=(other, bench.rng.getrandbits(AD_W), 1), ready=0)
+    for _ in range(8):
+        await bench.step(route=slot)
+    for _ in range(6):
+        await bench.step()
+    assert bench.drop_cycles == 0, f"{bench.drop_cycles} drops"
+    await bench.drain()
+    assert bench.delivered == [pack_slot(*slot)], f"delivered {bench.delivered}"
+
+    # Taken by the writer: a new failure of the same word asks again, and a
+    # failure of another slot in between does not hide it.
+    bench.delivered.clear()
+    await bench.step(route=slot)
+    await bench.step(route=other)
+    await bench.step(route=slot)
+    await bench.drain()
+    assert bench.delivered == [pack_slot(*slot), pack_slot(*other), pack_slot(*slot)], (
+        f"delivered {bench.delivered}")
