@@ -9,6 +9,8 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 TABLE = HERE / "mutants.tsv"
+SHARES = HERE / "shares.tsv"
+TESTS_MK = ROOT / "dv" / "tests.mk"
 RANDOM_SOURCE = HERE / "random_source.bin"
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "kind", "test", "waiver"]
 TABLE_HEADER = (
@@ -23,6 +25,7 @@ DECLARATION = re.compile(
     r"interface|endinterface|generate|endgenerate|always_ff|always_comb|always_latch|always|"
     r"initial|for|struct|enum|union|`\w+)\b|^\s*[\w:]+_[te]\b"
 )
+ELABORATION_CHECK = re.compile(r"^\s*\$(error|fatal|warning|info)\b")
 STRUCTURE = re.compile(r"^(begin|end|else|endcase|default\s*:|[(){}\[\];,\s])*$")
 NONBLOCKING = re.compile(r"^[\w.\[\]:]+\s*<=")
 RESET_IF = re.compile(r"\bif\s*\(\s*[!~]\s*rst\w*_n\s*\)")
@@ -186,6 +189,10 @@ def candidates(path):
 
         if not code or "\t" in raw or DECLARATION.search(code) or STRUCTURE.match(code):
             continue
+
+        # A parameter check only stops elaboration, so a fault there shows nothing
+        if index + 1 < len(lines) and ELABORATION_CHECK.match(lines[index + 1]):
+            continue
         if faults(lines, index):
             yield index + 1, raw.strip()
 
@@ -200,47 +207,83 @@ def read_table():
     return rows
 
 
+def read_shares():
+    lines = SHARES.read_text().splitlines()
+    names = lines[0].split("\t")
+    return {line.split("\t")[0]: dict(zip(names, line.split("\t"))) for line in lines[1:] if line}
+
+
+def test_sources():
+    """Map each test set declared in dv/tests.mk to the file names in its list."""
+    text = TESTS_MK.read_text()
+    lists = dict(re.findall(r"^(\w+)_F\s*=\s*(\S+)", text, re.M))
+    return {test: {Path(line.strip()).name for line in (ROOT / lists[test]).read_text().splitlines()}
+            for test in re.findall(r"^TESTS\s*\+=\s*(\w+)", text, re.M)}
+
+
+def draw(unit, share, rows, next_id):
+    """Draw the unit's control and data lines separately and return their rows."""
+    tests = share["tests"].split()
+    sources = test_sources()
+    if not tests or not set(tests) <= set(sources):
+        raise SystemExit(f"FAIL: {unit}: test sets {share['tests']} are not all declared in dv/tests.mk")
+    if any(row["unit"] == unit for row in rows):
+        raise SystemExit(f"FAIL: {unit}: its share is already drawn")
+
+    taken = {(row["file"], row["old"]) for row in rows}
+    counts = {"control": int(share["control"])}
+    counts["data"] = int(share["share"]) - counts["control"]
+    new_rows = []
+    for kind in ("control", "data"):
+        pool = []
+        for relative in share["files"].split():
+            for number, text in candidates(ROOT / relative):
+                found = "control" if CONTROL.search(split_comment(text)[0]) else "data"
+                if (relative, text) not in taken and found == kind:
+                    pool.append(f"{relative}\t{number}")
+        if len(pool) < counts[kind]:
+            raise SystemExit(f"FAIL: {unit}: only {len(pool)} {kind} lines for {counts[kind]} mutants")
+        if counts[kind] == 0:
+            continue
+
+        drawn = subprocess.run(
+            ["shuf", "-n", str(counts[kind]), f"--random-source={RANDOM_SOURCE}"],
+            input="\n".join(pool) + "\n", capture_output=True, text=True, check=True,
+        ).stdout.splitlines()
+
+        # One fault per line, chosen by a generator seeded from the place
+        for entry in drawn:
+            relative, number = entry.split("\t")
+            lines = (ROOT / relative).read_text().splitlines()
+            _, new = random.Random(f"{relative}:{number}").choice(faults(lines, int(number) - 1))
+            runs = [test for test in tests if Path(relative).name in sources[test]]
+            if not runs:
+                raise SystemExit(f"FAIL: {unit}: no test set of the unit compiles {relative}")
+            new_rows.append([f"M{next_id:03d}", relative, number, lines[int(number) - 1].strip(), new,
+                             unit, kind, " ".join(runs), ""])
+            next_id += 1
+    return new_rows
+
+
 def main() -> int:
-    parser = argparse.ArgumentParser(description="Draw RTL lines for mutants and pick a fault for each.")
-    parser.add_argument("--count", type=int, required=True)
-    parser.add_argument("--kind", choices=["control", "data", "any"], default="any")
-    parser.add_argument("--test", help="test set that should catch them (default: the unit name)")
+    parser = argparse.ArgumentParser(description="Draw each unit's share of mutant lines from shares.tsv.")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, leave the table alone")
-    parser.add_argument("files", nargs="+", type=Path)
+    parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    rows = read_table()
-    taken = {(row["file"], row["old"]) for row in rows}
-
-    # Candidate lines in a fixed order
-    pool = []
-    for file in args.files:
-        relative = file.resolve().relative_to(ROOT).as_posix()
-        for number, text in candidates(file):
-            kind = "control" if CONTROL.search(split_comment(text)[0]) else "data"
-            if (relative, text) not in taken and args.kind in ("any", kind):
-                pool.append(f"{relative}\t{number}\t{kind}")
-    if len(pool) < args.count:
-        print(f"FAIL: only {len(pool)} candidate lines for {args.count} mutants", file=sys.stderr)
+    shares = read_shares()
+    unknown = [unit for unit in args.units if unit not in shares]
+    if unknown:
+        print(f"FAIL: units not in {SHARES.name}: {' '.join(unknown)}", file=sys.stderr)
         return 1
 
-    drawn = subprocess.run(
-        ["shuf", "-n", str(args.count), f"--random-source={RANDOM_SOURCE}"],
-        input="\n".join(pool) + "\n", capture_output=True, text=True, check=True,
-    ).stdout.splitlines()
-
-    # One fault per line, chosen by a generator seeded from the place
-    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    rows = read_table()
     new_rows = []
-    for entry in drawn:
-        relative, number, kind = entry.split("\t")
-        lines = (ROOT / relative).read_text().splitlines()
-        options = faults(lines, int(number) - 1)
-        _, new = random.Random(f"{relative}:{number}").choice(options)
-        unit = Path(relative).stem.removeprefix("sol_")
-        new_rows.append([f"M{next_id:03d}", relative, number, lines[int(number) - 1].strip(), new,
-                         unit, kind, args.test or unit, ""])
-        next_id += 1
+    for unit in args.units:
+        next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+        added = draw(unit, shares[unit], rows, next_id)
+        rows += [dict(zip(COLUMNS, row)) for row in added]
+        new_rows += added
 
     text = "".join("\t".join(row) + "\n" for row in new_rows)
     print(text, end="")

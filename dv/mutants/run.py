@@ -82,23 +82,27 @@ def run_mutant(row, timeout, compile_timeout):
         return "line gone"
 
     # A mutant can make elaboration run forever, for example in a constant function.
-    status = make([f"test-compile-{row['test']}", f"TEST_SRC={tree}", f"TEST_OUT={folder}"],
-                  compile_timeout, folder / "compile.make.log")
-    if status != 0:
-        return "no build"
+    tests = row["test"].split()
+    for test in tests:
+        status = make([f"test-compile-{test}", f"TEST_SRC={tree}", f"TEST_OUT={folder}"],
+                      compile_timeout, folder / f"{test}.compile.make.log")
+        if status != 0:
+            return "no build"
 
-    outcome = run_test(row["test"], tree, folder, timeout)
-    if outcome == "failed":
-        return "killed"
-    if outcome == "passed":
-        return "waived" if row.get("waiver") else "survived"
-    return outcome
+    # Any one of the row's test sets failing is a kill
+    for test in tests:
+        outcome = run_test(test, tree, folder, timeout)
+        if outcome == "failed":
+            return "killed"
+        if outcome != "passed":
+            return outcome
+    return "waived" if row.get("waiver") else "survived"
 
 
 def main() -> int:
     parser = argparse.ArgumentParser(description="Apply each mutant to a copy of the RTL and run its test.")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=1800, help="seconds of wall clock for one test run")
+    parser.add_argument("--timeout", type=int, default=300, help="seconds of wall clock for one test run")
     parser.add_argument("--compile-timeout", type=int, default=300, help="seconds for one compile")
     parser.add_argument("ids", nargs="*", help="mutant ids (default: every row)")
     args = parser.parse_args()
@@ -113,7 +117,8 @@ def main() -> int:
         return 1
     declared = subprocess.run(["make", "-s", "-C", str(ROOT), "test-list"],
                               capture_output=True, text=True, check=True).stdout.split()
-    unknown = sorted({row["test"] for row in rows} - set(declared))
+    tests = sorted({test for row in rows for test in row["test"].split()})
+    unknown = sorted(set(tests) - set(declared))
     if unknown:
         print(f"FAIL: tests not declared in dv/tests.mk: {' '.join(unknown)}")
         return 1
@@ -121,7 +126,6 @@ def main() -> int:
     # Each test must pass on the unchanged RTL, or its kills mean nothing
     baseline = OUT / "baseline"
     baseline.mkdir(parents=True, exist_ok=True)
-    tests = sorted({row["test"] for row in rows})
     with ThreadPoolExecutor(args.jobs) as pool:
         clean = dict(zip(tests, pool.map(lambda test: run_test(test, ROOT, baseline, args.timeout), tests)))
     broken = [test for test in tests if clean[test] != "passed"]
