@@ -3,11 +3,12 @@ import random
 import cocotb
 from cocotb.triggers import Timer
 
-from secded_model import code_width, encode
+from secded_model import check_width, code_width, data_positions, encode
 
 AD_W = 24
 SHADOW_DATA_W = 198  # owner, associated data, valid, x and y of one row
 DOUBLE_TRIALS = 3000
+TRIPLE_TRIALS = 300
 
 
 class Port:
@@ -73,6 +74,21 @@ async def run_double(port, rng):
         assert (seen["single"], seen["double"]) == (0, 1), f"data {data:#x} flips {flips}"
 
 
+async def run_triple_past_end(port, rng):
+    # Three flips whose syndrome names no code position cannot be one flip, so
+    # the word must be reported uncorrectable rather than corrected.
+    positions = data_positions(port.data_w) + [1 << check for check in range(check_width(port.data_w))]
+    done = 0
+    while done < TRIPLE_TRIALS:
+        flips = rng.sample(range(len(positions)), 3)
+        if positions[flips[0]] ^ positions[flips[1]] ^ positions[flips[2]] <= len(positions):
+            continue
+        data = rng.getrandbits(port.data_w)
+        seen = await port.apply(data, flips)
+        assert (seen["single"], seen["double"]) == (0, 1), f"data {data:#x} flips {flips}"
+        done += 1
+
+
 @cocotb.test()
 async def test_ad_clean(dut):
     check_widths(dut)
@@ -103,3 +119,13 @@ async def test_shadow_single_exhaustive(dut):
 @cocotb.test()
 async def test_shadow_double_random(dut):
     await run_double(Port(dut, "shadow", SHADOW_DATA_W), random.Random(23))
+
+
+@cocotb.test()
+async def test_ad_triple_past_end(dut):
+    await run_triple_past_end(Port(dut, "ad", AD_W), random.Random(14))
+
+
+@cocotb.test()
+async def test_shadow_triple_past_end(dut):
+    await run_triple_past_end(Port(dut, "shadow", SHADOW_DATA_W), random.Random(24))
