@@ -16,6 +16,7 @@ include dv/tests.mk
 ci:
 	@status=0; \
 	$(MAKE) -k lint elab || status=1; \
+	$(MAKE) mutants || status=1; \
 	$(MAKE) test || status=1; \
 	exit $$status
 
@@ -121,7 +122,7 @@ model-%: | rumur-installed
 	  echo "model $*: pass, $$(grep -o '[0-9]* states, [0-9]* rules fired' check.log | tail -n 1)"
 
 # MUTANTS
-MUTANT_JOBS ?= 2
+MUTANT_JOBS ?= $(shell nproc)
 
 mutants:
 	@$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS)

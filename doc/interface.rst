@@ -245,7 +245,8 @@ and no gaps other than the request gaps.
      - the ACL winner's associated data had an uncorrectable error
 
 Associated data is protected by SECDED. A single-bit error is corrected in
-the result and counted. Any error seen by a lookup, correctable or not,
+the result and counted. A syndrome that names no code position counts as
+uncorrectable. Any error seen by a lookup, correctable or not,
 raises its interrupt cause and queues a refresh of the entry from the shadow
 store, unless a refresh of the same slot is already waiting. When the route
 and the ACL winner of one lookup both fail, both are counted and both are
