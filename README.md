@@ -1,0 +1,87 @@
+# Solstice-TCAM
+
+Solstice-TCAM is a route and ACL lookup block for the packet processor of a
+2x100GbE router. It holds 4,096 ternary rows of 80 bits in 16 banks and
+answers one lookup per cycle, a route result and an ACL result, exactly 16
+cycles after each request. Updates arrive as commands and become visible at
+an exact lookup sequence number, so traffic never sees a stall or a state
+between two commands.
+
+```
+ s_axis_req ──► sol_keybld ──► sol_tcam_bank x16 ──► sol_prio ──► sol_adram ──► sol_result ──► m_axis_res
+   (256-bit       │  profiles,      X/Y rows, valid,     pair/quad,     SECDED        defaults,
+    headers)      │  ranges, keys   parity               bank merge     1R1W RAMs     16-cycle delay
+                  │        ▲                 ▲                              ▲   │ refresh
+                  ▼        │ bank map        │ bank writes                  │   ▼
+  s_axil ──► sol_csr   sol_bankmap ◄──┐  sol_slot_writer ──────────────────┘ (shadow store, SECDED,
+  irq   ◄──  (registers, hit bits,    │      ▲                                  init clear, stamps)
+            counters)                 │      │ slot operations
+  s_axis_cmd ──► sol_cmd ─────────────┴──────┘
+  m_axis_cpl ◄──  (checks, dispatch, completions)
+```
+
+## Features
+
+- One lookup per cycle with no stall, result 16 cycles after the request.
+- Profile-driven key builder: 16 profiles, 32 L4 port range comparators
+  that feed range bits into the ACL key, byte crossbar for a 160-bit route key
+  and a 320-bit ACL key.
+- Four tables (IPv4 and IPv6 routes, IPv4 and IPv6 ACLs) with 1, 2 or 4 rows
+  per entry, banks assigned to tables at run time by BANK_MOVE.
+- Ordered commands with a commit sequence number in every completion:
+  SLOT_WRITE, BANK_MOVE, TABLE_MODE and HIT_QUERY.
+- Single slot writer with a SECDED shadow store of every row, associated
+  data under SECDED with refresh on error, per-row hit bits, error
+  injection, counters and one interrupt.
+
+The ports, registers and command formats are in doc/interface.rst. The units
+and the pipe are in doc/architecture.rst. The register header is
+sw/sol_tcam_regs.h.
+
+## Use
+
+The test command, which CI runs through `.ci/run`, is:
+
+```
+make ci
+```
+
+It runs `make lint` (Verilator -Wall and slang on both shipped builds),
+`make elab` (the synthesis tool's elaboration checks), `make mutants` and
+`make test`. Other targets: `make model` (the Murphi ordering models, outside
+CI), `make test-NAME` for one test set. The tool commands and versions are in
+tools/README.rst.
+
+| build | file list | size |
+|---|---|---|
+| release | rtl/sol_tcam.f | 16 banks x 256 rows x 80 bits |
+| layout | rtl/sol_tcam_layout.f | 2 banks x 64 rows x 80 bits |
+
+## Measured results
+
+| result | value | measured by |
+|---|---|---|
+| result latency | 16 cycles at one lookup per cycle, under commands | `make test` (top_latency) |
+| initialization clear | 1,024 cycles at the release size | `make test` (writer) |
+| tests | every test set passes | `make test` |
+| mutants | 20 killed, 2 waived of 22 drawn | `make mutants` |
+| ordering models | no error; every naive variant gives its counterexample | `make model` |
+
+## Known issues
+
+- The placement engines are not built. ROUTE_INSERT, ROUTE_DELETE,
+  ACL_INSERT and ACL_DELETE complete MALFORMED (reason 10) and TABLE_MODE to
+  managed is refused (reason 15), so the update latency targets and the
+  placement invariants are not measured.
+- The route trie, the CAO_OPT engine, the ACL engine, the managed HIT_QUERY
+  forms, and BANK_MOVE into a managed table that holds entries are not built.
+- Restoring the CAO_OPT distance bound after a delete can need far more moves
+  than the chain-length bound allows (doc/design_review.rst, S2). The two
+  requirements conflict and need a decision before the route engine.
+- The scrub is not wired in yet: parity errors in bank rows are found only
+  by its unit test, and interrupt causes 4 and 5 are never raised.
+- The writer takes 3 to 4 cycles per slot operation, and a refresh may take a
+  turn after each one. A 31-move ACL insert could then exceed the 384-cycle
+  target once the ACL engine exists.
+- The SymbiYosys proofs, the coverage target, the layout (make pnr) and the
+  netlist simulation are not run yet.
