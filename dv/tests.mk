@@ -183,3 +183,16 @@ top_random_init_F = dv/top/tb.f
 top_random_init_MOD = test_top_random_init
 top_random_init_PYDIR = dv/top
 top_random_init_SIM_ARGS = $(SIM_RANDOM_INIT)
+
+TESTS += scrub
+scrub_TOP = sol_scrub
+scrub_F = dv/scrub/tb.f
+scrub_MOD = test_scrub
+scrub_PYDIR = dv/scrub
+
+TESTS += scrub_layout
+scrub_layout_TOP = sol_scrub
+scrub_layout_F = dv/scrub/tb.f
+scrub_layout_MOD = test_scrub
+scrub_layout_PYDIR = dv/scrub
+scrub_layout_DEFS = +define+SOL_CFG_LAYOUT

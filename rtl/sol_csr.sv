@@ -51,6 +51,10 @@ module sol_csr
   input  slot_t                                 writer_csr_shadow_err_slot,
   input  logic                                  writer_csr_shadow_fixed,
   input  logic                                  scrub_csr_parity_err,
+  input  slot_t                                 scrub_csr_parity_slot,
+  input  logic                                  scrub_csr_bank_pass,
+  output logic                                  csr_scrub_bank_en,
+  output logic                                  csr_scrub_shadow_en,
 
   // Hit bits
   input  winner_t                               prio_csr_route_win_q8,
@@ -77,6 +81,10 @@ module sol_csr
   localparam logic [CSR_ADDR_W-1:0] ADDR_IRQ_TEST = 16'h0018;
   localparam logic [CSR_ADDR_W-1:0] ADDR_ERR_INJECT = 16'h001C;
   localparam logic [CSR_ADDR_W-1:0] ADDR_TABLE_MODES = 16'h0020;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_SCRUB_CTRL = 16'h0030;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_SCRUB_PASSES = 16'h0034;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_PARITY_ERR_CNT = 16'h0038;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_PARITY_ERR_SLOT = 16'h003C;
   localparam logic [CSR_ADDR_W-1:0] ADDR_BANK_MAP = 16'h0040;
   localparam logic [CSR_ADDR_W-1:0] ADDR_VALID_COUNT = 16'h0080;
   localparam logic [CSR_ADDR_W-1:0] ADDR_TABLE_CNT = 16'h0100;
@@ -97,7 +105,7 @@ module sol_csr
   localparam int HIT_WORDS = NUM_ROWS / 32;
   localparam int HIT_WORD_W = $clog2(HIT_WORDS);
   localparam int MAP_WORDS = (NUM_BANKS + 3) / 4;
-  localparam int NUM_EVENT_CNT = 6;
+  localparam int NUM_EVENT_CNT = 7;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
@@ -107,7 +115,8 @@ module sol_csr
   localparam int CNT_CMD_ERR = 2;
   localparam int CNT_SHADOW_ERR = 3;
   localparam int CNT_REFRESH_DROP = 4;
-  localparam int CNT_SPARE = 5;
+  localparam int CNT_SCRUB_PASS = 5;
+  localparam int CNT_PARITY_ERR = 6;
 
   // ACCESS SEQUENCER
   // One access at a time, a write before a read when both wait.
@@ -226,7 +235,8 @@ module sol_csr
   always_comb begin
     case (axil_addr_q)
       ADDR_ID, ADDR_CONFIG, ADDR_STATUS, ADDR_SEQ, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE,
-      ADDR_IRQ_TEST, ADDR_ERR_INJECT, ADDR_TABLE_MODES, ADDR_AD_CORR_CNT, ADDR_AD_UNCORR_CNT,
+      ADDR_IRQ_TEST, ADDR_ERR_INJECT, ADDR_TABLE_MODES, ADDR_SCRUB_CTRL, ADDR_SCRUB_PASSES,
+      ADDR_PARITY_ERR_CNT, ADDR_PARITY_ERR_SLOT, ADDR_AD_CORR_CNT, ADDR_AD_UNCORR_CNT,
       ADDR_CMD_ERR_CNT, ADDR_SHADOW_ERR_CNT, ADDR_AD_ERR_SLOT, ADDR_SHADOW_ERR_SLOT,
       ADDR_REFRESH_DROP_CNT:
       addr_known = 1'b1;
@@ -384,13 +394,16 @@ module sol_csr
     event_inc[CNT_CMD_ERR] = cmd_csr_error;
     event_inc[CNT_SHADOW_ERR] = writer_csr_shadow_err;
     event_inc[CNT_REFRESH_DROP] = adram_csr_refresh_drop;
-    event_inc[CNT_SPARE] = 1'b0;
+    event_inc[CNT_SCRUB_PASS] = scrub_csr_bank_pass;
+    event_inc[CNT_PARITY_ERR] = scrub_csr_parity_err;
     event_clr = '0;
     event_clr[CNT_AD_CORR] = wr_strobe && (axil_addr_q == ADDR_AD_CORR_CNT);
     event_clr[CNT_AD_UNCORR] = wr_strobe && (axil_addr_q == ADDR_AD_UNCORR_CNT);
     event_clr[CNT_CMD_ERR] = wr_strobe && (axil_addr_q == ADDR_CMD_ERR_CNT);
     event_clr[CNT_SHADOW_ERR] = wr_strobe && (axil_addr_q == ADDR_SHADOW_ERR_CNT);
     event_clr[CNT_REFRESH_DROP] = wr_strobe && (axil_addr_q == ADDR_REFRESH_DROP_CNT);
+    event_clr[CNT_SCRUB_PASS] = wr_strobe && (axil_addr_q == ADDR_SCRUB_PASSES);
+    event_clr[CNT_PARITY_ERR] = wr_strobe && (axil_addr_q == ADDR_PARITY_ERR_CNT);
   end
 
   // Both route and ACL errors of one lookup count as two
@@ -429,7 +442,34 @@ module sol_csr
     end
   end
 
+  // SCRUB CONTROL
+  logic [1:0] scrub_ctrl_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_ctrl_q <= 2'b11;
+    end else if (wr_strobe && axil_addr_q == ADDR_SCRUB_CTRL) begin
+      scrub_ctrl_q <= axil_wdata_q[1:0];
+    end
+  end
+
+  assign csr_scrub_bank_en = scrub_ctrl_q[0];
+  assign csr_scrub_shadow_en = scrub_ctrl_q[1];
+
   // Error capture
+  logic  parity_err_valid_q;
+  slot_t parity_err_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_err_valid_q <= 1'b0;
+      parity_err_slot_q  <= '0;
+    end else if (scrub_csr_parity_err) begin
+      parity_err_valid_q <= 1'b1;
+      parity_err_slot_q  <= scrub_csr_parity_slot;
+    end
+  end
+
   logic  ad_err_valid_q;
   slot_t ad_err_slot_q;
   logic  shadow_err_valid_q;
@@ -563,6 +603,10 @@ module sol_csr
       ADDR_IRQ_ENABLE:       misc_value = 32'(irq_enable_q);
       ADDR_ERR_INJECT:       misc_value = 32'(inject_q);
       ADDR_TABLE_MODES:      misc_value = 32'(cmd_csr_table_managed);
+      ADDR_SCRUB_CTRL:       misc_value = 32'(scrub_ctrl_q);
+      ADDR_SCRUB_PASSES:     misc_value = event_cnt_q[CNT_SCRUB_PASS];
+      ADDR_PARITY_ERR_CNT:   misc_value = event_cnt_q[CNT_PARITY_ERR];
+      ADDR_PARITY_ERR_SLOT:  misc_value = {parity_err_valid_q, 15'd0, slot_word(parity_err_slot_q)};
       ADDR_AD_CORR_CNT:      misc_value = event_cnt_q[CNT_AD_CORR];
       ADDR_AD_UNCORR_CNT:    misc_value = event_cnt_q[CNT_AD_UNCORR];
       ADDR_CMD_ERR_CNT:      misc_value = event_cnt_q[CNT_CMD_ERR];

@@ -7,4 +7,5 @@ sol_result_chk.sv
 sol_cmd_chk.sv
 sol_bankmap_chk.sv
 sol_slot_writer_chk.sv
+sol_scrub_chk.sv
 sol_csr_chk.sv

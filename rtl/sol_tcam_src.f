@@ -18,5 +18,6 @@ sol_cmd.sv
 sol_bankmap.sv
 sol_shadow.sv
 sol_slot_writer.sv
+sol_scrub.sv
 sol_csr.sv
 sol_tcam_top.sv

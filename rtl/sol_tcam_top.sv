@@ -116,6 +116,19 @@ module sol_tcam_top
   logic                              writer_scrub_refresh_ready;
   logic                              writer_scrub_fix_ready;
 
+  logic [NUM_BANKS-1:0]              scrub_bank_read_en;
+  row_idx_t                          scrub_bank_read_row;
+  logic                              scrub_writer_refresh_valid;
+  slot_t                             scrub_writer_refresh_slot;
+  logic                              scrub_writer_fix_valid;
+  slot_t                             scrub_writer_fix_slot;
+  logic                              scrub_csr_parity_err;
+  slot_t                             scrub_csr_parity_slot;
+  logic                              scrub_csr_bank_pass;
+  logic                              scrub_csr_shadow_pass;
+  logic                              csr_scrub_bank_en;
+  logic                              csr_scrub_shadow_en;
+
   logic                              cmd_bankmap_move_valid;
   logic                              bankmap_cmd_move_ready;
   bank_idx_t                         cmd_bankmap_move_bank;
@@ -146,7 +159,6 @@ module sol_tcam_top
   );
 
   // BANKS
-  // The scrub read port is idle until the scrub unit drives it.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     always_comb begin
       bank_write_decoded[b] = writer_bank_write;
@@ -160,8 +172,8 @@ module sol_tcam_top
       .keybld_bank_key_q5  (keybld_bank_keys_q5[b]),
       .bank_prio_match_q6  (bank_prio_match_q6[b]),
       .writer_bank_write   (bank_write_decoded[b]),
-      .scrub_bank_read_en  (1'b0),
-      .scrub_bank_read_row ('0),
+      .scrub_bank_read_en  (scrub_bank_read_en[b]),
+      .scrub_bank_read_row (scrub_bank_read_row),
       .bank_scrub_read_data(bank_scrub_read_data[b])
     );
   end
@@ -266,8 +278,29 @@ module sol_tcam_top
     .bankmap_csr_map        (bankmap_csr_map)
   );
 
+  // SCRUB
+  sol_scrub u_scrub (
+    .clk                       (clk),
+    .rst_n                     (rst_sync_n),
+    .writer_scrub_init_done    (writer_init_done),
+    .csr_scrub_bank_en         (csr_scrub_bank_en),
+    .csr_scrub_shadow_en       (csr_scrub_shadow_en),
+    .scrub_bank_read_en        (scrub_bank_read_en),
+    .scrub_bank_read_row       (scrub_bank_read_row),
+    .bank_scrub_read_data      (bank_scrub_read_data),
+    .scrub_writer_refresh_valid(scrub_writer_refresh_valid),
+    .writer_scrub_refresh_ready(writer_scrub_refresh_ready),
+    .scrub_writer_refresh_slot (scrub_writer_refresh_slot),
+    .scrub_writer_fix_valid    (scrub_writer_fix_valid),
+    .writer_scrub_fix_ready    (writer_scrub_fix_ready),
+    .scrub_writer_fix_slot     (scrub_writer_fix_slot),
+    .scrub_csr_parity_err      (scrub_csr_parity_err),
+    .scrub_csr_parity_slot     (scrub_csr_parity_slot),
+    .scrub_csr_bank_pass       (scrub_csr_bank_pass),
+    .scrub_csr_shadow_pass     (scrub_csr_shadow_pass)
+  );
+
   // SLOT WRITER
-  // Scrub ports are tied off until the scrub unit exists.
   sol_slot_writer u_writer (
     .clk                          (clk),
     .rst_n                        (rst_sync_n),
@@ -279,12 +312,12 @@ module sol_tcam_top
     .adram_writer_refresh_valid   (adram_writer_refresh_valid),
     .writer_adram_refresh_ready   (writer_adram_refresh_ready),
     .adram_writer_refresh_slot    (adram_writer_refresh_slot),
-    .scrub_writer_refresh_valid   (1'b0),
+    .scrub_writer_refresh_valid   (scrub_writer_refresh_valid),
     .writer_scrub_refresh_ready   (writer_scrub_refresh_ready),
-    .scrub_writer_refresh_slot    ('0),
-    .scrub_writer_fix_valid       (1'b0),
+    .scrub_writer_refresh_slot    (scrub_writer_refresh_slot),
+    .scrub_writer_fix_valid       (scrub_writer_fix_valid),
     .writer_scrub_fix_ready       (writer_scrub_fix_ready),
-    .scrub_writer_fix_slot        ('0),
+    .scrub_writer_fix_slot        (scrub_writer_fix_slot),
     .bankmap_writer_map           (bankmap_cmd_map),
     .keybld_writer_search_valid_q5(keybld_result_meta_q5.valid),
     .writer_cmd_search_seq        (writer_cmd_search_seq),
@@ -303,9 +336,9 @@ module sol_tcam_top
     .writer_csr_shadow_fixed      (writer_csr_shadow_fixed)
   );
 
-  // Scrub-side returns stay open until the scrub unit is built
-  logic unused_scrub;
-  assign unused_scrub = ^{bank_scrub_read_data, writer_scrub_refresh_ready, writer_scrub_fix_ready};
+  // A completed shadow sweep has no register
+  logic unused_shadow_pass;
+  assign unused_shadow_pass = scrub_csr_shadow_pass;
 
   // REGISTERS
   sol_csr u_csr (
@@ -349,7 +382,11 @@ module sol_tcam_top
     .writer_csr_shadow_err      (writer_csr_shadow_err),
     .writer_csr_shadow_err_slot (writer_csr_shadow_err_slot),
     .writer_csr_shadow_fixed    (writer_csr_shadow_fixed),
-    .scrub_csr_parity_err       (1'b0),
+    .scrub_csr_parity_err       (scrub_csr_parity_err),
+    .scrub_csr_parity_slot      (scrub_csr_parity_slot),
+    .scrub_csr_bank_pass        (scrub_csr_bank_pass),
+    .csr_scrub_bank_en          (csr_scrub_bank_en),
+    .csr_scrub_shadow_en        (csr_scrub_shadow_en),
     .prio_csr_route_win_q8      (prio_adram_route_win_q8),
     .prio_csr_acl_win_q8        (prio_adram_acl_win_q8),
     .writer_csr_hit_op          (writer_csr_hit_op),
