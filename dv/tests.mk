@@ -196,3 +196,16 @@ scrub_layout_F = dv/scrub/tb.f
 scrub_layout_MOD = test_scrub
 scrub_layout_PYDIR = dv/scrub
 scrub_layout_DEFS = +define+SOL_CFG_LAYOUT
+
+TESTS += csr
+csr_TOP = sol_csr
+csr_F = dv/csr/tb.f
+csr_MOD = test_csr
+csr_PYDIR = dv/csr
+
+TESTS += csr_layout
+csr_layout_TOP = sol_csr
+csr_layout_F = dv/csr/tb.f
+csr_layout_MOD = test_csr
+csr_layout_PYDIR = dv/csr
+csr_layout_DEFS = +define+SOL_CFG_LAYOUT

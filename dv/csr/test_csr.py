@@ -1,0 +1,746 @@
+import itertools
+
+import cocotb
+
+import csr_model as cm
+from csr_bench import BenchError, CsrBench, PROFILE_BITS, RANGE_BITS, unpack_profile
+from csr_model import HIT_CLEAR, HIT_MERGE, HIT_NONE, HIT_QUERY, HitOp, Slot, Winner
+
+# Values restated for direct checks
+PROFILE_NAMED_BITS = [0x1F1F1F0F, 0x1F, 0xFFFFF, 0xFFFFFF] + [0x3F3F3F3F] * 10 + [0, 0]
+ALWAYS_UNMAPPED = [0x0024, 0x003C, 0x0050, 0x007C, 0x00C0, 0x00FC, 0x010C, 0x011C, 0x013C, 0x015C, 0x01FC,
+                   0x0280, 0x03FC, 0x0800, 0x0FFC, 0x1200, 0x2000, 0x8000, 0xFFFC]
+SWEEP = range(9)
+
+
+def counter_events():
+    """(register address, event field, event value, count per event)"""
+    events = []
+    for table in range(cm.NUM_TABLES):
+        events.append((cm.LOOKUP_CNT + 16 * table, "lookup", 1 << table, 1))
+        events.append((cm.HIT_CNT + 16 * table, "hit", 1 << table, 1))
+        events.append((cm.UPDATE_CNT + 16 * table, "update", 1 << table, 1))
+    events += [
+        (cm.AD_CORR_CNT, "ad_corrected", 3, 2),
+        (cm.AD_UNCORR_CNT, "ad_uncorrectable", 3, 2),
+        (cm.CMD_ERR_CNT, "cmd_error", 1, 1),
+        (cm.SHADOW_ERR_CNT, "shadow_err", 1, 1),
+        (cm.REFRESH_DROP_CNT, "refresh_drop", 1, 1),
+    ]
+    return events
+
+
+def cause_events():
+    """(cause bit, event field, event value)"""
+    return [
+        (cm.CAUSE_AD_CORRECTED, "ad_corrected", 1),
+        (cm.CAUSE_AD_CORRECTED, "ad_corrected", 2),
+        (cm.CAUSE_AD_UNCORRECTABLE, "ad_uncorrectable", 1),
+        (cm.CAUSE_AD_UNCORRECTABLE, "ad_uncorrectable", 2),
+        (cm.CAUSE_SHADOW_ERROR, "shadow_err", 1),
+        (cm.CAUSE_CMD_ERROR, "cmd_error", 1),
+        (cm.CAUSE_PARITY, "parity_err", 1),
+        (cm.CAUSE_SHADOW_FIXED, "shadow_fixed", 1),
+    ]
+
+
+def expect(what, seen, expected):
+    if seen != expected:
+        raise BenchError(f"{what}: seen {seen!r}, expected {expected!r}")
+
+
+async def expect_read(bench, addr, expected, what=""):
+    data, resp = await bench.read(addr)
+    expect(what or f"read of 0x{addr:04x}", (data, resp), (expected, cm.OKAY))
+
+
+def route(slot):
+    return {"route_win": Winner(1, slot)}
+
+
+def acl(slot):
+    return {"acl_win": Winner(1, slot)}
+
+
+def hit_op(op, dst, src=Slot(), clear=0):
+    return {"hit_op": HitOp(op, clear, dst, src)}
+
+
+def both(*parts):
+    merged = {}
+    for part in parts:
+        merged.update(part)
+    return merged
+
+
+def flat_row(bench, slot):
+    return slot.bank * bench.size.rows + slot.row
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def hit_ordering(dut):
+    """Writer hit operations, lookup sets and HIT register clears meeting in one cycle."""
+    bench = CsrBench(dut, seed=11)
+    await bench.start()
+    size = bench.size
+    a = Slot(0, 5)
+    b = Slot(size.banks - 1, size.rows - 3)
+    c = Slot(size.banks // 2, 34)
+    slots = (a, b, c)
+
+    async def bits():
+        return [await bench.hit_bit(slot) for slot in slots]
+
+    async def start_from(values):
+        await bench.apply(*[hit_op(HIT_CLEAR, slot) for slot in slots])
+        sets = [route(slot) for slot, value in zip(slots, values) if value]
+        if sets:
+            await bench.apply(*sets)
+        expect("start bits", await bits(), list(values))
+
+    async def case(what, start, cycles, expected, queried=None):
+        await start_from(start)
+        seen = await bench.apply(*cycles)
+        if queried is not None:
+            expect(f"{what}: queried bits", seen, queried)
+        expect(f"{what}: bits of a, b, c", await bits(), expected)
+
+    # SETS
+    await case("route set", (0, 0, 0), [route(a)], [1, 0, 0])
+    await case("set seen by the next query", (0, 0, 0), [route(a), hit_op(HIT_QUERY, a)], [1, 0, 0], [None, 1])
+    await case("route and ACL sets in one cycle", (0, 0, 0), [both(route(a), acl(b))], [1, 1, 0])
+    await case("route and ACL sets of one slot", (0, 0, 0), [both(route(c), acl(c))], [0, 0, 1])
+    await case("winner without hit", (0, 0, 0), [{"route_win": Winner(0, a), "acl_win": Winner(0, b)}], [0, 0, 0])
+    await case("no operation with fields set", (1, 1, 0), [hit_op(HIT_NONE, a, b, clear=1)], [1, 1, 0])
+
+    # MERGE
+    await case("merge", (1, 0, 0), [hit_op(HIT_MERGE, b, a)], [0, 1, 0])
+    await case("merge keeps the destination", (0, 1, 0), [hit_op(HIT_MERGE, b, a)], [0, 1, 0])
+    await case("merge with a fresh set of the source", (0, 0, 0),
+               [both(hit_op(HIT_MERGE, b, a), route(a))], [1, 0, 0])
+    await case("merge of a set source with a fresh set of it", (1, 0, 0),
+               [both(hit_op(HIT_MERGE, b, a), route(a))], [1, 1, 0])
+    await case("merge with a fresh set of the destination", (0, 0, 0),
+               [both(hit_op(HIT_MERGE, b, a), acl(b))], [0, 1, 0])
+    await case("merge of a set source with a fresh set of the destination", (1, 0, 0),
+               [both(hit_op(HIT_MERGE, b, a), acl(b))], [0, 1, 0])
+    await case("merge with fresh sets of both", (0, 0, 0),
+               [both(hit_op(HIT_MERGE, b, a), route(a), acl(b))], [1, 1, 0])
+    await case("set then merge in the next cycle", (0, 0, 0), [route(a), hit_op(HIT_MERGE, b, a)], [0, 1, 0])
+    await case("two merges in a row", (1, 0, 0), [hit_op(HIT_MERGE, b, a), hit_op(HIT_MERGE, c, b)], [0, 0, 1])
+    await case("two merges with a fresh set of the first source", (0, 0, 0),
+               [both(hit_op(HIT_MERGE, b, a), route(a)), hit_op(HIT_MERGE, c, b)], [1, 0, 0])
+    await case("merge with a set of another slot", (1, 0, 0),
+               [both(hit_op(HIT_MERGE, b, a), route(c))], [0, 1, 1])
+
+    # CLEAR
+    await case("clear", (1, 1, 0), [hit_op(HIT_CLEAR, a)], [0, 1, 0])
+    await case("clear with a fresh set", (1, 0, 0), [both(hit_op(HIT_CLEAR, a), route(a))], [1, 0, 0])
+    await case("clear of a clear bit with a fresh set", (0, 0, 0), [both(hit_op(HIT_CLEAR, a), acl(a))], [1, 0, 0])
+    await case("clear with a set of another slot", (1, 0, 0), [both(hit_op(HIT_CLEAR, a), route(b))], [0, 1, 0])
+
+    # QUERY
+    await case("query with a fresh set", (0, 0, 0), [both(hit_op(HIT_QUERY, a), route(a))], [1, 0, 0], [0])
+    await case("query and clear", (1, 0, 0), [hit_op(HIT_QUERY, a, clear=1)], [0, 0, 0], [1])
+    await case("query and clear with a fresh set", (1, 0, 0),
+               [both(hit_op(HIT_QUERY, a, clear=1), route(a))], [1, 0, 0], [1])
+    await case("query and clear of a clear bit with a fresh set", (0, 0, 0),
+               [both(hit_op(HIT_QUERY, a, clear=1), acl(a))], [1, 0, 0], [0])
+    await case("query and clear with a set of another slot", (1, 1, 0),
+               [both(hit_op(HIT_QUERY, a, clear=1), route(b))], [0, 1, 0], [1])
+    await case("queries in a row", (0, 0, 0),
+               [both(hit_op(HIT_QUERY, a, clear=1), route(a)), hit_op(HIT_QUERY, a, clear=1),
+                hit_op(HIT_QUERY, a, clear=1)], [0, 0, 0], [0, 1, 0])
+    await case("query ignores the source", (1, 1, 0), [hit_op(HIT_QUERY, a, b, clear=1)], [0, 1, 0], [1])
+
+    # HIT REGISTER LAYOUT
+    await start_from((1, 1, 1))
+    words = {}
+    for slot in slots:
+        row = flat_row(bench, slot)
+        words[row // 32] = words.get(row // 32, 0) | (1 << (row % 32))
+    for word in range(size.hit_words):
+        await expect_read(bench, cm.HIT + 4 * word, words.get(word, 0), f"HIT[{word}]")
+
+    # HIT REGISTER CLEAR
+    row = flat_row(bench, a)
+    word = cm.HIT + 4 * (row // 32)
+    await bench.write(word, 0)
+    await bench.write(word, ~(1 << (row % 32)) & cm.WORD_MASK)
+    expect("bits after clears of other bits", await bits(), [1, 1, 1])
+    await bench.write(word, 1 << (row % 32))
+    expect("bits after a clear of a", await bits(), [0, 1, 1])
+
+    # A register clear meeting a set
+    for delta in SWEEP:
+        for name, sets in (("route", route), ("ACL", acl)):
+            await start_from((1, 0, 0))
+            set_at = bench.cycle + 2 + delta
+            bench.at(set_at, **sets(a))
+            entry = await bench.write(word, 1 << (row % 32))
+            await bench.until(set_at)
+            expected = 1 if set_at >= bench.landing(entry) else 0
+            expect(f"{name} set at edge {set_at}, clear lands at {bench.landing(entry)}", await bench.hit_bit(a),
+                   expected)
+    if not bench.coincide["hit set and register clear"]:
+        raise BenchError("no lookup set met a HIT register clear in the same cycle")
+    await bench.quiet()
+    await bench.check_all()
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def counters(dut):
+    """WC counters per table and per error, clearing writes and events in the same cycle."""
+    bench = CsrBench(dut, seed=12)
+    await bench.start()
+    rng = bench.rng
+    events = counter_events()
+    totals = {addr: 0 for addr, *_ in events}
+    await expect_read(bench, cm.AD_ERR_SLOT, 0, "AD_ERR_SLOT after reset")
+    await expect_read(bench, cm.SHADOW_ERR_SLOT, 0, "SHADOW_ERR_SLOT after reset")
+
+    # RANDOM EVENT VECTORS
+    start = bench.cycle + 3
+    for cycle in range(start, start + 80):
+        vectors = {
+            "lookup": rng.getrandbits(4),
+            "hit": rng.getrandbits(4),
+            "update": rng.getrandbits(4) if rng.random() < 0.3 else 0,
+            "cmd_error": int(rng.random() < 0.2),
+            "ad_corrected": rng.getrandbits(2),
+            "ad_uncorrectable": rng.getrandbits(2) if rng.random() < 0.5 else 0,
+            "shadow_err": int(rng.random() < 0.2),
+            "refresh_drop": int(rng.random() < 0.2),
+        }
+        bench.at(cycle, **vectors)
+        for table in range(cm.NUM_TABLES):
+            totals[cm.LOOKUP_CNT + 16 * table] += vectors["lookup"] >> table & 1
+            totals[cm.HIT_CNT + 16 * table] += vectors["hit"] >> table & 1
+            totals[cm.UPDATE_CNT + 16 * table] += vectors["update"] >> table & 1
+        totals[cm.AD_CORR_CNT] += bin(vectors["ad_corrected"]).count("1")
+        totals[cm.AD_UNCORR_CNT] += bin(vectors["ad_uncorrectable"]).count("1")
+        totals[cm.CMD_ERR_CNT] += vectors["cmd_error"]
+        totals[cm.SHADOW_ERR_CNT] += vectors["shadow_err"]
+        totals[cm.REFRESH_DROP_CNT] += vectors["refresh_drop"]
+    await bench.edges(90)
+    for addr, total in totals.items():
+        await expect_read(bench, addr, total)
+        await expect_read(bench, addr, total, f"second read of 0x{addr:04x}")
+
+    # BOTH AD ERRORS OF ONE LOOKUP
+    for field, addr in (("ad_corrected", cm.AD_CORR_CNT), ("ad_uncorrectable", cm.AD_UNCORR_CNT)):
+        await bench.apply({field: 3})
+        totals[addr] += 2
+        await expect_read(bench, addr, totals[addr], f"0x{addr:04x} after both errors in one cycle")
+
+    # CLEARING WRITES
+    for addr in totals:
+        entry = await bench.write(addr, 0, strb=0x3)
+        expect(f"partial write to 0x{addr:04x}", entry["resp"], cm.SLVERR)
+        await expect_read(bench, addr, totals[addr], f"0x{addr:04x} after a partial write")
+        await bench.write(addr, rng.getrandbits(32))
+        totals[addr] = 0
+    for addr, total in totals.items():
+        await expect_read(bench, addr, total, f"0x{addr:04x} after clearing")
+
+    # AN EVENT IN THE CYCLE OF THE CLEARING WRITE
+    for addr, field, value, amount in events:
+        bench.at(bench.cycle + 2, **{field: value})
+        await bench.edges(4)
+        first = bench.cycle + 2
+        train = range(first, first + 14)
+        for cycle in train:
+            bench.at(cycle, **{field: value})
+        entry = await bench.write(addr, rng.getrandbits(32))
+        landing = bench.landing(entry)
+        if not first < landing < train[-1]:
+            raise BenchError(f"clear of 0x{addr:04x} landed at {landing}, outside the events {first} to {train[-1]}")
+        await bench.edges(16)
+        counted = sum(1 for cycle in train if cycle >= landing)
+        await expect_read(bench, addr, amount * counted, f"0x{addr:04x} cleared at edge {landing} during events")
+        await bench.write(addr, 0)
+    if bench.coincide["counter event and clear"] < len(events):
+        raise BenchError(f"only {bench.coincide['counter event and clear']} counters met an event in their "
+                         f"clearing cycle, expected {len(events)}")
+
+    # ERROR SLOTS
+    for field in ("ad_corrected", "ad_uncorrectable"):
+        for value in (1, 2, 3):
+            slot = bench.random_slot()
+            await bench.apply({field: value, "ad_err_slot": slot})
+            await bench.apply({"ad_err_slot": bench.random_slot()})
+            word = (1 << 31) | (slot.bank << 8) | slot.row
+            await expect_read(bench, cm.AD_ERR_SLOT, word, f"AD_ERR_SLOT after {field} {value}")
+    slot = bench.random_slot()
+    await bench.apply({"shadow_err": 1, "shadow_err_slot": slot}, {"shadow_err_slot": bench.random_slot()})
+    await expect_read(bench, cm.SHADOW_ERR_SLOT, (1 << 31) | (slot.bank << 8) | slot.row)
+    for addr in (cm.AD_ERR_SLOT, cm.SHADOW_ERR_SLOT):
+        before, _ = await bench.read(addr)
+        entry = await bench.write(addr, 0)
+        expect(f"write to read-only 0x{addr:04x}", entry["resp"], cm.OKAY)
+        await expect_read(bench, addr, before)
+    await bench.quiet()
+    await bench.check_all()
+    dut._log.info("counter wrap at 2^32 is not reached here: events would take over 4e9 cycles")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def interrupts(dut):
+    """Sticky causes, W1C, IRQ_TEST, enables and the irq level."""
+    bench = CsrBench(dut, seed=13)
+    await bench.start()
+
+    async def irq_after(cycles=3):
+        await bench.edges(cycles)
+        return int(dut.irq.value)
+
+    # EACH CAUSE FROM ITS EVENT
+    for cause, field, value in cause_events():
+        await bench.apply({field: value})
+        await bench.edges(10)
+        await expect_read(bench, cm.IRQ_STATUS, 1 << cause, f"IRQ_STATUS after {field} {value}")
+        expect(f"irq with cause {cause} disabled", await irq_after(), 0)
+        await bench.write(cm.IRQ_ENABLE, 1 << cause)
+        expect(f"irq with cause {cause} enabled", await irq_after(), 1)
+        await bench.write(cm.IRQ_STATUS, cm.IRQ_MASK & ~(1 << cause))
+        await expect_read(bench, cm.IRQ_STATUS, 1 << cause, "IRQ_STATUS after clearing other causes")
+        await bench.write(cm.IRQ_STATUS, 1 << cause)
+        await expect_read(bench, cm.IRQ_STATUS, 0, f"IRQ_STATUS after clearing cause {cause}")
+        expect(f"irq after clearing cause {cause}", await irq_after(), 0)
+        await bench.write(cm.IRQ_ENABLE, 0)
+
+    # IRQ_TEST AND IRQ_ENABLE
+    for cause in range(cm.NUM_IRQ):
+        await bench.write(cm.IRQ_TEST, 1 << cause)
+        await expect_read(bench, cm.IRQ_STATUS, 1 << cause, f"IRQ_STATUS after IRQ_TEST bit {cause}")
+        await expect_read(bench, cm.IRQ_TEST, 0, "IRQ_TEST read")
+        await bench.write(cm.IRQ_ENABLE, cm.IRQ_MASK & ~(1 << cause))
+        expect(f"irq with only cause {cause} set and the others enabled", await irq_after(), 0)
+        await bench.write(cm.IRQ_ENABLE, 1 << cause)
+        expect(f"irq with cause {cause} set and enabled", await irq_after(), 1)
+        await bench.write(cm.IRQ_STATUS, 1 << cause)
+        expect(f"irq after W1C of cause {cause}", await irq_after(), 0)
+    await bench.write(cm.IRQ_TEST, cm.WORD_MASK)
+    await expect_read(bench, cm.IRQ_STATUS, cm.IRQ_MASK, "IRQ_STATUS after IRQ_TEST of all ones")
+    await bench.write(cm.IRQ_ENABLE, cm.WORD_MASK)
+    await expect_read(bench, cm.IRQ_ENABLE, cm.IRQ_MASK, "IRQ_ENABLE after all ones")
+
+    # LEVEL
+    await bench.write(cm.IRQ_STATUS, cm.IRQ_MASK)
+    await bench.write(cm.IRQ_TEST, 0b100100)
+    await bench.write(cm.IRQ_STATUS, 0b000100)
+    expect("irq with one of two causes left", await irq_after(), 1)
+    await bench.write(cm.IRQ_ENABLE, 0b011111)
+    expect("irq with the remaining cause disabled", await irq_after(), 0)
+    await expect_read(bench, cm.IRQ_STATUS, 0b100000, "IRQ_STATUS while disabled")
+    await bench.write(cm.IRQ_ENABLE, cm.IRQ_MASK)
+    expect("irq after enabling again", await irq_after(), 1)
+    await bench.write(cm.IRQ_STATUS, cm.IRQ_MASK)
+    expect("irq after clearing all", await irq_after(), 0)
+
+    # A CAUSE SET AND CLEARED IN ONE CYCLE
+    for cause, field, value in cause_events():
+        for delta in SWEEP:
+            await bench.write(cm.IRQ_TEST, 1 << cause)
+            set_at = bench.cycle + 2 + delta
+            bench.at(set_at, **{field: value})
+            entry = await bench.write(cm.IRQ_STATUS, 1 << cause)
+            await bench.until(set_at)
+            expected = (1 << cause) if set_at >= bench.landing(entry) else 0
+            await expect_read(bench, cm.IRQ_STATUS, expected,
+                              f"cause {cause} set at edge {set_at}, cleared at {bench.landing(entry)}")
+            expect("irq level", await irq_after(), int(expected != 0))
+            await bench.write(cm.IRQ_STATUS, cm.IRQ_MASK)
+    if bench.coincide["cause set and cleared"] < len(cause_events()):
+        raise BenchError("a cause never met its W1C in the same cycle")
+    await bench.quiet()
+    await bench.check_all()
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def err_inject(dut):
+    """ERR_INJECT fields, their outputs, self-clear on use and a write meeting a use."""
+    bench = CsrBench(dut, seed=14)
+    await bench.start()
+
+    def outputs():
+        return (int(dut.csr_writer_inject_ad.value), int(dut.csr_writer_inject_shadow.value),
+                int(dut.csr_writer_inject_parity.value))
+
+    # FIELDS AND OUTPUTS
+    for value in range(32):
+        await bench.write(cm.ERR_INJECT, value | (bench.rng.getrandbits(27) << 5))
+        await expect_read(bench, cm.ERR_INJECT, value, "ERR_INJECT read back")
+        expect(f"outputs for ERR_INJECT 0x{value:02x}", outputs(), (value & 3, value >> 2 & 3, value >> 4))
+
+    # SELF-CLEAR
+    for used, left in ((0b001, 0x1C), (0b010, 0x13), (0b100, 0x0F), (0b011, 0x10), (0b101, 0x0C), (0b111, 0)):
+        await bench.write(cm.ERR_INJECT, 0x1F)
+        await bench.apply({"inject_used": used})
+        await expect_read(bench, cm.ERR_INJECT, left, f"ERR_INJECT after use 0b{used:03b}")
+    await bench.write(cm.ERR_INJECT, 0x10)
+    await bench.apply({"inject_used": 0b011})
+    await expect_read(bench, cm.ERR_INJECT, 0x10, "use of fields already clear")
+
+    # AN ARMING WRITE IN THE CYCLE OF A USE
+    for used in (0b001, 0b010, 0b100, 0b111):
+        for delta in SWEEP:
+            await bench.write(cm.ERR_INJECT, 0x15)
+            use_at = bench.cycle + 2 + delta
+            bench.at(use_at, inject_used=used)
+            entry = await bench.write(cm.ERR_INJECT, 0x1E)
+            await bench.until(use_at)
+            expected = 0x1E
+            if use_at > bench.landing(entry):
+                for bit, (low, width) in enumerate(cm.INJECT_FIELDS):
+                    if used >> bit & 1:
+                        expected &= ~(((1 << width) - 1) << low)
+            await expect_read(bench, cm.ERR_INJECT, expected,
+                              f"use 0b{used:03b} at edge {use_at}, write lands at {bench.landing(entry)}")
+    if not bench.coincide["inject write and use"]:
+        raise BenchError("no ERR_INJECT write met a use in the same cycle")
+    await bench.quiet()
+    await bench.check_all()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def access_rules(dut):
+    """Strobes, unmapped and unaligned addresses, read-only and write-only registers, access order."""
+    bench = CsrBench(dut, seed=15)
+    await bench.start()
+    rng = bench.rng
+    size = bench.size
+
+    # NONZERO STATE
+    bench.set_status(init_done=1, busy=1, managed=0b1010, next_seq=0x89AB_CDEF,
+                     bank_map=[(1, bank % 4, bank % 3) for bank in range(size.banks)],
+                     valid_count=[(bank * 37) % (size.rows + 1) for bank in range(size.banks)])
+    await bench.write(cm.IRQ_TEST, 0b010101)
+    await bench.write(cm.IRQ_ENABLE, 0b101010)
+    await bench.write(cm.ERR_INJECT, 0x0B)
+    await bench.write(cm.RANGE + 4 * 5, 0x1234_5678)
+    for word in range(14):
+        await bench.write(cm.PROFILE + 64 * 3 + 4 * word, rng.getrandbits(32))
+    hit_slot = Slot(size.banks - 1, 7)
+    await bench.apply(route(hit_slot), {"cmd_error": 1, "lookup": 0b0100, "ad_err_slot": hit_slot,
+                                        "ad_corrected": 1})
+    hit_word = cm.HIT + 4 * (flat_row(bench, hit_slot) // 32)
+    await bench.edges(4)
+
+    targets = [cm.IRQ_STATUS, cm.IRQ_ENABLE, cm.IRQ_TEST, cm.ERR_INJECT, cm.RANGE + 4 * 5,
+               cm.PROFILE + 64 * 3, cm.PROFILE + 64 * 3 + 12, hit_word, cm.CMD_ERR_CNT, cm.LOOKUP_CNT + 32]
+    before = {}
+    for addr in targets:
+        before[addr], _ = await bench.read(addr)
+
+    # PARTIAL STROBES
+    for strb in range(15):
+        for addr in targets:
+            entry = await bench.write(addr, rng.choice([cm.WORD_MASK, 0, rng.getrandbits(32)]), strb=strb)
+            expect(f"write to 0x{addr:04x} with strobe 0x{strb:x}", entry["resp"], cm.SLVERR)
+    for addr in targets:
+        await expect_read(bench, addr, before[addr], f"0x{addr:04x} after partial writes")
+
+    # UNALIGNED ADDRESSES
+    for addr in targets + [cm.ID, cm.CONFIG]:
+        for offset in (1, 2, 3):
+            entry = await bench.write(addr + offset, cm.WORD_MASK)
+            expect(f"write to 0x{addr + offset:04x}", entry["resp"], cm.SLVERR)
+            expect(f"read of 0x{addr + offset:04x}", await bench.read(addr + offset), (0, cm.SLVERR))
+    for addr in targets:
+        await expect_read(bench, addr, before[addr], f"0x{addr:04x} after unaligned writes")
+
+    # UNMAPPED ADDRESSES
+    for addr in ALWAYS_UNMAPPED:
+        entry = await bench.write(addr, cm.WORD_MASK)
+        expect(f"write to unmapped 0x{addr:04x}", entry["resp"], cm.SLVERR)
+        expect(f"read of unmapped 0x{addr:04x}", await bench.read(addr), (0, cm.SLVERR))
+    # Every word below 0x2000 and a sample above it; the monitor checks each response.
+    sweep = list(range(0, 0x2000, 4)) + sorted(rng.sample(range(0x2000, 0x10000, 4), 96))
+    for addr in sweep:
+        await bench.read(addr)
+        if bench.model.place(addr) is None:
+            await bench.write(addr, rng.getrandbits(32))
+    for addr in targets:
+        await expect_read(bench, addr, before[addr], f"0x{addr:04x} after writes to unmapped addresses")
+
+    # READ-ONLY AND WRITE-ONLY REGISTERS
+    config = size.banks | (size.rows << 8) | (80 << 24)
+    await expect_read(bench, cm.ID, 0x534F4C54, "ID")
+    await expect_read(bench, cm.CONFIG, config, "CONFIG")
+    await expect_read(bench, cm.STATUS, 0b11, "STATUS")
+    await expect_read(bench, cm.SEQ, 0x89AB_CDEF, "SEQ")
+    await expect_read(bench, cm.TABLE_MODES, 0b1010, "TABLE_MODES")
+    read_only = [cm.ID, cm.CONFIG, cm.STATUS, cm.SEQ, cm.TABLE_MODES, cm.AD_ERR_SLOT, cm.SHADOW_ERR_SLOT]
+    read_only += [cm.BANK_MAP + 4 * k for k in range(size.bank_map_words)]
+    read_only += [cm.VALID_COUNT + 4 * bank for bank in range(size.banks)]
+    for addr in read_only:
+        value, _ = await bench.read(addr)
+        for data in (cm.WORD_MASK, 0, rng.getrandbits(32)):
+            entry = await bench.write(addr, data)
+            expect(f"write to read-only 0x{addr:04x}", entry["resp"], cm.OKAY)
+        await expect_read(bench, addr, value, f"read-only 0x{addr:04x} after writes")
+    await bench.write(cm.IRQ_TEST, 0)
+    await expect_read(bench, cm.IRQ_TEST, 0, "IRQ_TEST")
+
+    # UNNAMED BITS
+    for profile in (0, 9):
+        for word in range(cm.PROFILE_WORDS):
+            addr = cm.PROFILE + 64 * profile + 4 * word
+            entry = await bench.write(addr, cm.WORD_MASK)
+            expect(f"write to profile {profile} word {word}", entry["resp"], cm.OKAY)
+            await expect_read(bench, addr, PROFILE_NAMED_BITS[word], f"profile {profile} word {word}")
+    await bench.write(cm.ERR_INJECT, cm.WORD_MASK)
+    await expect_read(bench, cm.ERR_INJECT, 0x1F, "ERR_INJECT named bits")
+    await bench.write(cm.RANGE + 4 * 31, cm.WORD_MASK)
+    await expect_read(bench, cm.RANGE + 4 * 31, cm.WORD_MASK, "RANGE[31]")
+
+    # WRITE BEFORE READ
+    await bench.quiet()
+    write_port = bench.axil.write_if
+    read_port = bench.axil.read_if
+
+    async def offer(write_addr, data, read_addr):
+        aw = write_port.aw_channel._transaction_obj()
+        aw.awaddr = write_addr
+        aw.awprot = 0
+        w = write_port.w_channel._transaction_obj()
+        w.wdata = data
+        w.wstrb = 0xF
+        ar = read_port.ar_channel._transaction_obj()
+        ar.araddr = read_addr
+        ar.arprot = 0
+        await write_port.aw_channel.send(aw)
+        await write_port.w_channel.send(w)
+        await read_port.ar_channel.send(ar)
+
+    async def finish(writes, reads):
+        for _ in range(writes):
+            await write_port.b_channel.recv()
+        for _ in range(reads):
+            await read_port.r_channel.recv()
+        await bench.edges()
+
+    def check_order(what, data):
+        write = bench.write_log[-1]
+        read = bench.read_log[-1]
+        if not write["w"] < read["ar"]:
+            raise BenchError(f"{what}: read taken at edge {read['ar']}, write at {write['w']}")
+        expect(f"{what}: read data", read["data"], data)
+
+    for index, addr in enumerate([cm.RANGE + 4 * 9, cm.IRQ_ENABLE, cm.PROFILE + 4 * 2]):
+        data = [0xCAFE_F00D, 0x2A, 0x000A_BCDE][index]
+        await offer(addr, data, addr)
+        await finish(1, 1)
+        check_order(f"write and read of 0x{addr:04x} offered together", data)
+
+    # Both waiting behind a held B response
+    write_port.b_channel.set_pause_generator(itertools.repeat(1))
+    aw = write_port.aw_channel._transaction_obj()
+    aw.awaddr = cm.RANGE + 4 * 10
+    aw.awprot = 0
+    w = write_port.w_channel._transaction_obj()
+    w.wdata = 0x1111_2222
+    w.wstrb = 0xF
+    await write_port.aw_channel.send(aw)
+    await write_port.w_channel.send(w)
+    await bench.edges(6)
+    await offer(cm.RANGE + 4 * 10, 0x3333_4444, cm.RANGE + 4 * 10)
+    await bench.edges(6)
+    write_port.b_channel.clear_pause_generator()
+    write_port.b_channel.pause = False
+    await finish(2, 1)
+    check_order("write and read waiting behind a held B", 0x3333_4444)
+
+    # Both waiting behind a held R beat
+    read_port.r_channel.set_pause_generator(itertools.repeat(1))
+    ar = read_port.ar_channel._transaction_obj()
+    ar.araddr = cm.RANGE + 4 * 11
+    ar.arprot = 0
+    await read_port.ar_channel.send(ar)
+    await bench.edges(6)
+    await offer(cm.RANGE + 4 * 11, 0x5555_6666, cm.RANGE + 4 * 11)
+    await bench.edges(6)
+    read_port.r_channel.clear_pause_generator()
+    read_port.r_channel.pause = False
+    await finish(1, 2)
+    check_order("write and read waiting behind a held R", 0x5555_6666)
+    expect("first read behind the held R", bench.read_log[-2]["data"], 0)
+
+    await bench.quiet()
+    await bench.check_all()
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def profiles_ranges(dut):
+    """The typed profile and range outputs against the register words."""
+    bench = CsrBench(dut, seed=16)
+    await bench.start()
+    rng = bench.rng
+
+    def output_profile(profile):
+        table = int(dut.csr_keybld_profiles.value)
+        return unpack_profile((table >> (profile * PROFILE_BITS)) & ((1 << PROFILE_BITS) - 1))
+
+    def fields_from_words(words):
+        # Field placement in the register words
+        word0 = words[0]
+        fields = {
+            "route_en": word0 & 1,
+            "route_v6": word0 >> 1 & 1,
+            "acl_en": word0 >> 2 & 1,
+            "acl_v6": word0 >> 3 & 1,
+            "vrf_offset": word0 >> 8 & 0x1F,
+            "addr_offset": word0 >> 16 & 0x1F,
+            "src_port_offset": word0 >> 24 & 0x1F,
+            "dst_port_offset": words[1] & 0x1F,
+            "default_next_hop": words[2] & 0xFFFFF,
+            "default_action": words[3] & 0xFFFFFF,
+        }
+        fields["acl_byte_sel"] = [words[4 + k // 4] >> (8 * (k % 4)) & 0x3F for k in range(cm.ACL_KEY_BYTES)]
+        return fields
+
+    # WALKING ONES
+    for profile in (15,):
+        for word in range(cm.PROFILE_WORDS):
+            for bit in range(32):
+                words = [0] * cm.PROFILE_WORDS
+                words[word] = 1 << bit
+                await bench.write(cm.PROFILE + 64 * profile + 4 * word, 1 << bit)
+                await bench.edges(1)
+                expect(f"profile {profile} with word {word} bit {bit}", output_profile(profile),
+                       fields_from_words(words))
+            await bench.write(cm.PROFILE + 64 * profile + 4 * word, 0)
+
+    # RANDOM WORDS
+    written = [[0] * cm.PROFILE_WORDS for _ in range(cm.NUM_PROFILES)]
+    for _ in range(2):
+        for profile in range(cm.NUM_PROFILES):
+            for word in rng.sample(range(cm.PROFILE_WORDS), cm.PROFILE_WORDS):
+                value = rng.getrandbits(32)
+                written[profile][word] = value
+                await bench.write(cm.PROFILE + 64 * profile + 4 * word, value)
+        for profile in range(cm.NUM_PROFILES):
+            expect(f"profile {profile} output", output_profile(profile), fields_from_words(written[profile]))
+            for word in range(cm.PROFILE_WORDS):
+                await expect_read(bench, cm.PROFILE + 64 * profile + 4 * word,
+                                  written[profile][word] & PROFILE_NAMED_BITS[word], f"profile {profile} word {word}")
+
+    # RANGES
+    ranges = [0] * cm.NUM_RANGES
+    for index in rng.sample(range(cm.NUM_RANGES), cm.NUM_RANGES):
+        for bit in (0, 15, 16, 31):
+            await bench.write(cm.RANGE + 4 * index, 1 << bit)
+            await bench.edges(1)
+            table = int(dut.csr_keybld_ranges.value)
+            entry = (table >> (index * RANGE_BITS)) & cm.WORD_MASK
+            expect(f"range {index} (hi, lo) for bit {bit}", (entry >> 16, entry & 0xFFFF),
+                   ((1 << bit) >> 16, (1 << bit) & 0xFFFF))
+        ranges[index] = rng.getrandbits(32)
+        await bench.write(cm.RANGE + 4 * index, ranges[index])
+    table = int(dut.csr_keybld_ranges.value)
+    for index in range(cm.NUM_RANGES):
+        entry = (table >> (index * RANGE_BITS)) & cm.WORD_MASK
+        expect(f"range {index} output", entry, ranges[index])
+        await expect_read(bench, cm.RANGE + 4 * index, ranges[index], f"RANGE[{index}]")
+    await bench.quiet()
+    await bench.check_all()
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us")
+async def random_traffic(dut):
+    """Every input and register access at random against the model, with a reset halfway."""
+    bench = CsrBench(dut, seed=17)
+    await bench.start()
+    rng = bench.rng
+    size = bench.size
+    pool = [bench.random_slot() for _ in range(6)]
+    pool += [Slot(pool[0].bank, pool[0].row ^ 1), Slot(pool[1].bank, pool[1].row ^ 16)]
+    pool = list(dict.fromkeys(pool))
+
+    def busy(slot):
+        return bench.hit_words_busy[flat_row(bench, slot) // 32] > 0
+
+    def traffic(cycle):
+        draw = rng.random
+        inputs = cm.Inputs(
+            lookup=rng.getrandbits(4) if draw() < 0.5 else 0,
+            hit=rng.getrandbits(4) if draw() < 0.3 else 0,
+            update=(1 << rng.randrange(4)) if draw() < 0.05 else 0,
+            cmd_error=int(draw() < 0.03),
+            ad_corrected=rng.getrandbits(2) if draw() < 0.05 else 0,
+            ad_uncorrectable=rng.getrandbits(2) if draw() < 0.03 else 0,
+            ad_err_slot=bench.random_slot(),
+            refresh_drop=int(draw() < 0.02),
+            shadow_err=int(draw() < 0.02),
+            shadow_err_slot=bench.random_slot(),
+            shadow_fixed=int(draw() < 0.02),
+            parity_err=int(draw() < 0.02),
+            route_win=Winner(int(draw() < 0.3), rng.choice(pool)),
+            acl_win=Winner(int(draw() < 0.3), rng.choice(pool)),
+            inject_used=rng.getrandbits(3) if draw() < 0.05 else 0,
+        )
+        if draw() < 0.3:
+            op = rng.choice([HIT_QUERY, HIT_MERGE, HIT_CLEAR, HIT_NONE])
+            dst, src = rng.sample(pool, 2)
+            if not (busy(dst) or busy(src)):
+                inputs.hit_op = HitOp(op, rng.getrandbits(1), dst, src)
+        return inputs
+
+    def random_status():
+        bench.set_status(
+            init_done=rng.getrandbits(1), busy=rng.getrandbits(1), managed=rng.getrandbits(4),
+            next_seq=rng.getrandbits(32),
+            bank_map=[(rng.getrandbits(1), rng.getrandbits(2), rng.randrange(size.banks))
+                      for _ in range(size.banks)],
+            valid_count=[rng.randrange(size.rows + 1) for _ in range(size.banks)])
+
+    writable = [cm.IRQ_STATUS, cm.IRQ_ENABLE, cm.IRQ_TEST, cm.ERR_INJECT]
+    writable += [addr for addr, *_ in counter_events()]
+    mapped = bench.mapped_addresses()
+    hit_words = [cm.HIT + 4 * (flat_row(bench, slot) // 32) for slot in pool]
+
+    async def session(operations):
+        bench.background = traffic
+        for _ in range(operations):
+            choice = rng.random()
+            if choice < 0.40:
+                await bench.read(rng.choice(mapped + hit_words * 8))
+            elif choice < 0.60:
+                await bench.write(rng.choice(writable), rng.getrandbits(32) if rng.random() < 0.5 else cm.IRQ_MASK)
+            elif choice < 0.70:
+                await bench.write(rng.choice(hit_words), rng.getrandbits(32))
+            elif choice < 0.80:
+                addr = rng.choice([cm.RANGE + 4 * rng.randrange(cm.NUM_RANGES),
+                                   cm.PROFILE + 4 * rng.randrange(cm.NUM_PROFILES * cm.PROFILE_WORDS)])
+                await bench.write(addr, rng.getrandbits(32))
+            elif choice < 0.85:
+                await bench.write(rng.choice(mapped), rng.getrandbits(32), strb=rng.randrange(15))
+            elif choice < 0.88:
+                await bench.write(rng.choice(ALWAYS_UNMAPPED), rng.getrandbits(32))
+            elif choice < 0.91:
+                await bench.read(rng.choice(mapped) + rng.randrange(1, 4))
+            elif choice < 0.95:
+                random_status()
+                await bench.edges(rng.randrange(1, 4))
+            else:
+                pause = [int(rng.random() < 0.5) for _ in range(64)]
+                port = rng.choice([bench.axil.write_if.b_channel, bench.axil.read_if.r_channel])
+                port.set_pause_generator(itertools.chain(pause, itertools.repeat(0)))
+        bench.background = None
+        await bench.quiet()
+        await bench.check_all()
+
+    await session(1500)
+    counts = [len(bench.write_log), len(bench.read_log), len(bench.query_results)]
+    bench.axil.write_if.b_channel.clear_pause_generator()
+    bench.axil.read_if.r_channel.clear_pause_generator()
+    bench.axil.write_if.b_channel.pause = False
+    bench.axil.read_if.r_channel.pause = False
+    await bench.reset()
+    await bench.check_all()
+    await session(1500)
+    counts = [total + len(log) for total, log in
+              zip(counts, (bench.write_log, bench.read_log, bench.query_results))]
+    meetings = ", ".join(f"{name} {count}" for name, count in sorted(bench.coincide.items()))
+    dut._log.info("%d writes, %d reads and %d hit queries, same-cycle meetings: %s", *counts, meetings)
