@@ -63,11 +63,12 @@ test-$(1): test-run-$(1)
 endef
 $(foreach name,$(TESTS),$(eval $(call test_rule,$(name))))
 
-# Self-tests of the reference model and the stimulus generator
+# Self-tests of the reference model and the stimulus generator, and the
+# placement model's exploration
 test-run-pymodel:
 	@mkdir -p $(TEST_OUT)/pymodel
 	@status=0; PYTHONPATH=$(CURDIR)/dv $(PYTHON) -m pytest -q -p no:cacheprovider \
-	  --junitxml=$(TEST_OUT)/pymodel/results.xml dv/model dv/gen \
+	  --junitxml=$(TEST_OUT)/pymodel/results.xml dv/model dv/gen dv/placement \
 	  > $(TEST_OUT)/pymodel/sim.log 2>&1 < /dev/null || status=$$?; \
 	  echo "simulator exit $$status" >> $(TEST_OUT)/pymodel/sim.log
 

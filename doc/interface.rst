@@ -451,7 +451,7 @@ earlier command left. A command that fails a check changes nothing.
    * - 8
      - bank outside the array, row outside the bank, or row not aligned to
        the table's entry width
-     - SLOT_WRITE, BANK_MOVE, HIT_QUERY
+     - SLOT_WRITE, BANK_MOVE, HIT_QUERY (raw form)
    * - 9
      - destination over 4
      - BANK_MOVE
@@ -472,11 +472,16 @@ earlier command left. A command that fails a check changes nothing.
      - ACL insert to a live rule id with another class
      - ACL_INSERT (state)
    * - 15
-     - managed mode is not available in this release
+     - managed mode is not available for route tables in this release
      - TABLE_MODE with managed set
+   * - 16
+     - the bank would join, leave or change rank in a managed table that
+       holds entries
+     - BANK_MOVE (state)
 
 When several checks fail, the lowest reason number is reported. The form of
-HIT_QUERY follows the table's mode, so its reasons 4 and 5 are state checks.
+HIT_QUERY follows the table's mode, so its reasons 4, 5 and 8 are state
+checks.
 
 SLOT_WRITE
 ~~~~~~~~~~
@@ -501,26 +506,57 @@ bank is empty, no lookup answer changes.
 TABLE_MODE
 ~~~~~~~~~~
 
-Sets a table that owns no banks to raw or managed. Managed mode (the
-placement engines) is not available in this release and is refused with
-reason 15.
+Sets a table that owns no banks to raw or managed. Managed mode of the two
+route tables (the route engine) is not available in this release and is
+refused with reason 15. The ACL tables can be managed.
 
 HIT_QUERY
 ~~~~~~~~~
 
 Returns the hit bit of one entry in the completion and, when ``clear`` is
-set, clears it. A query of an invalid raw entry is OK and returns its bit. The bit reports whether any lookup with a sequence number
+set, clears it. A query of an invalid raw entry is OK and returns its bit.
+In a managed ACL table the entry is named by its rule id, and a dead id or
+an id of the other table fails with KEY_MISSING. The bit reports whether any lookup with a sequence number
 below ``commit_seq`` won this entry since the bit was last cleared. A lookup
 at ``commit_seq`` or later sets it again after the clear.
 
-ROUTE_INSERT, ROUTE_DELETE, ACL_INSERT, ACL_DELETE
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+ACL_INSERT and ACL_DELETE
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These need a managed table and so complete MALFORMED (reason 10) in this
-release. Their formats and checks are fixed above. In managed mode an insert
-of a key that is present only rewrites its associated data, presence being
-decided before free space, and an insert of a new key into a full table
-fails with TABLE_FULL and no moves.
+These need a managed ACL table (reason 10 otherwise). A rule is named by
+its 12-bit rule id, and the ids are shared by the two ACL tables: a live id
+belongs to one table. The engine keeps every rule of class ``c`` ahead of
+every rule of class ``c+1`` in table order, and rules of one class in any
+order. So an ACL lookup returns a rule of the best (lowest numbered) class
+that matches, and when several rules of that class match, any of them is a
+correct answer (the order is free).
+
+- ACL_INSERT of a dead id into a table with a free entry adds the rule and
+  completes OK with the number of moves it made (at most 31).
+- ACL_INSERT of a dead id into a table with no free entry or no bank fails
+  with TABLE_FULL and no moves.
+- ACL_INSERT of a live id of the same table and class replaces the rule's
+  value, mask and action at one commit with no moves, even in a full table,
+  and clears its hit bit. A live id of another class or table is MALFORMED
+  (reason 14).
+- ACL_DELETE of a live id of the table removes the rule (at most 32 moves
+  after the commit). A dead id or an id of the other table fails with
+  KEY_MISSING.
+- A move source in the shadow store that is uncorrectable fails the command
+  with SHADOW_ERROR before any write, with the first failing slot in the
+  detail.
+
+Latency targets: an ACL insert or delete commits within 384 cycles of the
+acceptance of its last beat.
+
+ROUTE_INSERT, ROUTE_DELETE
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These need a managed route table and so complete MALFORMED (reason 10) in
+this release. Their formats and checks are fixed above. In managed mode an
+insert of a key that is present only rewrites its associated data, presence
+being decided before free space, and an insert of a new key into a full
+table fails with TABLE_FULL and no moves.
 
 Hit bits
 --------
@@ -529,7 +565,9 @@ Every row has a hit bit, and an entry's hit bit is the bit of its first row.
 The bits of the other rows of a wide entry stay 0. A lookup sets the bit of
 each winning entry, also when its associated data is uncorrectable. The bits are read through the
 HIT registers and cleared by writing ones to them, or read and cleared in
-order with commands by HIT_QUERY. A lookup accepted eight or more edges
+order with commands by HIT_QUERY. In a managed table entries move, so only
+HIT_QUERY names an entry reliably, and a HIT register clear clears whichever
+entry holds that row at the time. A lookup accepted eight or more edges
 before the W transfer of a HIT register clear has its set cleared, a lookup
 accepted after the B transfer keeps it, and a lookup accepted in between may
 do either. When a managed table moves an entry, the hit bit

@@ -4,8 +4,8 @@ import xml.etree.ElementTree as ET
 from pathlib import Path
 
 
-def check(folder: Path) -> tuple[int, int, list[str]]:
-    """Return passed, failed and problems of one folder's run."""
+def check(folder: Path) -> tuple[int, int, int, list[str]]:
+    """Return passed, failed, skipped and problems of one folder's run."""
     results = folder / "results.xml"
     log = folder / "sim.log"
     problems = []
@@ -22,24 +22,27 @@ def check(folder: Path) -> tuple[int, int, list[str]]:
     # Test cases
     if not results.is_file():
         problems.append(f"no results file {results}")
-        return 0, 1, problems
+        return 0, 1, 0, problems
     try:
         cases = ET.parse(results).getroot().findall(".//testcase")
     except ET.ParseError as error:
         problems.append(f"unreadable results file {results}: {error}")
-        return 0, 1, problems
+        return 0, 1, 0, problems
     if not cases:
         problems.append(f"no test ran ({results})")
-        return 0, 1, problems
+        return 0, 1, 0, problems
     failed = [c.get("name") for c in cases
               if c.find("failure") is not None or c.find("error") is not None]
     problems += [f"test {name} failed" for name in failed]
+    # Expected failures of listed known issues are reported as skipped
+    skipped = [c.get("name") for c in cases
+               if c.find("skipped") is not None and c.get("name") not in failed]
 
     # A bad simulator exit with all cases passed still counts once
     failed_count = len(failed)
     if problems and not failed:
         failed_count = 1
-    return len(cases) - len(failed), failed_count, problems
+    return len(cases) - len(failed) - len(skipped), failed_count, len(skipped), problems
 
 
 def main() -> int:
@@ -55,17 +58,20 @@ def main() -> int:
             print(f"{args.total}: 0 passed, 1 failed")
         return 1
 
-    passed_sum = failed_sum = 0
+    passed_sum = failed_sum = skipped_sum = 0
     for folder in args.folders:
-        passed, failed, problems = check(folder)
+        passed, failed, skipped, problems = check(folder)
         for problem in problems:
             print(f"FAIL: {folder.name}: {problem}")
-        print(f"{folder.name}: {passed} passed, {failed} failed")
+        tail = f", {skipped} skipped" if skipped else ""
+        print(f"{folder.name}: {passed} passed, {failed} failed{tail}")
         passed_sum += passed
         failed_sum += failed
+        skipped_sum += skipped
 
     if args.total:
-        print(f"{args.total}: {passed_sum} passed, {failed_sum} failed")
+        tail = f", {skipped_sum} skipped" if skipped_sum else ""
+        print(f"{args.total}: {passed_sum} passed, {failed_sum} failed{tail}")
     return 1 if failed_sum else 0
 
 

@@ -1,0 +1,375 @@
+Placement
+=========
+
+The route tables are placed by CAO_OPT and the ACL tables by PLO_OPT
+generalized to priority classes (Shah and Gupta, Fast incremental updates on
+Ternary-CAMs for routing lookups and packet classification, sections III-A and
+III-B). This note gives both algorithms as the engines will run them, as
+sequences of slot operations. The Python model in ``dv/placement`` runs the
+same steps on small tables and checks every intermediate array state.
+
+Table and pool
+--------------
+
+A table is a run of ``M`` slots in table order. Slot 0 is searched first, so a
+lower slot has the higher priority. The free slots form one contiguous pool,
+kept as two registers:
+
+================  ==================================================
+register          meaning
+================  ==================================================
+``pool_first``    first free slot (``m1``)
+``pool_end``      one past the last free slot (``m2`` is ``pool_end - 1``)
+================  ==================================================
+
+Entries in slots below ``pool_first`` are above the pool, and entries in
+slots from ``pool_end`` on are below it. An empty table is all pool
+(``pool_first`` 0, ``pool_end`` M). Every slot outside the pool is valid after
+every command, so inserts succeed until every slot is occupied.
+
+The engines issue four slot operations:
+
+==========================  ===================================================
+operation                   effect
+==========================  ===================================================
+``MOVE(src, dst)``          copies ``src`` to ``dst``. ``src`` stays valid until
+                            a later operation overwrites or invalidates it.
+``WRITE(dst, entry)``       writes a new key and its associated data
+``AD_WRITE(dst, data)``     rewrites the associated data of a valid slot
+``INVALIDATE(dst)``         clears the slot's valid bit
+==========================  ===================================================
+
+Exactly one operation of each command changes an answer. It is the commit.
+
+=====================================  =====================================
+command                                commit operation
+=====================================  =====================================
+route insert of a new key              the ``WRITE`` after all moves
+route insert of a present key          the one ``AD_WRITE``
+route delete                           the first operation, ``INVALIDATE``
+ACL insert of a new rule id            the ``WRITE`` after all moves
+ACL insert to a live id, same class    the one ``WRITE`` over the old rule
+ACL delete                             the first operation, ``INVALIDATE``
+=====================================  =====================================
+
+Route trie
+----------
+
+``sol_trie`` is a binary trie over the route key. A node is a prefix node when
+a stored route has its value and length, and any other node is a branch node.
+Two prefixes lie on one chain when one covers the other. A prefix-child of
+``p`` is a stored prefix below ``p`` with no stored prefix between them.
+
+Each node holds:
+
+=================  ============================================================
+field              content
+=================  ============================================================
+``is_prefix``      the node is a stored route
+``slot``           physical slot of the route (prefix nodes)
+``wt``             prefixes on the heaviest chain from this node down, counting
+                   the node itself when it is a prefix
+``wt_ptr``         the prefix-child on that chain
+``hcld_ptr``       the prefix-child in the highest slot (the largest slot
+                   number, nearest the end of table order)
+``hcld_slot``      slot of ``hcld_ptr``
+``left``,          summary of each child subtree: ``wt``, ``wt_ptr``,
+``right``          ``hcld_ptr``, ``hcld_slot``
+=================  ============================================================
+
+A child's summary is what the child exports. A prefix node exports
+``(wt, itself, slot, itself)``, and a branch node exports its own ``wt``,
+``wt_ptr``, ``hcld_ptr`` and ``hcld_slot``. A node then recomputes from its own
+record alone:
+
+- ``wt`` is ``is_prefix`` plus the larger child ``wt`` (0 for a missing child).
+- ``wt_ptr`` is the ``wt_ptr`` of the heavier child summary. On a tie we take
+  the left child.
+- ``hcld_ptr`` and ``hcld_slot`` come from the child summary with the larger
+  ``hcld_slot``.
+
+The document's recurrence gives a leaf the weight 1. We count the node itself
+whenever it is a prefix, so ``wt`` is the number of prefixes on the heaviest
+chain below and including the node.
+
+Every change of a node's ``is_prefix`` or ``slot`` is followed by a walk up the
+path stack. At each level the parent takes the changed child's new summary
+into ``left`` or ``right`` and recomputes its fields. A branch node left with
+no prefix and no children is freed and its parent's summary is cleared. An
+insert or delete therefore rewrites one node per level. A move rewrites the
+moved node's path, and the moves of one chain share most of it.
+
+The engines use two chains:
+
+- ``LC(p)`` is the prefix nodes on the root path, then ``p``, then ``wt_ptr``
+  followed down from ``p``. Its length ``D(p)`` is the number of prefix nodes
+  on the root path plus ``wt(p)``.
+- ``HCN(p)`` below ``p`` is ``hcld_ptr`` followed down from ``p``.
+
+The prefix count of the root path comes from the descent. The ``wt_ptr`` walk
+reads one node per step and is needed only for the side choice.
+
+Route insert
+------------
+
+The descent to ``q`` comes first. If ``q`` is a prefix node, the engine issues
+``AD_WRITE(slot, data)`` and stops, even in a full table. Otherwise, if the
+pool is empty, the insert fails with TABLE_FULL and no operation.
+
+The case is then fixed by the descent:
+
+- Case I, forced above. Some prefix ancestor of ``q`` lies above the pool.
+  ``q`` must go above its nearest ancestor.
+- Case II, forced below. ``hcld_ptr`` of the node at ``q`` (a branch node
+  before the insert) names a prefix below the pool. ``q`` must go below its
+  lowest descendant.
+- Otherwise ``q`` is written straight into ``m1`` or ``m2`` with no move.
+
+Case I. Let ``r, ..., a1`` be the above-pool prefix ancestors of ``q`` in root
+path order, so ``r`` lies nearest the pool and ``a1`` in the lowest slot. The
+engine issues::
+
+    MOVE(slot(r), m1 or m2)
+    MOVE(slot(next ancestor), old slot of r)
+    ...
+    MOVE(slot(a1), old slot of the ancestor before it)
+    WRITE(old slot of a1, q)            commit
+
+Case II. Let ``c1 = hcld(q)``, ``c2 = hcld(c1)`` and so on while the node lies
+below the pool, ending at ``ck``. The engine issues::
+
+    MOVE(slot(ck), m2 or m1)
+    MOVE(slot(c(k-1)), old slot of ck)
+    ...
+    MOVE(slot(c1), old slot of c2)
+    WRITE(old slot of c1, q)            commit
+
+Each ``MOVE`` lands on a pool slot or on the slot whose entry was copied by the
+move before it, so no answer changes before the commit. ``q`` in ``a1``'s old
+slot lies after all of its descendants, because they also precede ``a1``. In
+Case II each member lies after all of its descendants because the highest
+child held the slot it takes. The moves are the above-pool ancestors of ``q``
+in Case I and the below-pool ``HCN(q)`` members in Case II.
+
+Side choice. The first moved node (``r`` or ``ck``), or ``q`` itself when no
+move is needed, is the node ``x`` that can cross the pool. The engine counts
+the members of ``LC(x)``, with ``q`` already added, that lie above and below
+the pool, leaving out ``x`` (``q`` counts on the side its case puts it).
+``x`` goes to the side with fewer members: ``m1`` (and ``pool_first`` is
+incremented) for above, ``m2`` (and ``pool_end`` is decremented) for below. On
+a tie ``x`` stays on its own side, and an unforced ``q`` goes to ``m1``.
+
+Trie updates follow the operations. ``q`` is marked a prefix at its final slot,
+and each moved node gets its new slot. Every such change walks its path as
+described above.
+
+Route delete and ripple
+-----------------------
+
+A delete of a key that is not a prefix node fails with KEY_MISSING and no
+operation. Otherwise the engine issues ``INVALIDATE(s)`` on the route's slot
+``s`` (the commit), clears ``is_prefix`` and walks the path. The hole at ``s``
+then returns to the pool along the chain of the prefix ``p`` next to the pool.
+
+Hole above the pool. ``p`` is the owner of ``pool_first - 1`` (from the shadow
+store's owner id). If ``s`` is that slot, ``pool_first`` is decremented and
+the delete is done. Otherwise the engine follows ``hcld_ptr`` from ``p`` while
+the next node lies in a slot after ``s``, giving ``p, c1, ..., ck``. It
+issues::
+
+    MOVE(slot(ck), s)
+    MOVE(slot(c(k-1)), old slot of ck)
+    ...
+    MOVE(slot(p), old slot of c1)
+    INVALIDATE(pool_first - 1)
+
+and decrements ``pool_first``.
+
+Hole below the pool. ``p`` is the owner of ``pool_end``. If ``s`` is that slot,
+``pool_end`` is incremented. Otherwise the engine takes ``p`` and its prefix
+ancestors, nearest first, while they lie in slots before ``s``, giving
+``p, a1, ..., aj``. It issues ``MOVE(slot(aj), s)``, then each nearer ancestor
+into the slot the previous one left, then ``MOVE(slot(p), old slot of a1)``,
+then ``INVALIDATE(pool_end)``, and increments ``pool_end``.
+
+The ripple moves ``k + 1`` or ``j + 1`` entries. Each of them moves towards
+its own descendants (above the pool) or ancestors (below the pool) only past
+free or already-copied slots.
+
+Restore
+-------
+
+A delete can shorten a chain, and the distance invariant below then fails
+for entries that did not move. In the R8 case, ``P28``, ``P24`` and ``P20``
+end above the pool with nothing of their chain below it, and ``P28`` has two
+chain members between it and the pool on a chain of three.
+
+After the ripple the engine restores the invariant by hops across the pool:
+
+- A violator above the pool. Its root-most above-pool prefix ancestor ``r``
+  (the violator itself when it has none) is copied with ``MOVE(slot(r), m2)``
+  and ``pool_end`` is decremented. ``r`` now precedes all of its ancestors
+  and follows all of its descendants. Its old slot holds a stale copy and is
+  returned to the pool by the above-pool ripple, which ends in
+  ``INVALIDATE`` when the slot is next to the pool.
+- A violator below the pool. Its deepest below-pool descendant ``d`` (it has
+  no prefix-child below the pool) is copied with ``MOVE(slot(d), m1)`` and
+  ``pool_first`` is incremented. Its old slot is returned by the below-pool
+  ripple.
+
+The engine repeats until no prefix violates. A hop costs one move plus the
+ripple of its old slot. The model checks every stored prefix for a violator
+after each hop. We have not found a bounded set of prefixes that the engine
+could check instead, and the S2 case below shows that no bounded number of
+hops is enough.
+
+Invariants and bounds
+---------------------
+
+The model checks these after every slot operation:
+
+- Every key of the key space answers as the state before the command until
+  the commit operation, and as the state after it from the commit on. A
+  route answer is the first valid matching slot in table order, compared
+  with the longest matching prefix of the rule set.
+- No valid slot holds a prefix above (in a lower slot than) one of its
+  descendants.
+- Every route live in both states is valid in at least one slot. A deleted
+  route disappears at the commit, and a new one appears at the commit. At
+  most one entry is valid twice, and only the entry that the last ``MOVE``
+  copied.
+
+After every command the model also checks:
+
+- The free slots are exactly ``pool_first`` to ``pool_end - 1``.
+- Every trie field equals its value recomputed from the array.
+- The distance invariant. For every stored prefix ``p``, let ``B(p)`` be the
+  number of prefixes on one chain with ``p`` that lie between ``p`` and the
+  pool, the largest over all chains through ``p``. Above the pool that is the
+  number of prefix ancestors of ``p`` above the pool. Below it, it is the
+  largest number of below-pool descendants of ``p`` that lie on one chain.
+  The invariant is ``2 * B(p) <= D(p)``. Because every chain through ``p`` is
+  counted, this implies the reading with the members of ``LC(p)`` alone.
+- The move bound. A command issues at most ``floor(L / 2) + 1`` ``MOVE``
+  operations, where ``L`` is the longest chain of the trie before or after
+  the command.
+
+The document says that an update takes fewer than ``D/2`` movements. That
+cannot hold for ``D = 2``, because a prefix with one ancestor above the pool
+needs one move. In Case I the deepest moved ancestor already had at most
+``floor(L / 2)`` chain members before the pool, so the shift moves at most
+``floor(L / 2) + 1`` entries, the last one into the pool. Case II and both
+ripples are bounded the same way. At the tested chain length of six the bound
+is 4 moves.
+
+ACL classes
+-----------
+
+Each ACL table has ``C`` priority classes, class 0 the highest. Classes 0 to
+``C/2 - 1`` lie above the pool, packed from slot 0 down. Classes ``C/2`` to
+``C - 1`` lie below it, packed up to slot ``M - 1``. Each class is a run
+``[start, end)`` held in registers, and an empty class has ``start`` equal to
+``end`` at the position where it would begin. ``pool_first`` is the ``end`` of
+class ``C/2 - 1``, and ``pool_end`` is the ``start`` of class ``C/2``. A rule id
+map gives each live rule's slot.
+
+Insert of a new rule into class ``c`` above the pool. For each class ``j`` from
+``C/2 - 1`` down to ``c + 1``, a non-empty class issues
+``MOVE(start[j], end[j])``. Then ``start[j]`` and ``end[j]`` are incremented,
+also for empty classes. The engine then issues ``WRITE(end[c], rule)`` (the
+commit) and increments ``end[c]``. The first move lands on the pool's first
+slot, and each later one lands on the slot that the class below it just
+copied away.
+
+Insert into class ``c`` below the pool is the mirror image. For ``j`` from
+``C/2`` up to ``c - 1``, a non-empty class issues
+``MOVE(end[j] - 1, start[j] - 1)``, and both bounds are decremented. Then
+``start[c]`` is decremented and the engine issues ``WRITE(start[c], rule)``.
+
+Delete of a rule in slot ``s`` of class ``c`` above the pool issues
+``INVALIDATE(s)`` (the commit). The hole becomes the class's last slot
+``end[c] - 1``, with ``MOVE(end[c] - 1, s)`` unless ``s`` is already that slot,
+and ``end[c]`` is decremented. For each ``j`` from ``c + 1`` to ``C/2 - 1``, a
+non-empty class issues ``MOVE(end[j] - 1, hole)``, and its old last slot
+becomes the hole. Both bounds of every such class are decremented. Finally the
+hole is invalidated if it still holds a stale copy. A delete below the pool is
+the mirror image, working from ``start[c]`` towards ``C/2``.
+
+Other ACL commands:
+
+- An insert to a live id with the same class issues one ``WRITE`` over the old
+  rule, even in a full table.
+- An insert to a live id with another class is MALFORMED with no operation.
+- An insert of a new id into a full table is TABLE_FULL with no operation.
+- A delete of a dead id is KEY_MISSING with no operation.
+
+Rules of one class are unordered, so any matching rule of the best matching
+class is a correct answer. The model checks after every operation that the
+first match belongs to that class and to the rule set in force, that no slot
+holds a class above a better one, and that nothing is lost or duplicated.
+
+An insert moves at most ``C/2 - 1`` entries (31 at 64 classes). A delete moves
+at most ``C/2`` entries (32 at 64 classes), one more than an insert, because
+the class of the deleted rule first closes its own hole. The move-source check
+before a delete's first write must therefore cover 32 shadow words.
+
+Model runs
+----------
+
+``python -m pytest dv/placement -q`` from the repository root runs every check
+in about 90 seconds.
+
+=====================================================  ============================
+run                                                    result
+=====================================================  ============================
+routes, every insert, rewrite and delete to depth 6,   39,669 commands, 6,361
+4-bit keys, 8 slots, prefixes /0, 0/1, 1/1, 00/2,      states, at most 2 moves,
+01/2, 000/3, 001/3, 0000/4, 0001/4                     no finding
+routes, every command to depth 3, all 15 prefixes of   no finding
+3-bit keys, 8 slots
+routes, random, 6-bit keys, 24 slots, 1,000 commands,  checks per operation pass,
+seeds 0 and 1                                          findings below
+routes, directed (R8 chain, chain shifts, full table   pass
+filled in six orders, rewrite, missing key, S2)
+ACL, every command to depth 5, 4 slots, 4 classes,     over 30,000 states, at most
+5 rule ids, 3-bit ternary keys                         2 moves, pass
+ACL, random, 32 slots, 8 classes, 3,000 commands,      pass, at most 4 moves
+seeds 0 to 2
+=====================================================  ============================
+
+The R8 sequence in a 5-bit space (insert 0/1, 00/2, 000/3, 0000/4, 00000/5,
+then delete 0/1 and 00/2) ends with one restore hop and one move, within the
+bound. The exhaustive route runs are too small to reach the conflicts below.
+
+Known conflicts
+---------------
+
+These cases break the distance invariant or the move bound. Each one is a
+strict expected failure in the tests, so the suite reports it until the plan
+changes.
+
+Restore across several chains (S2). In a 5-bit space with 16 slots, insert
+/0, 0/1, 000/3, 001/3, 010/3, 011/3, 0000/4, 0010/4, 0100/4, 0110/4, 00000/5,
+00100/5, 01000/5, 01100/5. This leaves /0 and 0/1 below the pool and four
+chains of three above it, every prefix within the invariant. Delete /0 (one
+move), then delete 0/1. Each /5 now has two chain members before the pool on
+a chain of three. No hop repairs two chains, so the restore makes four hops
+and six moves against a bound of 3. With 256 chains it needs at least 256
+moves where the bound is 3 (``test_s2_delete_within_bound``).
+
+A new short prefix over several chains. Insert the same 14 prefixes leaves
+first: the four /5, the four /4, the four /3, then 0/1 and /0. The last insert
+is Case II. It shifts one ``HCN`` chain, but /0 ends with three below-pool
+chain members on a chain of five (``test_root_over_many_chains_keeps_distance``).
+An insert has no restore step, and the same repair as S2 would be needed.
+The random run with seed 1 hits this at command 874 (insert 1/1).
+
+One hop that is not next to the pool. A restore hop from a slot that is not
+next to the pool needs a ripple of its own, so even one hop can take a delete
+past the bound. The random run with seed 0 hits this at command 774 (delete
+/0): four moves with one hop, longest chain five, bound 3. Seed 3 (not in the
+suite) shows five moves with two hops on a chain of four.
+
+The random runs use ``random_routes(6, 24, 1000, seed)`` in
+``dv/placement/explore.py``, and ``test_random_invariants`` fails strictly on
+the findings of seeds 0 and 1.
