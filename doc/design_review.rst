@@ -257,3 +257,103 @@ Ordering model
        before the move, and the chain stops halfway.
      - A CHECK writes a corrected word back.
      - ``make model``, ``writer`` CHECK tests
+
+ACL engine
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 36 28 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - E1
+     - serious
+     - An insert into class 31 with nothing between it and the pool wrote at
+       the old first position of class 32 and overwrote a live rule.
+     - The new rule goes to the old end of its class plus one (upper half)
+       or the old start minus one (lower half), kept as class boundaries.
+     - ``plo`` unit tests (classes 31 and 32)
+   * - E2
+     - serious
+     - With a refresh after every writer operation the worst insert commits
+       near 535 cycles against 384.
+     - While an engine command runs the writer grants at most one repair per
+       eight engine operations.
+     - Known issue until the writer change lands; latency measured by the
+       managed ACL top-level test
+   * - E3
+     - serious
+     - A full managed ACL table cannot gain a bank without deleting its
+       rules.
+     - None yet: the splice and slide are not built.
+     - Known issue
+   * - E4
+     - serious
+     - BANK_MOVE of an empty bank within a managed table re-ranks the table
+       under its stored positions.
+     - Reason 16 refuses any bank move into, out of or within a managed table
+       that holds entries.
+     - ``cmd: test_reason_16`` cases
+   * - E5
+     - moderate
+     - A second upset between a source's CHECK and its MOVE leaves the
+       command with no defined outcome, and a word that stays uncorrectable
+       blocks every insert below it.
+     - None yet. A single upset is covered by the CHECK write-back (M5).
+     - Known issue
+   * - E6
+     - moderate
+     - The replace of a live rule differed from the interface's present-key
+       rule.
+     - The interface states that a replace rewrites value, mask and action
+       at one commit and clears the hit bit.
+     - ``plo`` unit tests, managed ACL top-level test
+   * - E7
+     - minor
+     - A delete with no moves issued a second INVALIDATE.
+     - The final INVALIDATE is issued only when there were moves.
+     - ``plo`` unit tests
+
+Placement model
+---------------
+
+The placement model (placement.rst) found these cases in the plan for the
+route engine. Each is an expected failure in ``dv/placement``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 36 28 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - P1
+     - serious
+     - S2 at small scale: after 14 inserts over a 5-bit space, deleting /0
+       and then 0/1 needs 4 restore hops and 6 moves against a bound of 3.
+     - None. The requirements' two bounds conflict.
+     - ``dv/placement`` expected failure
+   * - P2
+     - serious
+     - A new root inserted over several chains leaves it 3 members from the
+       pool on a chain of 5, and an insert has no restore step.
+     - None yet.
+     - ``dv/placement`` expected failure
+   * - P3
+     - moderate
+     - A restore hop that starts away from the pool needs its own ripple, 4
+       moves against a bound of 3.
+     - None yet.
+     - ``dv/placement`` expected failure
+   * - P4
+     - minor
+     - An ACL delete can move 32 entries, one more than an insert.
+     - The CHECK set of a delete covers 32 sources, and the bound is stated
+       per command type.
+     - ``plo`` unit tests
