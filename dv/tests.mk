@@ -209,3 +209,16 @@ csr_layout_F = dv/csr/tb.f
 csr_layout_MOD = test_csr
 csr_layout_PYDIR = dv/csr
 csr_layout_DEFS = +define+SOL_CFG_LAYOUT
+
+TESTS += plo
+plo_TOP = sol_plo
+plo_F = dv/plo/tb.f
+plo_MOD = test_plo
+plo_PYDIR = dv/plo
+
+TESTS += plo_layout
+plo_layout_TOP = sol_plo
+plo_layout_F = dv/plo/tb.f
+plo_layout_MOD = test_plo
+plo_layout_PYDIR = dv/plo
+plo_layout_DEFS = +define+SOL_CFG_LAYOUT

@@ -241,7 +241,7 @@ package sol_pkg;
     SOP_INVALIDATE = 4'd2,
     SOP_AD_WRITE   = 4'd3,
     SOP_REFRESH    = 4'd4,
-    SOP_CHECK      = 4'd5,  // read and check a move source, no write
+    SOP_CHECK      = 4'd5,  // read and check a move source, writing back a corrected word
     SOP_HIT_QUERY  = 4'd6,
     SOP_SHADOW_FIX = 4'd7   // read, correct and write back one shadow word
   } slot_op_e;
@@ -271,6 +271,7 @@ package sol_pkg;
     seq_t         stamp;    // first lookup that sees the operation
     logic         hit;      // SOP_HIT_QUERY
     slot_t        err_slot; // SOP_SHADOW_ERR
+    owner_t       owner;    // SOP_CHECK: owner of the checked source
   } slot_resp_t;
 
   // Shadow word of one row
@@ -282,6 +283,8 @@ package sol_pkg;
     row_bits_t y;
   } shadow_row_t;
   localparam int SHADOW_DATA_W = $bits(shadow_row_t);
+  localparam int SHADOW_ECC_W = $clog2(SHADOW_DATA_W + $clog2(SHADOW_DATA_W + 1) + 1) + 1;
+  localparam int SHADOW_CODE_W = SHADOW_DATA_W + SHADOW_ECC_W;
 
   // COMMANDS
   typedef enum logic [7:0] {
@@ -317,6 +320,30 @@ package sol_pkg;
     status_e               status;
     opcode_e               opcode;
   } completion_t;
+
+  // ENGINE INTERFACE
+  // A format-checked command handed from sol_cmd to the engine of its table.
+  // The entry is already encoded: group row 0 holds the key's top bits.
+  localparam int CLASS_W = $clog2(NUM_CLASSES);
+
+  typedef struct packed {
+    opcode_e                         opcode;
+    table_e                          table_id;
+    logic [CLASS_W-1:0]              acl_class;
+    logic [RULE_ID_W-1:0]            rule_id;
+    ad_t                             ad;
+    logic                            hit_clear;
+    logic [MAX_GROUP-1:0][ROW_W-1:0] x;
+    logic [MAX_GROUP-1:0][ROW_W-1:0] y;
+  } engine_cmd_t;
+
+  typedef struct packed {
+    status_e               status;
+    logic [31:0]           detail;
+    seq_t                  commit_seq;
+    logic [MOVE_CNT_W-1:0] moves;
+    logic                  hit;
+  } engine_result_t;
 
   // INTERRUPT CAUSES
   localparam int IRQ_AD_CORRECTED = 0;

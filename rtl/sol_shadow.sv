@@ -19,11 +19,9 @@ module sol_shadow
 
   localparam int NUM_QUADS = NUM_ROWS / MAX_GROUP;
   localparam int QUAD_W = (NUM_QUADS > 1) ? $clog2(NUM_QUADS) : 1;
-  localparam int CHECK_W = $clog2(SHADOW_DATA_W + $clog2(SHADOW_DATA_W + 1) + 1);
-  localparam int CODE_W = SHADOW_DATA_W + CHECK_W + 1;
   localparam int LANE_W = $clog2(MAX_GROUP);
 
-  typedef logic [CODE_W-1:0] code_t;
+  typedef logic [SHADOW_CODE_W-1:0] code_t;
 
   function automatic logic [QUAD_W-1:0] quad_of(slot_t slot);
     return QUAD_W'({slot.bank, slot.row[ROW_IDX_W-1:LANE_W]});
@@ -61,7 +59,7 @@ module sol_shadow
   ) : '0;
 
   // Injected flips land in the two lowest code bits of the group's first word.
-  assign flip_mask = CODE_W'({writer_shadow_write_flips[1], |writer_shadow_write_flips});
+  assign flip_mask = SHADOW_CODE_W'({writer_shadow_write_flips[1], |writer_shadow_write_flips});
 
   always_comb begin
     for (int lane = 0; lane < MAX_GROUP; lane++) begin
@@ -86,7 +84,7 @@ module sol_shadow
 
     sol_ram_1p #(
         .DEPTH(NUM_QUADS),
-        .WIDTH(CODE_W)
+        .WIDTH(SHADOW_CODE_W)
     ) u_ram (
         .clk(clk),
         .en(ram_en),

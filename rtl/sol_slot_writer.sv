@@ -194,10 +194,12 @@ module sol_slot_writer
     end
   end
 
+  // A CHECK writes any correction back to its own source.
   always_comb begin
     engine_op = cmd_writer_op;
     engine_op.dst = group_base(cmd_writer_op.dst, cmd_writer_op.width_log2);
     engine_op.src = group_base(cmd_writer_op.src, cmd_writer_op.width_log2);
+    if (cmd_writer_op.op == SOP_CHECK) engine_op.dst = engine_op.src;
   end
 
   always_ff @(posedge clk) begin
@@ -312,6 +314,7 @@ module sol_slot_writer
   logic do_ad;
   logic do_hit;
   logic do_error;
+  logic do_write_back;
   logic do_fixed;
   slot_t dst_base;
   logic [MAX_GROUP-1:0] op_group;
@@ -327,16 +330,20 @@ module sol_slot_writer
 
   assign do_bank = commit && (op_is_write || op_is_invalidate ||
       ((op_is_move || op_is_refresh) && !read_failed));
-  assign do_shadow = commit && (op_is_write || op_is_invalidate ||
-      ((op_is_move || op_is_refresh || op_is_ad_write) && !read_failed) ||
-      (op_is_fix && shadow_single[0] && !read_failed));
+  // A CHECK that corrects its source writes it back in its own commit.
+  // Otherwise a second upset before the move would make the word
+  // uncorrectable after the command has passed its checks.
+  assign do_write_back = commit && !read_failed &&
+      ((op_is_fix && shadow_single[0]) || (op_is_check && shadow_single != '0));
+  assign do_shadow = do_write_back || (commit && (op_is_write || op_is_invalidate ||
+      ((op_is_move || op_is_refresh || op_is_ad_write) && !read_failed)));
   assign do_ad = commit && (op_is_write ||
       ((op_is_move || op_is_refresh || op_is_ad_write) && !read_failed));
   assign do_hit = commit && (op_is_write || op_is_invalidate || op_is_query ||
       (op_is_move && !read_failed));
   assign do_error = commit && op_reads_shadow && read_failed;
-  assign do_fixed = commit && !read_failed &&
-      ((op_is_refresh && shadow_single != '0) || (op_is_fix && shadow_single[0]));
+  assign do_fixed = do_write_back || (commit && !read_failed && op_is_refresh &&
+      shadow_single != '0);
 
   always_comb begin
     for (int row = 0; row < MAX_GROUP; row++) begin
@@ -508,6 +515,7 @@ module sol_slot_writer
   logic effect_respond_q;
   slot_status_e effect_status_q;
   slot_t effect_err_slot_q;
+  owner_t effect_owner_q;
   seq_t query_stamp_q;
 
   assign search_seq_next = writer_cmd_search_seq + seq_t'(keybld_writer_search_valid_q5);
@@ -534,6 +542,7 @@ module sol_slot_writer
     if (commit) begin
       effect_status_q   <= (op_reads_shadow && read_failed) ? SOP_SHADOW_ERR : SOP_OK;
       effect_err_slot_q <= (op_reads_shadow && read_failed) ? error_slot : '0;
+      effect_owner_q    <= (op_is_check && !read_failed) ? shadow_rows[0].owner : '0;
     end
   end
 
@@ -555,11 +564,13 @@ module sol_slot_writer
         writer_cmd_resp.stamp <= search_seq_next;
         writer_cmd_resp.hit <= 1'b0;
         writer_cmd_resp.err_slot <= effect_err_slot_q;
+        writer_cmd_resp.owner <= effect_owner_q;
       end else if (query_done) begin
         writer_cmd_resp.status <= SOP_OK;
         writer_cmd_resp.stamp <= query_stamp_q;
         writer_cmd_resp.hit <= csr_writer_hit_bit;
         writer_cmd_resp.err_slot <= '0;
+        writer_cmd_resp.owner <= '0;
       end
     end
   end

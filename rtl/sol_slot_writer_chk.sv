@@ -31,7 +31,10 @@ module sol_slot_writer_chk
     input logic                                     effect_ad,
     input hit_op_e                                  effect_hit,
     input logic                                     shadow_read_en,
-    input logic                                     shadow_write_en
+    input logic                                     shadow_write_en,
+    input logic                                     check_commit,
+    input logic                                     shadow_corrected,
+    input logic                                     shadow_failed
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -184,6 +187,17 @@ module sol_slot_writer_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(shadow_read_en && shadow_write_en))
   else $error("shadow read and write in one cycle");
 
+  // CHECK
+  check_write_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_commit |-> shadow_write_en == (shadow_corrected && !shadow_failed))
+  else $error("check shadow write-back does not follow its decode");
+
+  check_shadow_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_commit |=> !writer_bank_write.en && !effect_ad && effect_hit == HIT_NONE)
+  else $error("check wrote more than the shadow store");
+
   // DELAYED WRITES
   ad_after_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -256,5 +270,8 @@ bind sol_slot_writer sol_slot_writer_chk u_sol_slot_writer_chk (
     .effect_ad                 (ad_pipe_q[0].en),
     .effect_hit                (hit_pipe_q[0].op),
     .shadow_read_en            (shadow_read_en),
-    .shadow_write_en           (init_active_q || do_shadow)
+    .shadow_write_en           (init_active_q || do_shadow),
+    .check_commit              (commit && op_is_check),
+    .shadow_corrected          (shadow_single != '0),
+    .shadow_failed             (read_failed)
 );

@@ -1,12 +1,15 @@
 import cocotb
 from writer_bench import WriterBench
 from writer_model import (
+    INJECT_BITS,
     MAX_GROUP,
     SOP_AD_WRITE,
     SOP_CHECK,
     SOP_HIT_QUERY,
     SOP_INVALIDATE,
     SOP_MOVE,
+    SOP_OK,
+    SOP_SHADOW_ERR,
     SOP_WRITE,
     Inject,
     Op,
@@ -307,6 +310,66 @@ async def injected_shadow_errors(dut):
     assert bench.responses[-1].value["err_slot"] == quad + 2
     assert len(bench.shadow_errors) >= 3
     assert any(event.value["status"] == 1 for event in bench.responses)
+
+
+@cocotb.test()
+async def check_writes_back_corrected_source(dut):
+    """A CHECK writes back a corrected source, so a second upset before the MOVE is still correctable."""
+    bench = WriterBench(dut, seed=20)
+    cfg = bench.cfg
+    rng = bench.rng
+    checked = at(cfg, 12, 40)
+    unchecked = at(cfg, 12, 44)
+    quad = at(cfg, 12, 48)
+    broken = at(cfg, 12, 52)
+    ops = [
+        entry(bench, checked, 1),  # 0 one flip
+        entry(bench, unchecked, 1),  # 1 one flip
+        entry(bench, quad, 2),
+        entry(bench, quad + 2, 0),  # 3 one flip in the third row of the quad
+        entry(bench, broken, 1),  # 4 one flip
+        entry(bench, broken + 1, 0),  # 5 two flips
+    ]
+    plan = {0: Inject(shadow=1), 1: Inject(shadow=1), 3: Inject(shadow=1), 4: Inject(shadow=1), 5: Inject(shadow=2)}
+    bench.inject_after_accept = lambda accept: plan.get(len(bench.accepts) - 1)
+    bench.send(*ops)
+    await bench.start()
+    await bench.drain()
+    bench.inject_after_accept = None
+
+    # Correctable sources
+    bench.send(Op(SOP_CHECK, src=checked, width_log2=1), Op(SOP_CHECK, src=quad, width_log2=2))
+    await bench.drain()
+    checks = bench.responses[-2:]
+    assert [event.value["status"] for event in checks] == [SOP_OK, SOP_OK]
+    assert len(bench.shadow_fixes) == 2, f"{len(bench.shadow_fixes)} write-backs for two corrected checks"
+
+    # Second upset in each flipped word, then the moves
+    for slot in (checked, unchecked, quad + 2):
+        bench.upset(slot, rng.randrange(INJECT_BITS, cfg.shadow_code_w))
+    await bench.run(2)
+    bench.send(move(checked, at(cfg, 13, 40), 1), move(quad, at(cfg, 13, 48), 2),
+               move(unchecked, at(cfg, 13, 44), 1))
+    await bench.drain()
+    moves = [event.value for event in bench.responses[-3:]]
+    assert [event["status"] for event in moves] == [SOP_OK, SOP_OK, SOP_SHADOW_ERR], \
+        f"move statuses {[event['status'] for event in moves]}"
+    assert moves[2]["err_slot"] == unchecked
+
+    # A pair with one correctable and one uncorrectable word is left exactly
+    # as it was, and a pending shadow injection stays armed.
+    before = [bench.shadow_code(broken + row) for row in range(2)]
+    fixes = len(bench.shadow_fixes)
+    pulses = len(bench.inject_pulses["shadow"])
+    bench.inject.shadow = 1
+    bench.send(Op(SOP_CHECK, src=broken, width_log2=1))
+    await bench.drain()
+    assert [bench.shadow_code(broken + row) for row in range(2)] == before, "failed check wrote the shadow store"
+    assert bench.inject.shadow == 1 and len(bench.inject_pulses["shadow"]) == pulses, "failed check used the injection"
+    assert len(bench.shadow_fixes) == fixes
+    last = bench.responses[-1].value
+    assert last["status"] == SOP_SHADOW_ERR and last["err_slot"] == broken + 1
+    bench.check()
 
 
 # ARBITER

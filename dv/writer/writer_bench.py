@@ -10,6 +10,7 @@ import cocotb
 from writer_model import (
     HIT_MERGE,
     HIT_QUERY,
+    INJECT_BITS,
     MAX_GROUP,
     SEQ_W,
     SOP_HIT_QUERY,
@@ -85,6 +86,7 @@ class WriterBench:
         self.pending_inject = None
         self.bank_map = [{"assigned": 1, "table_id": 0, "rank": 0} for _ in range(self.cfg.num_banks)]
         self.accept_hooks = []  # callables(accept)
+        self.pending_upsets = []
 
         # Logs
         self.search_through = []
@@ -98,6 +100,7 @@ class WriterBench:
         self.responses = []
         self.shadow_errors = []
         self.shadow_fixes = []
+        self.upsets = []
         self.inject_pulses = {kind: [] for kind in INJECT_KINDS}
         self.counts = []
         self.search_seq = []
@@ -152,12 +155,37 @@ class WriterBench:
         self.maint_queue[port].append(Request(earliest, slot))
         self.maint_queue[port].sort(key=lambda request: request.earliest)
 
+    # SHADOW BACKDOOR
+    # Flat row f is held in shadow RAM f % 4 at address f / 4.
+    def shadow_word(self, slot):
+        flat = self.cfg.flat(slot)
+        lane = self.dut.u_writer.u_shadow.g_lane[flat % MAX_GROUP]
+        return lane.u_ram.g_flops.mem[flat // MAX_GROUP]
+
+    def shadow_code(self, slot):
+        word = self.shadow_word(slot)
+        assert len(word) == self.cfg.shadow_code_w, f"shadow word is {len(word)} bits, expected {self.cfg.shadow_code_w}"
+        return self.value(word, f"shadow word {describe_slot(self.cfg, slot)}")
+
+    def upset(self, slot, bit):
+        """Flip one stored bit of a shadow word in the next cycle, as a soft error would.
+
+        The model applies upsets in order with the accepted requests, so an
+        upset must only be planted while the writer is idle."""
+        assert INJECT_BITS <= bit < self.cfg.shadow_code_w, f"upset bit {bit} overlaps the injected bits"
+        self.pending_upsets.append((slot, bit))
+
     # DRIVE
     def drive(self):
         dut = self.dut
         cfg = self.cfg
         cycle = self.cycle
         in_reset = self.release_cycle is None or cycle < self.release_cycle
+
+        for slot, bit in self.pending_upsets:
+            self.shadow_word(slot).value = self.shadow_code(slot) ^ (1 << bit)
+            self.upsets.append((cycle, slot))
+        self.pending_upsets = []
 
         if self.engine_current is None and self.engine_queue and not in_reset:
             self.engine_current = self.engine_queue.popleft()
@@ -360,9 +388,12 @@ class WriterBench:
 
         last_stamp = None
         self.effect_cycles = []
+        upsets = deque(self.upsets)
         for index, accept in enumerate(self.accepts):
             if failures and len(failures) > 20:
                 break
+            while upsets and upsets[0][0] <= accept.cycle:
+                model.upset(upsets.popleft()[1])
             next_cycle = self.accepts[index + 1].cycle if index + 1 < len(self.accepts) else self.cycle
             inject = self.inject_seen[accept.cycle]  # value driven in the cycle after the accept
             engine = accept.source == "engine"
@@ -432,6 +463,8 @@ class WriterBench:
                     seen = event.value
                     if seen["status"] != effects.status:
                         fail(f"{tag}: status {seen['status']}, expected {effects.status}")
+                    if seen["owner"] != effects.owner:
+                        fail(f"{tag}: owner {seen['owner']}, expected {effects.owner}")
                     if effects.status == SOP_SHADOW_ERR and seen["err_slot"] != effects.err_slot:
                         fail(f"{tag}: error slot {describe_slot(cfg, seen['err_slot'])}, "
                              f"expected {describe_slot(cfg, effects.err_slot)}")

@@ -25,6 +25,7 @@ MAX_GROUP = 4
 AD_W = 24
 OWNER_W = 13
 SEQ_W = 32
+INJECT_BITS = 2  # injected flips use the lowest code bits
 
 
 def clog2(value):
@@ -48,7 +49,7 @@ class Config:
             ("valid", MAX_GROUP), ("x", lanes), ("y", lanes), ("ad", AD_W), ("owner", OWNER_W),
             ("hit_clear", 1), ("retire_moved", 1), ("moved_to", self.slot_w),
         ]
-        self.resp_fields = [("status", 2), ("stamp", SEQ_W), ("hit", 1), ("err_slot", self.slot_w)]
+        self.resp_fields = [("status", 2), ("stamp", SEQ_W), ("hit", 1), ("err_slot", self.slot_w), ("owner", OWNER_W)]
         self.bank_write_fields = [
             ("en", 1), ("slot", self.slot_w), ("width_log2", 2), ("valid", MAX_GROUP),
             ("x", lanes), ("y", lanes), ("parity_invert", 1),
@@ -57,6 +58,10 @@ class Config:
         self.hit_op_fields = [("op", 2), ("clear", 1), ("dst", self.slot_w), ("src", self.slot_w)]
         self.map_entry_fields = [("assigned", 1), ("table_id", 2), ("rank", self.bank_w)]
         self.slot_fields = slot
+
+        # Extended Hamming code of one shadow word
+        shadow_data_w = OWNER_W + AD_W + 1 + 2 * row_w
+        self.shadow_code_w = shadow_data_w + clog2(shadow_data_w + clog2(shadow_data_w + 1) + 1) + 1
 
     # SLOTS
     def slot(self, bank, row):
@@ -169,6 +174,7 @@ class Effects:
     respond: bool = False
     status: int = SOP_OK
     err_slot: int = 0
+    owner: int = 0
     shadow_err: int = None
     fixed: bool = False
     inject_used: set = field(default_factory=set)
@@ -183,6 +189,9 @@ class WriterModel:
     def __init__(self, cfg):
         self.cfg = cfg
         self.words = [Word() for _ in range(cfg.num_banks * cfg.bank_rows)]
+
+    def upset(self, slot):
+        self.words[self.cfg.flat(slot)].flips += 1
 
     def valid_counts(self):
         rows = self.cfg.bank_rows
@@ -274,9 +283,14 @@ class WriterModel:
                 self.ad_write(dst, op.ad, inject, effects)
 
         elif op.kind == SOP_CHECK:
-            _, failed = self.read(src, width)
+            words, failed = self.read(src, width)
             if failed is not None:
                 self.fail(src, failed, effects)
+            else:
+                effects.owner = words[0].owner
+                if any(word.flips == 1 for word in words):
+                    effects.fixed = True
+                    self.store(src, width, words, inject, effects)
 
         elif op.kind == SOP_HIT_QUERY:
             effects.hit_op = {"op": HIT_QUERY, "clear": op.hit_clear, "dst": dst}
