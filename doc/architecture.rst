@@ -172,7 +172,7 @@ Slot operations
    * - REFRESH
      - group rewritten from the shadow store when it executes
    * - CHECK
-     - shadow source read and checked, nothing written
+     - shadow source read and checked; a corrected word is written back, nothing else is written
    * - HIT_QUERY
      - hit bit read and optionally cleared at the operation's boundary
    * - SHADOW_FIX
@@ -199,3 +199,107 @@ It executes one command at a time through the writer or the map unit and
 queues one completion per command. The last beat of a command is held until
 the previous command is finished and the completion queue has room, so the
 command latency is measured from that beat.
+
+ACL engine
+----------
+
+``sol_plo`` places the rules of the two ACL tables when they are in managed
+mode. It follows PLO_OPT (Shah and Gupta, Fast incremental updates on
+Ternary-CAMs for routing lookups and packet classification, section III-A)
+with the prefix lengths replaced by 64 priority classes.
+
+Positions. The engine works in entry positions of its table: position ``e``
+is entry ``e`` in table order, held by the bank of rank ``e / E`` at row
+``(e mod E) * w``, where ``w`` is the entry width and ``E = BANK_ROWS / w``
+the entries per bank. A position is turned into a slot through the committed
+bank map when an operation is issued. Banks join or leave a managed table
+only while it holds no entry, so stored positions never go stale.
+
+State per ACL table, in registers:
+
+- ``top[c]`` for classes 0 to 32. Class ``c`` of the upper half (0 to 31)
+  holds positions ``top[c]`` up to ``top[c+1] - 1``, so an empty class has
+  ``top[c] = top[c+1]``. ``top[0]`` is always 0 and ``top[32]`` is the first
+  pool position.
+- ``bottom[c]`` for classes 31 to 63 likewise from the other end. Class
+  ``c`` of the lower half (32 to 63) holds positions ``bottom[c-1]`` up to
+  ``bottom[c] - 1``, ``bottom[63]`` is always the table's entry count, and
+  ``bottom[31]`` is one past the last pool position.
+- The pool is positions ``top[32]`` to ``bottom[31] - 1``.
+
+When a bank joins or leaves an empty managed table, every ``top`` is set to
+0 and every ``bottom`` to the new entry count.
+
+Rule ids are shared by the two ACL tables. The rule map keeps, per 12-bit
+id, a live bit in flops (cleared by reset) and the table, class and position
+in a one-port RAM, which is read only for live ids and so needs no clear.
+
+Insert of rule ``r`` into class ``c`` of the upper half:
+
+#. Read the map. A live ``r`` in the same table and class is replaced in
+   place: one WRITE of the new value, mask and action (the commit), even in
+   a full table. The WRITE clears the entry's hit bit. A live ``r`` of
+   another class or table is MALFORMED (reason 14). An empty pool fails with
+   TABLE_FULL and no moves.
+#. Walk the classes from 31 down to ``c+1``, one per cycle, and list the
+   first entry ``top[k]`` of every non-empty class ``k``. Each moves to its
+   class's old end plus one, ``top[k+1]``, which the move before it freed.
+   The first move goes into the pool's first position.
+#. CHECK every listed source. The check answers with the source's owner,
+   which is its rule id. An uncorrectable source fails the command with
+   SHADOW_ERROR and no write, reporting the first failing slot.
+#. Issue the moves in list order. Each move overwrites the source of the
+   move before it, so it retires that copy and carries the copy's slot for
+   the hit-bit merge.
+#. WRITE the new rule at position ``top[c+1]`` as it was before the command
+   (the commit). With no moves this is the pool's first position. When there
+   were moves it retires the last moved source.
+#. Add one to ``top[c+1]`` to ``top[32]``, and update the map of every moved
+   rule and of ``r``. The map is written before the completion is queued.
+
+Insert into class ``c`` of the lower half mirrors this. The last entry
+``bottom[k] - 1`` of every non-empty class ``k`` from 32 up to ``c-1`` moves
+to its class's old start minus one, ``bottom[k-1] - 1``, starting at the
+pool's last position. The new rule goes to ``bottom[c-1] - 1`` as it was
+before the command, and ``bottom[31]`` to ``bottom[c-1]`` drop by one.
+
+Delete of rule ``r`` at position ``p`` in class ``c`` of the upper half:
+
+#. Read the map. A dead id, or one of the other table, fails with
+   KEY_MISSING.
+#. List the ripple. The last entry of class ``c``, ``top[c+1] - 1``, moves
+   into ``p`` (no move when ``p`` is that entry). Then the last entry of
+   every non-empty class ``k`` from ``c+1`` to 31 moves into the hole, which
+   is always the old last position of the previous class in the list. CHECK
+   every source.
+#. INVALIDATE ``p`` (the commit).
+#. Issue the moves in list order, each retiring the copy before it. When
+   there were moves, INVALIDATE the last source, which returns the hole to
+   the pool and retires the last copy.
+#. Subtract one from ``top[c+1]`` to ``top[32]`` and update the map.
+
+Deletes in the lower half mirror this with the first entries of classes
+``c-1`` down to 32.
+
+An insert makes at most 31 moves and a delete at most 32. Every move copies
+into a free or already copied position, and rules of one class are
+unordered, so every answer is unchanged until the commit.
+
+Budget. The worst insert walks 31 classes, checks and moves 31 sources and
+writes once. The writer takes about four cycles per CHECK and per move, and
+while an engine command runs it grants at most one repair (refresh or shadow
+fix) per eight engine operations. The worst insert then commits in about
+31 + 31 x 4 + 31 x 4 + 4 + 8 x 4, about 320 cycles, against the 384-cycle
+target. A delete is about the same, because its checks and its commit come
+before its moves.
+
+Engine interface. ``sol_cmd`` hands a format-checked command to the engine
+of its table and waits for its result: status, detail, commit sequence, move
+count and, for HIT_QUERY, the hit bit. While an engine works, ``sol_cmd``
+passes that engine's slot operations to the writer and the responses back,
+so the writer still sees one issuer at a time.
+
+Bank moves of managed tables. A bank joins, leaves or changes rank in a
+managed table only while the table holds no entry (reason 16 otherwise).
+The splice and slide of a bank into a table that holds entries are not built
+yet.

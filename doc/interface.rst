@@ -771,7 +771,8 @@ Interrupt causes (bit of IRQ_STATUS, IRQ_ENABLE and IRQ_TEST):
    * - 4
      - the scrub found a bank row parity error
    * - 5
-     - the scrub corrected a shadow word
+     - a shadow word was corrected and written back (scrub, refresh or a
+       command's source check)
 
 ``irq`` is high while any cause is set and enabled. A cause set and cleared
 in the same cycle stays set.

@@ -2,41 +2,54 @@
 module sol_cmd
   import sol_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     s_axis_cmd_tvalid,
-    output logic                                     s_axis_cmd_tready,
-    input  logic       [     CMD_W-1:0]              s_axis_cmd_tdata,
-    input  logic                                     s_axis_cmd_tlast,
-    output logic                                     m_axis_cpl_tvalid,
-    input  logic                                     m_axis_cpl_tready,
-    output logic       [     CPL_W-1:0]              m_axis_cpl_tdata,
-    input  logic                                     writer_cmd_init_done,
-    output logic                                     cmd_writer_op_valid,
-    input  logic                                     writer_cmd_op_ready,
-    output slot_op_t                                 cmd_writer_op,
-    input  logic                                     writer_cmd_resp_valid,
-    input  slot_resp_t                               writer_cmd_resp,
-    input  seq_t                                     writer_cmd_search_seq,
-    input  logic       [ NUM_BANKS-1:0][ROW_IDX_W:0] writer_cmd_valid_count,
-    output logic                                     cmd_bankmap_move_valid,
-    input  logic                                     bankmap_cmd_move_ready,
-    output bank_idx_t                                cmd_bankmap_move_bank,
-    output logic       [           2:0]              cmd_bankmap_move_dest,
-    output bank_idx_t                                cmd_bankmap_move_rank,
-    input  logic                                     bankmap_cmd_move_done,
-    input  seq_t                                     bankmap_cmd_move_stamp,
-    input  bank_map_t                                bankmap_cmd_map,
-    output logic       [NUM_TABLES-1:0]              cmd_csr_table_managed,
-    output logic       [NUM_TABLES-1:0]              cmd_csr_update,
-    output logic                                     cmd_csr_error,
-    output logic                                     cmd_csr_busy
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         s_axis_cmd_tvalid,
+    output logic                                         s_axis_cmd_tready,
+    input  logic           [     CMD_W-1:0]              s_axis_cmd_tdata,
+    input  logic                                         s_axis_cmd_tlast,
+    output logic                                         m_axis_cpl_tvalid,
+    input  logic                                         m_axis_cpl_tready,
+    output logic           [     CPL_W-1:0]              m_axis_cpl_tdata,
+    input  logic                                         writer_cmd_init_done,
+    output logic                                         cmd_writer_op_valid,
+    input  logic                                         writer_cmd_op_ready,
+    output slot_op_t                                     cmd_writer_op,
+    input  logic                                         writer_cmd_resp_valid,
+    input  slot_resp_t                                   writer_cmd_resp,
+    input  seq_t                                         writer_cmd_search_seq,
+    input  logic           [ NUM_BANKS-1:0][ROW_IDX_W:0] writer_cmd_valid_count,
+    output logic                                         cmd_bankmap_move_valid,
+    input  logic                                         bankmap_cmd_move_ready,
+    output bank_idx_t                                    cmd_bankmap_move_bank,
+    output logic           [           2:0]              cmd_bankmap_move_dest,
+    output bank_idx_t                                    cmd_bankmap_move_rank,
+    input  logic                                         bankmap_cmd_move_done,
+    input  seq_t                                         bankmap_cmd_move_stamp,
+    input  bank_map_t                                    bankmap_cmd_map,
+    output logic           [NUM_TABLES-1:0]              cmd_csr_table_managed,
+    output logic           [NUM_TABLES-1:0]              cmd_csr_update,
+    output logic                                         cmd_csr_error,
+    output logic                                         cmd_csr_busy,
+    output logic                                         cmd_plo_req_valid,
+    input  logic                                         plo_cmd_req_ready,
+    output engine_cmd_t                                  cmd_plo_req,
+    input  logic                                         plo_cmd_done,
+    input  engine_result_t                               plo_cmd_result,
+    input  logic                                         plo_cmd_result_stamped,
+    input  logic                                         plo_cmd_op_valid,
+    output logic                                         cmd_plo_op_ready,
+    input  slot_op_t                                     plo_cmd_op,
+    output logic                                         cmd_plo_resp_valid,
+    output slot_resp_t                                   cmd_plo_resp,
+    output logic           [           1:0]              cmd_plo_table_reset,     // A4, A6
+    input  logic           [           1:0]              plo_cmd_table_used       // A4, A6
 );
 
   localparam int BEAT_IDX_W = $clog2(MAX_CMD_BEATS + 1);
   localparam int TERN_W = MAX_GROUP * ROW_W;
-  localparam int REASON_W = 4;
-  localparam int NUM_REASONS = 15;
+  localparam int REASON_W = 5;
+  localparam int NUM_REASONS = 16;
   localparam int CPL_DEPTH = 2;
   localparam int CPL_COUNT_W = $clog2(CPL_DEPTH + 1);
   localparam int V4_PREFIX_MAX = V4_ADDR_W;
@@ -44,7 +57,7 @@ module sol_cmd
   localparam int CLASS_MAX = NUM_CLASSES - 1;
 
   // MALFORMED reason codes
-  localparam logic [REASON_W-1:0] RSN_NONE = 4'd0;
+  localparam logic [REASON_W-1:0] RSN_NONE = '0;
   localparam int RSN_OPCODE = 1;
   localparam int RSN_BEATS = 2;
   localparam int RSN_TABLE_KIND = 3;
@@ -59,32 +72,33 @@ module sol_cmd
   localparam int RSN_BANK_BUSY = 12;
   localparam int RSN_TABLE_BANKS = 13;
   localparam int RSN_MANAGED = 15;
-
-  // Managed mode is refused in this release, so every table stays raw.
-  localparam logic [NUM_TABLES-1:0] TABLE_MANAGED = '0;
+  localparam int RSN_TABLE_USED = 16;
 
   // Beat 0 fields
   typedef struct packed {
-    opcode_e          opcode;
-    logic [TAG_W-1:0] tag;
-    table_e           table_id;
-    logic [3:0]       bank;
-    logic [7:0]       row;
-    logic             flag;        // SLOT_WRITE valid, HIT_QUERY clear
-    ad_t              ad;
-    logic [2:0]       dest;
-    logic [3:0]       rank;
-    logic             managed;
-    logic [7:0]       prefix_len;  // also the ACL class
+    opcode_e              opcode;
+    logic [TAG_W-1:0]     tag;
+    table_e               table_id;
+    logic [3:0]           bank;
+    logic [7:0]           row;
+    logic [RULE_ID_W-1:0] rule_id;
+    logic                 flag;        // SLOT_WRITE valid, HIT_QUERY clear
+    ad_t                  ad;
+    logic [2:0]           dest;
+    logic [3:0]           rank;
+    logic                 managed;
+    logic [7:0]           prefix_len;  // also the ACL class
   } cmd_fields_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     DISP_IDLE,
     DISP_CHECK,
     DISP_OP,
     DISP_OP_WAIT,
     DISP_MOVE,
     DISP_MOVE_WAIT,
+    DISP_ENGINE,
+    DISP_ENGINE_WAIT,
     DISP_COMPLETE
   } disp_state_e;
 
@@ -168,6 +182,8 @@ module sol_cmd
   logic op_acl;
   logic op_slot;  // addresses a slot: SLOT_WRITE and HIT_QUERY
   logic known_opcode;
+  logic bank_outside;
+  logic slot_outside;
   logic [BEAT_IDX_W:0] expected_beats;
   logic [NUM_REASONS:1] format_fail;
   logic [TERN_W-1:0] mask_beats;
@@ -184,6 +200,7 @@ module sol_cmd
     fields.table_id   = table_e'(beat0[33:32]);
     fields.bank       = beat0[43:40];
     fields.row        = beat0[55:48];
+    fields.rule_id    = beat0[59:48];
     fields.flag       = beat0[63];
     fields.ad         = beat0[87:64];
     fields.dest       = beat0[50:48];
@@ -209,6 +226,10 @@ module sol_cmd
     endcase
   end
 
+  assign bank_outside = int'(fields.bank) >= NUM_BANKS;
+  assign slot_outside = bank_outside || int'(fields.row) >= BANK_ROWS
+      || (fields.row & ((8'd1 << width_log2) - 8'd1)) != '0;
+
   always_comb begin
     format_fail = '0;
     format_fail[RSN_OPCODE] = !known_opcode;
@@ -218,10 +239,8 @@ module sol_cmd
     format_fail[RSN_PREFIX_LEN] = op_route && (fields.table_id[0]
         ? int'(fields.prefix_len) > V6_PREFIX_MAX : int'(fields.prefix_len) > V4_PREFIX_MAX);
     format_fail[RSN_CLASS] = fields.opcode == OP_ACL_INSERT && int'(fields.prefix_len) > CLASS_MAX;
-    format_fail[RSN_SLOT] = ((op_slot || fields.opcode == OP_BANK_MOVE)
-        && int'(fields.bank) >= NUM_BANKS)
-        || (op_slot && (int'(fields.row) >= BANK_ROWS
-        || (fields.row & ((8'd1 << width_log2) - 8'd1)) != '0));
+    format_fail[RSN_SLOT] = (fields.opcode == OP_SLOT_WRITE && slot_outside)
+        || (fields.opcode == OP_BANK_MOVE && bank_outside);
     format_fail[RSN_DEST] = fields.opcode == OP_BANK_MOVE && fields.dest > BANK_DEST_NONE;
   end
 
@@ -268,6 +287,7 @@ module sol_cmd
   logic [NUM_REASONS:1] format_fail_q2;
   logic op_route_q2;
   logic op_slot_q2;
+  logic query_outside_q2;
   logic check_dont_care_q2;
   logic [V6_ADDR_W-1:0] address_q2;
   logic [MAX_GROUP-1:0][ROW_W-1:0] row_value_q2;
@@ -289,6 +309,7 @@ module sol_cmd
       format_fail_q2     <= '0;
       op_route_q2        <= 1'b0;
       op_slot_q2         <= 1'b0;
+      query_outside_q2   <= 1'b0;
       check_dont_care_q2 <= 1'b0;
     end else if (cmd_valid_q1) begin
       fields_q2 <= fields;
@@ -296,6 +317,7 @@ module sol_cmd
       format_fail_q2 <= format_fail;
       op_route_q2 <= op_route;
       op_slot_q2 <= op_slot;
+      query_outside_q2 <= fields.opcode == OP_HIT_QUERY && slot_outside;
       check_dont_care_q2 <= fields.opcode == OP_ACL_INSERT
           || (fields.opcode == OP_SLOT_WRITE && fields.flag);
     end
@@ -354,19 +376,28 @@ module sol_cmd
   end
 
   // STAGE 3 STATE CHECKS
-  // Every earlier command has completed, so the map and the valid counts
-  // already hold the state it left.
+  // Every earlier command has completed, so the map, the valid counts, the
+  // modes and the engine's table state already hold what it left.
+  logic      [          1:0] acl_managed_q;  // A4, A6
   bank_idx_t                 bank_index;
   logic                      bank_owned;
   logic                      table_owns_banks;
   logic                      table_managed;
+  logic                      engine_query;
+  logic                      to_engine;
+  logic      [          1:0] move_left;
+  logic      [          1:0] move_joined;
+  logic      [          1:0] move_managed;
   logic      [NUM_REASONS:1] state_fail;
   logic      [ REASON_W-1:0] reason;
 
   assign bank_index = bank_idx_t'(fields_q2.bank);
   assign bank_owned = bankmap_cmd_map[bank_index].assigned
       && bankmap_cmd_map[bank_index].table_id == fields_q2.table_id;
-  assign table_managed = TABLE_MANAGED[fields_q2.table_id];
+  assign table_managed = fields_q2.table_id[1] && acl_managed_q[fields_q2.table_id[0]];
+  assign engine_query = fields_q2.opcode == OP_HIT_QUERY && table_managed;
+  assign to_engine = table_managed
+      && fields_q2.opcode inside {OP_ACL_INSERT, OP_ACL_DELETE, OP_HIT_QUERY};
 
   always_comb begin
     table_owns_banks = 1'b0;
@@ -378,25 +409,46 @@ module sol_cmd
     end
   end
 
+  // ACL tables a bank move leaves and joins
+  always_comb begin
+    move_left   = '0;
+    move_joined = '0;
+    if (bankmap_cmd_map[bank_index].assigned && bankmap_cmd_map[bank_index].table_id[1]) begin
+      move_left[bankmap_cmd_map[bank_index].table_id[0]] = 1'b1;
+    end
+    if (fields_q2.dest < BANK_DEST_NONE && fields_q2.dest[1]) begin
+      move_joined[fields_q2.dest[0]] = 1'b1;
+    end
+  end
+
+  assign move_managed = (move_left | move_joined) & acl_managed_q;
+
+  // Reason 8 of HIT_QUERY belongs to its raw form, because the managed form
+  // reuses the bank and row bits for the rule id.
   always_comb begin
     state_fail = '0;
-    state_fail[RSN_MODE] = (op_slot_q2 && table_managed)
+    state_fail[RSN_SLOT] = query_outside_q2 && !table_managed;
+    state_fail[RSN_MODE] = (fields_q2.opcode == OP_SLOT_WRITE && table_managed)
         || ((op_route_q2 || fields_q2.opcode inside {OP_ACL_INSERT, OP_ACL_DELETE})
         && !table_managed);
-    state_fail[RSN_OWNER] = op_slot_q2 && !bank_owned;
+    state_fail[RSN_OWNER] = op_slot_q2 && !engine_query && !bank_owned;
     state_fail[RSN_BANK_BUSY] = fields_q2.opcode == OP_BANK_MOVE
         && writer_cmd_valid_count[bank_index] != '0;
     state_fail[RSN_TABLE_BANKS] = fields_q2.opcode == OP_TABLE_MODE && table_owns_banks;
-    state_fail[RSN_MANAGED] = fields_q2.opcode == OP_TABLE_MODE && fields_q2.managed;
+    state_fail[RSN_MANAGED] = fields_q2.opcode == OP_TABLE_MODE && fields_q2.managed
+        && !fields_q2.table_id[1];
+    state_fail[RSN_TABLE_USED] = fields_q2.opcode == OP_BANK_MOVE
+        && (move_managed & plo_cmd_table_used) != '0;
   end
 
   assign reason = (format_reason_q3 != RSN_NONE) ? format_reason_q3 : lowest_reason(state_fail);
 
   // DISPATCH
-  status_e            cpl_status_q;
-  logic        [31:0] cpl_detail_q;
-  seq_t               cpl_seq_q;
-  logic               cpl_hit_q;
+  status_e                  cpl_status_q;
+  logic    [          31:0] cpl_detail_q;
+  seq_t                     cpl_seq_q;
+  logic    [MOVE_CNT_W-1:0] cpl_moves_q;
+  logic                     cpl_hit_q;
 
   always_comb begin
     disp_state_next = disp_state_q;
@@ -410,6 +462,8 @@ module sol_cmd
         if (cmd_valid_q3) begin
           if (reason != RSN_NONE) begin
             disp_state_next = DISP_COMPLETE;
+          end else if (to_engine) begin
+            disp_state_next = DISP_ENGINE;
           end else if (op_slot_q2) begin
             disp_state_next = DISP_OP;
           end else if (fields_q2.opcode == OP_BANK_MOVE) begin
@@ -439,6 +493,16 @@ module sol_cmd
           disp_state_next = DISP_COMPLETE;
         end
       end
+      DISP_ENGINE: begin
+        if (plo_cmd_req_ready) begin
+          disp_state_next = DISP_ENGINE_WAIT;
+        end
+      end
+      DISP_ENGINE_WAIT: begin
+        if (plo_cmd_done) begin
+          disp_state_next = DISP_COMPLETE;
+        end
+      end
       DISP_COMPLETE: begin
         if (cpl_in_ready) begin
           disp_state_next = DISP_IDLE;
@@ -457,70 +521,133 @@ module sol_cmd
   end
 
   // A command that writes nothing commits at the first lookup not yet
-  // searched, read when its checks are decided.
+  // searched, read when its checks are decided. An engine result without
+  // a stamp is read the same way when the engine finishes.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpl_status_q <= ST_OK;
       cpl_detail_q <= '0;
       cpl_seq_q    <= '0;
+      cpl_moves_q  <= '0;
       cpl_hit_q    <= 1'b0;
     end else if (disp_state_q == DISP_CHECK && cmd_valid_q3) begin
       cpl_status_q <= (reason != RSN_NONE) ? ST_MALFORMED : ST_OK;
       cpl_detail_q <= 32'(reason);
       cpl_seq_q    <= writer_cmd_search_seq;
+      cpl_moves_q  <= '0;
       cpl_hit_q    <= 1'b0;
     end else if (disp_state_q == DISP_OP_WAIT && writer_cmd_resp_valid) begin
       cpl_seq_q <= writer_cmd_resp.stamp;
       if (writer_cmd_resp.status == SOP_SHADOW_ERR) begin
         cpl_status_q <= ST_SHADOW_ERROR;
-        cpl_detail_q <= {16'd0, 8'(writer_cmd_resp.err_slot.bank), 8'(writer_cmd_resp.err_slot.row)};
+        cpl_detail_q <= {
+          16'd0, 8'(writer_cmd_resp.err_slot.bank), 8'(writer_cmd_resp.err_slot.row)
+        };
       end else begin
         cpl_hit_q <= fields_q2.opcode == OP_HIT_QUERY && writer_cmd_resp.hit;
       end
     end else if (disp_state_q == DISP_MOVE_WAIT && bankmap_cmd_move_done) begin
       cpl_seq_q <= bankmap_cmd_move_stamp;
+    end else if (disp_state_q == DISP_ENGINE_WAIT && plo_cmd_done) begin
+      cpl_status_q <= plo_cmd_result.status;
+      cpl_detail_q <= plo_cmd_result.detail;
+      cpl_seq_q <= plo_cmd_result_stamped ? plo_cmd_result.commit_seq : writer_cmd_search_seq;
+      cpl_moves_q <= plo_cmd_result.moves;
+      cpl_hit_q <= fields_q2.opcode == OP_HIT_QUERY && plo_cmd_result.status == ST_OK
+          && plo_cmd_result.hit;
     end
   end
 
   // SLOT OPERATION
-  slot_t op_slot_addr;
+  slot_t    op_slot_addr;
+  slot_op_t command_op;
+  logic     engine_active;
 
   assign op_slot_addr.bank = bank_index;
   assign op_slot_addr.row  = row_idx_t'(fields_q2.row);
 
   always_comb begin
-    cmd_writer_op = '0;
-    cmd_writer_op.dst = op_slot_addr;
-    cmd_writer_op.width_log2 = width_log2_q2;
+    command_op = '0;
+    command_op.dst = op_slot_addr;
+    command_op.width_log2 = width_log2_q2;
     if (fields_q2.opcode == OP_HIT_QUERY) begin
-      cmd_writer_op.op = SOP_HIT_QUERY;
-      cmd_writer_op.hit_clear = fields_q2.flag;
+      command_op.op = SOP_HIT_QUERY;
+      command_op.hit_clear = fields_q2.flag;
     end else if (fields_q2.flag) begin
-      cmd_writer_op.op = SOP_WRITE;
-      cmd_writer_op.valid = MAX_GROUP'((1 << (1 << width_log2_q2)) - 1);
-      cmd_writer_op.x = row_x;
-      cmd_writer_op.y = row_y;
-      cmd_writer_op.ad = fields_q2.ad;
+      command_op.op = SOP_WRITE;
+      command_op.valid = MAX_GROUP'((1 << (1 << width_log2_q2)) - 1);
+      command_op.x = row_x;
+      command_op.y = row_y;
+      command_op.ad = fields_q2.ad;
     end else begin
-      cmd_writer_op.op = SOP_INVALIDATE;
+      command_op.op = SOP_INVALIDATE;
     end
   end
 
-  assign cmd_writer_op_valid = disp_state_q == DISP_OP;
+  // The engine owns the writer port from its acceptance to its result.
+  assign engine_active = disp_state_q == DISP_ENGINE_WAIT;
+  assign cmd_writer_op_valid = disp_state_q == DISP_OP || (engine_active && plo_cmd_op_valid);
+  assign cmd_writer_op = engine_active ? plo_cmd_op : command_op;
+  assign cmd_plo_op_ready = engine_active && writer_cmd_op_ready;
+  assign cmd_plo_resp_valid = engine_active && writer_cmd_resp_valid;
+  assign cmd_plo_resp = writer_cmd_resp;
+
+  // ENGINE REQUEST
+  // Fields the opcode does not name stay zero, so reserved bits never reach
+  // the engine.
+  always_comb begin
+    cmd_plo_req          = '0;
+    cmd_plo_req.opcode   = fields_q2.opcode;
+    cmd_plo_req.table_id = fields_q2.table_id;
+    cmd_plo_req.rule_id  = fields_q2.rule_id;
+    if (fields_q2.opcode == OP_ACL_INSERT) begin
+      cmd_plo_req.acl_class = CLASS_W'(fields_q2.prefix_len);
+      cmd_plo_req.ad = fields_q2.ad;
+      cmd_plo_req.x = row_x;
+      cmd_plo_req.y = row_y;
+    end
+    if (fields_q2.opcode == OP_HIT_QUERY) begin
+      cmd_plo_req.hit_clear = fields_q2.flag;
+    end
+  end
+
+  assign cmd_plo_req_valid = disp_state_q == DISP_ENGINE;
 
   // BANK MOVE
   // The rank field is wider than a bank index in small builds. Saturating it
   // keeps min(rank, n) exact because n is below NUM_BANKS.
+  logic [1:0] move_reset_q;
+
   assign cmd_bankmap_move_valid = disp_state_q == DISP_MOVE;
   assign cmd_bankmap_move_bank = bank_index;
   assign cmd_bankmap_move_dest = fields_q2.dest;
   assign cmd_bankmap_move_rank = (int'(fields_q2.rank) >= NUM_BANKS)
       ? BANK_W'(NUM_BANKS - 1) : bank_idx_t'(fields_q2.rank);
 
+  // The tables are taken from the map before the move switches it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_reset_q <= '0;
+    end else if (disp_state_q == DISP_CHECK && cmd_valid_q3) begin
+      move_reset_q <= move_managed;
+    end
+  end
+
+  // The engine resets a table in the cycle after the map has switched.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_plo_table_reset <= '0;
+    end else if (disp_state_q == DISP_MOVE_WAIT && bankmap_cmd_move_done) begin
+      cmd_plo_table_reset <= move_reset_q;
+    end else begin
+      cmd_plo_table_reset <= '0;
+    end
+  end
+
   // COMPLETION QUEUE
   completion_t cpl_entry;
   logic [CPL_COUNT_W-1:0] cpl_count;
-  logic [CPL_COUNT_W:0]   cpl_count_next;
+  logic [CPL_COUNT_W:0] cpl_count_next;
 
   always_comb begin
     cpl_entry            = '0;
@@ -528,6 +655,7 @@ module sol_cmd
     cpl_entry.status     = cpl_status_q;
     cpl_entry.tag        = fields_q2.tag;
     cpl_entry.commit_seq = cpl_seq_q;
+    cpl_entry.moves      = cpl_moves_q;
     cpl_entry.hit        = cpl_hit_q;
     cpl_entry.detail     = cpl_detail_q;
   end
@@ -553,6 +681,18 @@ module sol_cmd
                           (CPL_COUNT_W + 1)'(m_axis_cpl_tvalid && m_axis_cpl_tready);
   assign cpl_room_next = cpl_count_next < (CPL_COUNT_W + 1)'(CPL_DEPTH);
 
+  // TABLE MODES
+  // A mode changes with its completion, so the register view never shows a
+  // command in progress.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acl_managed_q <= '0;
+    end else if (cpl_push && cpl_status_q == ST_OK && fields_q2.opcode == OP_TABLE_MODE
+        && fields_q2.table_id[1]) begin
+      acl_managed_q[fields_q2.table_id[0]] <= fields_q2.managed;
+    end
+  end
+
   // REGISTER UNIT EVENTS
   always_comb begin
     cmd_csr_update = '0;
@@ -562,8 +702,13 @@ module sol_cmd
     end
   end
 
+  always_comb begin
+    cmd_csr_table_managed = '0;
+    cmd_csr_table_managed[TBL_A4] = acl_managed_q[0];
+    cmd_csr_table_managed[TBL_A6] = acl_managed_q[1];
+  end
+
   assign cmd_csr_error = cpl_push && cpl_status_q != ST_OK;
-  assign cmd_csr_busy = disp_state_q != DISP_IDLE;
-  assign cmd_csr_table_managed = TABLE_MANAGED;
+  assign cmd_csr_busy  = disp_state_q != DISP_IDLE;
 
 endmodule

@@ -2,48 +2,64 @@
 module sol_cmd_chk
   import sol_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       s_axis_cmd_tvalid,
-    input logic                       s_axis_cmd_tready,
-    input logic      [     CMD_W-1:0] s_axis_cmd_tdata,
-    input logic                       s_axis_cmd_tlast,
-    input logic                       m_axis_cpl_tvalid,
-    input logic                       m_axis_cpl_tready,
-    input logic      [     CPL_W-1:0] m_axis_cpl_tdata,
-    input logic                       writer_cmd_init_done,
-    input logic                       cmd_writer_op_valid,
-    input logic                       writer_cmd_op_ready,
-    input slot_op_t                   cmd_writer_op,
-    input logic                       writer_cmd_resp_valid,
-    input logic                       cmd_bankmap_move_valid,
-    input logic                       bankmap_cmd_move_ready,
-    input bank_idx_t                  cmd_bankmap_move_bank,
-    input logic      [           2:0] cmd_bankmap_move_dest,
-    input bank_idx_t                  cmd_bankmap_move_rank,
-    input logic                       bankmap_cmd_move_done,
-    input logic      [NUM_TABLES-1:0] cmd_csr_table_managed,
-    input logic                       cmd_csr_busy,
-    input logic                       cpl_in_ready,
-    input logic                       cpl_push,
-    input opcode_e                    cpl_opcode,
-    input status_e                    cpl_status,
-    input seq_t                       cpl_commit_seq
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         s_axis_cmd_tvalid,
+    input logic                         s_axis_cmd_tready,
+    input logic        [     CMD_W-1:0] s_axis_cmd_tdata,
+    input logic                         s_axis_cmd_tlast,
+    input logic                         m_axis_cpl_tvalid,
+    input logic                         m_axis_cpl_tready,
+    input logic        [     CPL_W-1:0] m_axis_cpl_tdata,
+    input logic                         writer_cmd_init_done,
+    input logic                         cmd_writer_op_valid,
+    input logic                         writer_cmd_op_ready,
+    input slot_op_t                     cmd_writer_op,
+    input logic                         writer_cmd_resp_valid,
+    input logic                         cmd_bankmap_move_valid,
+    input logic                         bankmap_cmd_move_ready,
+    input bank_idx_t                    cmd_bankmap_move_bank,
+    input logic        [           2:0] cmd_bankmap_move_dest,
+    input bank_idx_t                    cmd_bankmap_move_rank,
+    input logic                         bankmap_cmd_move_done,
+    input logic        [NUM_TABLES-1:0] cmd_csr_table_managed,
+    input logic                         cmd_csr_busy,
+    input logic                         cmd_plo_req_valid,
+    input logic                         plo_cmd_req_ready,
+    input engine_cmd_t                  cmd_plo_req,
+    input logic                         plo_cmd_done,
+    input logic                         plo_cmd_op_valid,
+    input logic                         cmd_plo_op_ready,
+    input slot_op_t                     plo_cmd_op,
+    input logic                         cmd_plo_resp_valid,
+    input logic        [           1:0] cmd_plo_table_reset,
+    input logic                         cpl_in_ready,
+    input logic                         cpl_push,
+    input opcode_e                      cpl_opcode,
+    input status_e                      cpl_status,
+    input seq_t                         cpl_commit_seq
 );
 
   logic out_of_reset_q;
   logic last_accept;
   logic op_accept;
   logic move_accept;
+  logic engine_accept;
+  logic engine_op_accept;
   logic cmd_open_q;
   logic op_open_q;
   logic move_open_q;
+  logic engine_open_q;
+  logic [1:0] engine_ops_q;  // engine operations awaiting a response
+  logic move_done_q;
   logic seq_seen_q;
   seq_t last_commit_seq_q;
 
   assign last_accept = s_axis_cmd_tvalid && s_axis_cmd_tready && s_axis_cmd_tlast;
-  assign op_accept   = cmd_writer_op_valid && writer_cmd_op_ready;
+  assign op_accept = cmd_writer_op_valid && writer_cmd_op_ready && !engine_open_q;
   assign move_accept = cmd_bankmap_move_valid && bankmap_cmd_move_ready;
+  assign engine_accept = cmd_plo_req_valid && plo_cmd_req_ready;
+  assign engine_op_accept = plo_cmd_op_valid && cmd_plo_op_ready;
 
   // The assertions are disabled by this flop rather than by rst_n, so that
   // rst_n is never used as data next to its use as an asynchronous reset.
@@ -58,9 +74,10 @@ module sol_cmd_chk
   // OUTSTANDING WORK
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmd_open_q  <= 1'b0;
-      op_open_q   <= 1'b0;
-      move_open_q <= 1'b0;
+      cmd_open_q    <= 1'b0;
+      op_open_q     <= 1'b0;
+      move_open_q   <= 1'b0;
+      engine_open_q <= 1'b0;
     end else begin
       if (last_accept) begin
         cmd_open_q <= 1'b1;
@@ -69,7 +86,7 @@ module sol_cmd_chk
       end
       if (op_accept) begin
         op_open_q <= 1'b1;
-      end else if (writer_cmd_resp_valid) begin
+      end else if (writer_cmd_resp_valid && !engine_open_q) begin
         op_open_q <= 1'b0;
       end
       if (move_accept) begin
@@ -77,6 +94,21 @@ module sol_cmd_chk
       end else if (bankmap_cmd_move_done) begin
         move_open_q <= 1'b0;
       end
+      if (engine_accept) begin
+        engine_open_q <= 1'b1;
+      end else if (plo_cmd_done) begin
+        engine_open_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_ops_q <= '0;
+      move_done_q  <= 1'b0;
+    end else begin
+      engine_ops_q <= engine_ops_q + 2'(engine_op_accept) - 2'(cmd_plo_resp_valid);
+      move_done_q  <= bankmap_cmd_move_done;
     end
   end
 
@@ -125,14 +157,60 @@ module sol_cmd_chk
   ));
 
   a_op_single :
-  assert property (cmd_writer_op_valid |-> !op_open_q && cmd_open_q);
+  assert property (cmd_writer_op_valid && !engine_open_q |-> !op_open_q && cmd_open_q);
 
   a_resp_expected :
-  assert property (writer_cmd_resp_valid |-> op_open_q);
+  assert property (writer_cmd_resp_valid |-> op_open_q || engine_ops_q != '0);
 
   a_op_aligned :
-  assert property (cmd_writer_op_valid |->
+  assert property (cmd_writer_op_valid && !engine_open_q |->
       (cmd_writer_op.dst.row & ((row_idx_t'(1) << cmd_writer_op.width_log2) - 1'b1)) == '0);
+
+  // ENGINE
+  a_req_stable :
+  assert property (cmd_plo_req_valid && !plo_cmd_req_ready |=> cmd_plo_req_valid && $stable(
+      cmd_plo_req
+  ));
+
+  a_req_single :
+  assert property (cmd_plo_req_valid |-> !engine_open_q && !op_open_q && cmd_open_q);
+
+  a_req_managed :
+  assert property (cmd_plo_req_valid |-> cmd_csr_table_managed[cmd_plo_req.table_id]);
+
+  a_engine_done_expected :
+  assert property (plo_cmd_done |-> engine_open_q);
+
+  a_engine_done_drained :
+  assert property (plo_cmd_done |-> engine_ops_q == '0 && !plo_cmd_op_valid);
+
+  a_engine_op_in_command :
+  assert property (plo_cmd_op_valid |-> engine_open_q);
+
+  a_engine_op_stable :
+  assert property (plo_cmd_op_valid && !cmd_plo_op_ready |=> plo_cmd_op_valid && $stable(
+      plo_cmd_op
+  ));
+
+  a_engine_resp_expected :
+  assert property (cmd_plo_resp_valid |-> engine_ops_q != '0);
+
+  a_engine_ops_bound :
+  assert property (engine_op_accept |-> engine_ops_q != '1);
+
+  a_engine_owns_writer :
+  assert property (engine_open_q |-> cmd_writer_op_valid == plo_cmd_op_valid
+      && cmd_plo_resp_valid == writer_cmd_resp_valid);
+
+  a_engine_idle_port :
+  assert property (!engine_open_q |-> !cmd_plo_op_ready && !cmd_plo_resp_valid);
+
+  a_table_reset_after_move :
+  assert property (cmd_plo_table_reset != '0 |-> move_done_q);
+
+  a_table_reset_managed :
+  assert property (cmd_plo_table_reset != '0 |->
+      (cmd_plo_table_reset & ~{cmd_csr_table_managed[TBL_A6], cmd_csr_table_managed[TBL_A4]}) == '0);
 
   // BANK MOVES
   a_move_stable :
@@ -152,14 +230,14 @@ module sol_cmd_chk
   assert property (cpl_push |-> cpl_in_ready && cmd_open_q);
 
   a_push_idle :
-  assert property (cpl_push |-> !op_open_q && !move_open_q);
+  assert property (cpl_push |-> !op_open_q && !move_open_q && !engine_open_q);
 
   a_commit_order :
   assert property (cpl_push && seq_seen_q |-> cpl_commit_seq >= last_commit_seq_q);
 
-  a_managed_refused :
-  assert property (cpl_push && cpl_opcode inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE,
-      OP_ACL_INSERT, OP_ACL_DELETE} |-> cpl_status == ST_MALFORMED);
+  a_route_refused :
+  assert property (cpl_push && cpl_opcode inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE} |->
+      cpl_status == ST_MALFORMED);
 
   a_cpl_valid_known :
   assert property (!$isunknown(m_axis_cpl_tvalid));
@@ -172,8 +250,8 @@ module sol_cmd_chk
   a_cpl_known :
   assert property (m_axis_cpl_tvalid |-> !$isunknown(m_axis_cpl_tdata));
 
-  a_tables_raw :
-  assert property (cmd_csr_table_managed == '0);
+  a_routes_raw :
+  assert property (!cmd_csr_table_managed[TBL_R4] && !cmd_csr_table_managed[TBL_R6]);
 
 endmodule
 
@@ -200,6 +278,15 @@ bind sol_cmd sol_cmd_chk u_cmd_chk (
     .bankmap_cmd_move_done (bankmap_cmd_move_done),
     .cmd_csr_table_managed (cmd_csr_table_managed),
     .cmd_csr_busy          (cmd_csr_busy),
+    .cmd_plo_req_valid     (cmd_plo_req_valid),
+    .plo_cmd_req_ready     (plo_cmd_req_ready),
+    .cmd_plo_req           (cmd_plo_req),
+    .plo_cmd_done          (plo_cmd_done),
+    .plo_cmd_op_valid      (plo_cmd_op_valid),
+    .cmd_plo_op_ready      (cmd_plo_op_ready),
+    .plo_cmd_op            (plo_cmd_op),
+    .cmd_plo_resp_valid    (cmd_plo_resp_valid),
+    .cmd_plo_table_reset   (cmd_plo_table_reset),
     .cpl_in_ready          (cpl_in_ready),
     .cpl_push              (cpl_push),
     .cpl_opcode            (cpl_entry.opcode),

@@ -15,6 +15,8 @@ sol_prio.sv
 sol_adram.sv
 sol_result.sv
 sol_cmd.sv
+sol_plo_map.sv
+sol_plo.sv
 sol_bankmap.sv
 sol_shadow.sv
 sol_slot_writer.sv

@@ -136,6 +136,19 @@ module sol_tcam_top
   bank_idx_t                         cmd_bankmap_move_rank;
   logic                              bankmap_cmd_move_done;
   seq_t                              bankmap_cmd_move_stamp;
+  logic                              cmd_plo_req_valid;
+  logic                              plo_cmd_req_ready;
+  engine_cmd_t                       cmd_plo_req;
+  logic                              plo_cmd_done;
+  engine_result_t                    plo_cmd_result;
+  logic                              plo_cmd_result_stamped;
+  logic                              plo_cmd_op_valid;
+  logic                              cmd_plo_op_ready;
+  slot_op_t                          plo_cmd_op;
+  logic                              cmd_plo_resp_valid;
+  slot_resp_t                        cmd_plo_resp;
+  logic [1:0]                        cmd_plo_table_reset;
+  logic [1:0]                        plo_cmd_table_used;
   logic [NUM_TABLES-1:0]             cmd_csr_table_managed;
   logic [NUM_TABLES-1:0]             cmd_csr_update;
   logic                              cmd_csr_error;
@@ -253,10 +266,43 @@ module sol_tcam_top
     .bankmap_cmd_move_done   (bankmap_cmd_move_done),
     .bankmap_cmd_move_stamp  (bankmap_cmd_move_stamp),
     .bankmap_cmd_map         (bankmap_cmd_map),
+    .cmd_plo_req_valid       (cmd_plo_req_valid),
+    .plo_cmd_req_ready       (plo_cmd_req_ready),
+    .cmd_plo_req             (cmd_plo_req),
+    .plo_cmd_done            (plo_cmd_done),
+    .plo_cmd_result          (plo_cmd_result),
+    .plo_cmd_result_stamped  (plo_cmd_result_stamped),
+    .plo_cmd_op_valid        (plo_cmd_op_valid),
+    .cmd_plo_op_ready        (cmd_plo_op_ready),
+    .plo_cmd_op              (plo_cmd_op),
+    .cmd_plo_resp_valid      (cmd_plo_resp_valid),
+    .cmd_plo_resp            (cmd_plo_resp),
+    .cmd_plo_table_reset     (cmd_plo_table_reset),
+    .plo_cmd_table_used      (plo_cmd_table_used),
     .cmd_csr_table_managed   (cmd_csr_table_managed),
     .cmd_csr_update          (cmd_csr_update),
     .cmd_csr_error           (cmd_csr_error),
     .cmd_csr_busy            (cmd_csr_busy)
+  );
+
+  // ACL ENGINE
+  sol_plo u_plo (
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .cmd_plo_req_valid     (cmd_plo_req_valid),
+    .plo_cmd_req_ready     (plo_cmd_req_ready),
+    .cmd_plo_req           (cmd_plo_req),
+    .plo_cmd_done          (plo_cmd_done),
+    .plo_cmd_result        (plo_cmd_result),
+    .plo_cmd_result_stamped(plo_cmd_result_stamped),
+    .plo_cmd_op_valid      (plo_cmd_op_valid),
+    .cmd_plo_op_ready      (cmd_plo_op_ready),
+    .plo_cmd_op            (plo_cmd_op),
+    .cmd_plo_resp_valid    (cmd_plo_resp_valid),
+    .cmd_plo_resp          (cmd_plo_resp),
+    .bankmap_plo_map       (bankmap_cmd_map),
+    .cmd_plo_table_reset   (cmd_plo_table_reset),
+    .plo_cmd_table_used    (plo_cmd_table_used)
   );
 
   // BANK MAP

@@ -33,10 +33,16 @@ TABLE_NAMES = ("R4", "R6", "A4", "A6")
 ROWS_PER_ENTRY = {R4: 1, R6: 2, A4: 2, A6: 4}
 WIDTH_LOG2 = {R4: 0, R6: 1, A4: 1, A6: 2}
 
+ACL_TABLES = (A4, A6)
+RSN_TABLE_USED = 16
+
 # Slot operation codes of the writer port
 SOP_WRITE = 0
+SOP_MOVE = 1
 SOP_INVALIDATE = 2
+SOP_CHECK = 5
 SOP_HIT_QUERY = 6
+ENGINE_SOPS = (SOP_WRITE, SOP_MOVE, SOP_INVALIDATE, SOP_CHECK, SOP_HIT_QUERY)
 SOP_OK = 0
 SOP_SHADOW_ERR = 1
 
@@ -98,6 +104,14 @@ def hit_query(tag, table, bank, row, clear, beat1=0):
     return [word, beat1]
 
 
+def rule_query(tag, table, rule_id, clear, beat1=0):
+    # HIT_QUERY of a managed ACL table names the rule
+    word = beat0(OP_HIT_QUERY, tag, table)
+    word = put(word, 48, 12, rule_id)
+    word = put(word, 63, 1, clear)
+    return [word, beat1]
+
+
 def route_command(opcode, tag, table, prefix_len, vrf, address, next_hop=0):
     word = beat0(opcode, tag, table)
     word = put(word, 40, 8, prefix_len)
@@ -151,6 +165,27 @@ class Expect:
     op: SlotOp = None
     move: tuple = None  # (bank, dest, rank) as in the command
     kind: str = "none"
+    engine: dict = None  # engine_cmd_t fields
+    table_reset: int = 0  # bit 0 A4, bit 1 A6
+    modes: int = 0  # table modes once the command has completed
+
+
+def ternary_rows(beats, table):
+    # x and y of every row, group row 0 holding the top 80 bits
+    rows = ROWS_PER_ENTRY[table]
+    count = value_beat_count(table)
+    value = sum(beats[1 + i] << (BEAT_W * i) for i in range(count))
+    mask = sum(beats[1 + count + i] << (BEAT_W * i) for i in range(count))
+    width = ROW_W * rows
+    x = [0] * MAX_GROUP
+    y = [0] * MAX_GROUP
+    for i in range(rows):
+        lo = width - ROW_W * (i + 1)
+        v = bits(value, lo, ROW_W)
+        m = bits(mask, lo, ROW_W)
+        x[i] = v & m
+        y[i] = ~v & m & ((1 << ROW_W) - 1)
+    return x, y
 
 
 def expected_beats(opcode, table):
@@ -164,8 +199,8 @@ def expected_beats(opcode, table):
 
 
 class CmdModel:
-    # The bank map and the valid rows stand for the state that every earlier
-    # command left. The release has no managed table.
+    # The bank map, the valid rows, the modes and whether each ACL engine
+    # table holds rules stand for the state that every earlier command left.
 
     def __init__(self, num_banks, bank_rows):
         self.num_banks = num_banks
@@ -173,6 +208,15 @@ class CmdModel:
         self.bankmap = BankMapModel(num_banks)
         self.valid_rows = [set() for _ in range(num_banks)]
         self.managed = [False] * 4
+        self.table_used = {A4: False, A6: False}
+
+    def modes(self):
+        return sum(1 << table for table in range(4) if self.managed[table])
+
+    def touched_tables(self, bank, dest):
+        # Managed ACL tables that a bank move leaves or joins
+        tables = {self.owner(bank), dest}
+        return sorted(t for t in tables if t in ACL_TABLES and self.managed[t])
 
     def owner(self, bank):
         return self.bankmap.table_of(bank)
@@ -210,10 +254,8 @@ class CmdModel:
         if opcode == OP_ACL_INSERT and bits(b0, 40, 8) >= NUM_CLASSES:
             fail.add(7)
         bank = bits(b0, 40, 4)
-        row = bits(b0, 48, 8)
-        if opcode in SLOT_OPS:
-            if bank >= self.num_banks or row >= self.bank_rows or row % ROWS_PER_ENTRY[table]:
-                fail.add(8)
+        if opcode == OP_SLOT_WRITE and self.slot_outside(b0):
+            fail.add(8)
         if opcode == OP_BANK_MOVE:
             if bank >= self.num_banks:
                 fail.add(8)
@@ -221,25 +263,58 @@ class CmdModel:
                 fail.add(9)
         return fail
 
+    def slot_outside(self, b0):
+        table = bits(b0, 32, 2)
+        bank = bits(b0, 40, 4)
+        row = bits(b0, 48, 8)
+        return bank >= self.num_banks or row >= self.bank_rows or row % ROWS_PER_ENTRY[table]
+
     def state_reasons(self, beats):
+        # The form of HIT_QUERY follows the mode: a managed ACL table names a
+        # rule, so the slot checks 8 and 11 belong to the raw form only.
         b0 = beats[0]
         opcode = bits(b0, 0, 8)
         table = bits(b0, 32, 2)
         bank = bits(b0, 40, 4)
+        managed = self.managed[table]
+        raw_slot = opcode == OP_SLOT_WRITE or (opcode == OP_HIT_QUERY and not managed)
         fail = set()
-        if (opcode in SLOT_OPS and self.managed[table]) or (
-                opcode in ROUTE_OPS + ACL_OPS and not self.managed[table]):
+        if opcode == OP_HIT_QUERY and not managed and self.slot_outside(b0):
+            fail.add(8)
+        if (opcode == OP_SLOT_WRITE and managed) or (
+                opcode in ROUTE_OPS + ACL_OPS and not managed):
             fail.add(10)
-        if opcode in SLOT_OPS and self.owner(bank) != table:
+        if raw_slot and self.owner(bank) != table:
             fail.add(11)
         if opcode == OP_BANK_MOVE and self.valid_rows[bank]:
             fail.add(12)
+        if opcode == OP_BANK_MOVE:
+            dest = bits(b0, 48, 3)
+            if any(self.table_used[t] for t in self.touched_tables(bank, dest)):
+                fail.add(RSN_TABLE_USED)
         if opcode == OP_TABLE_MODE:
             if self.bankmap.owns_banks(table):
                 fail.add(13)
-            if bits(b0, 40, 1):
+            if bits(b0, 40, 1) and table not in ACL_TABLES:
                 fail.add(15)
         return fail
+
+    def engine_fields(self, beats):
+        # engine_cmd_t of a command for the ACL engine. Fields that the
+        # opcode does not name are zero.
+        b0 = beats[0]
+        opcode = bits(b0, 0, 8)
+        table = bits(b0, 32, 2)
+        fields = {"opcode": opcode, "table_id": table, "acl_class": 0,
+                  "rule_id": bits(b0, 48, 12), "ad": 0, "hit_clear": 0,
+                  "x": [0] * MAX_GROUP, "y": [0] * MAX_GROUP}
+        if opcode == OP_ACL_INSERT:
+            fields["acl_class"] = bits(b0, 40, 8)
+            fields["ad"] = bits(b0, 64, 24)
+            fields["x"], fields["y"] = ternary_rows(beats, table)
+        if opcode == OP_HIT_QUERY:
+            fields["hit_clear"] = bits(b0, 63, 1)
+        return fields
 
     def execute(self, beats):
         # Decide one command and apply its effect, as the next in order.
@@ -252,39 +327,39 @@ class CmdModel:
             fail = self.state_reasons(beats)
         if fail:
             reason = min(fail)
-            return Expect(opcode, tag, ST_MALFORMED, reason, kind="malformed")
+            return Expect(opcode, tag, ST_MALFORMED, reason, kind="malformed",
+                          modes=self.modes())
         bank = bits(b0, 40, 4)
         row = bits(b0, 48, 8)
         width_log2 = WIDTH_LOG2[table]
         rows = ROWS_PER_ENTRY[table]
+        if opcode in ACL_OPS or (opcode == OP_HIT_QUERY and self.managed[table]):
+            # Status, moves and hit come from the engine.
+            return Expect(opcode, tag, None, None, kind="engine",
+                          engine=self.engine_fields(beats), modes=self.modes())
         if opcode == OP_SLOT_WRITE:
             if bits(b0, 63, 1):
                 op = SlotOp(SOP_WRITE, bank, row, width_log2, valid=(1 << rows) - 1,
                             ad=bits(b0, 64, 24))
-                count = value_beat_count(table)
-                value = sum(beats[1 + i] << (BEAT_W * i) for i in range(count))
-                mask = sum(beats[1 + count + i] << (BEAT_W * i) for i in range(count))
-                width = ROW_W * rows
-                for i in range(rows):
-                    lo = width - ROW_W * (i + 1)
-                    v = bits(value, lo, ROW_W)
-                    m = bits(mask, lo, ROW_W)
-                    op.x[i] = v & m
-                    op.y[i] = ~v & m & ((1 << ROW_W) - 1)
+                op.x, op.y = ternary_rows(beats, table)
                 self.valid_rows[bank].update(range(row, row + rows))
             else:
                 op = SlotOp(SOP_INVALIDATE, bank, row, width_log2)
                 self.valid_rows[bank].difference_update(range(row, row + rows))
-            return Expect(opcode, tag, ST_OK, 0, op=op, kind="op")
+            return Expect(opcode, tag, ST_OK, 0, op=op, kind="op", modes=self.modes())
         if opcode == OP_HIT_QUERY:
             op = SlotOp(SOP_HIT_QUERY, bank, row, width_log2, hit_clear=bits(b0, 63, 1))
-            return Expect(opcode, tag, ST_OK, 0, op=op, kind="op")
+            return Expect(opcode, tag, ST_OK, 0, op=op, kind="op", modes=self.modes())
         if opcode == OP_BANK_MOVE:
             dest = bits(b0, 48, 3)
             rank = bits(b0, 56, 4)
+            reset = sum(1 << (t - A4) for t in self.touched_tables(bank, dest))
             self.bankmap.move(bank, dest, rank)
-            return Expect(opcode, tag, ST_OK, 0, move=(bank, dest, rank), kind="move")
-        return Expect(opcode, tag, ST_OK, 0)
+            return Expect(opcode, tag, ST_OK, 0, move=(bank, dest, rank), kind="move",
+                          table_reset=reset, modes=self.modes())
+        if opcode == OP_TABLE_MODE and table in ACL_TABLES:
+            self.managed[table] = bool(bits(b0, 40, 1))
+        return Expect(opcode, tag, ST_OK, 0, modes=self.modes())
 
 
 # BIT LAYOUTS AT THE UNIT PORTS
@@ -315,12 +390,60 @@ class PortLayout:
     def op_width(self):
         return sum(width for _, width in self.op_fields)
 
-    def pack_resp(self, status, stamp, hit, err_bank=0, err_row=0):
+    def pack_op(self, fields):
+        word = 0
+        for name, width in self.op_fields:
+            word = put(word << width, 0, width, fields.get(name, 0))
+        return word
+
+    def pack_resp(self, status, stamp, hit, err_bank=0, err_row=0, owner=0):
         slot = (err_bank << self.row_w) | err_row
-        return (((status << 32 | stamp) << 1 | hit) << self.slot_w) | slot
+        word = (((status << 32 | stamp) << 1 | hit) << self.slot_w) | slot
+        return word << 13 | owner
+
+    def unpack_resp(self, word):
+        return {"status": bits(word, 13 + self.slot_w + 33, 2),
+                "stamp": bits(word, 13 + self.slot_w + 1, 32),
+                "hit": bits(word, 13 + self.slot_w, 1),
+                "err_slot": bits(word, 13, self.slot_w),
+                "owner": bits(word, 0, 13)}
+
+    def resp_width(self):
+        return 2 + 32 + 1 + self.slot_w + 13
 
     def slot_fields(self, slot):
         return slot >> self.row_w, slot & ((1 << self.row_w) - 1)
+
+
+# engine_cmd_t and engine_result_t, most significant field first
+ENGINE_CMD_FIELDS = [("opcode", 8), ("table_id", 2), ("acl_class", 6), ("rule_id", 12),
+                     ("ad", 24), ("hit_clear", 1), ("x", MAX_GROUP * ROW_W),
+                     ("y", MAX_GROUP * ROW_W)]
+ENGINE_RESULT_FIELDS = [("status", 8), ("detail", 32), ("commit_seq", 32), ("moves", 16),
+                        ("hit", 1)]
+
+
+def pack_fields(layout, fields):
+    word = 0
+    for name, width in layout:
+        value = fields[name]
+        if isinstance(value, list):
+            value = sum(row << (ROW_W * i) for i, row in enumerate(value))
+        word = put(word << width, 0, width, value)
+    return word
+
+
+def unpack_fields(layout, word):
+    result = {}
+    lo = 0
+    for name, width in reversed(layout):
+        result[name] = bits(word, lo, width)
+        lo += width
+    return result
+
+
+def layout_width(layout):
+    return sum(width for _, width in layout)
 
 
 def unpack_completion(word):

@@ -1,416 +1,11 @@
-import random
 from collections import Counter
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
-from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 import cmd_model as cm
-from bankmap.bankmap_model import (DEST_NONE, BankMapModel, num_banks_from_map_width,
-                                   pack_map)
-
-CLOCK_NS = 2.5
-CYCLE_LIMIT = 200_000
-CPL_DEPTH = 2
-SEQ_MASK = (1 << 32) - 1
-
-
-def random_pause(rng, rate):
-    while True:
-        yield int(rng.random() < rate)
-
-
-class Command:
-
-    def __init__(self, beats, expect, name):
-        self.beats = beats
-        self.expect = expect
-        self.name = name
-        self.accept_seq = None
-        self.accept_cycle = None
-        self.first_beat_cycle = None
-        self.op = None
-        self.resp = None
-        self.move_stamp = None
-        self.shadow_error = False
-
-    def __repr__(self):
-        return f"{self.name} (tag {self.expect.tag:#x})"
-
-
-class CmdBench:
-    # The writer and the bank map are Python responders, and every cycle is
-    # checked at the edge, on the values the design samples there.
-
-    def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = random.Random(seed)
-        self.num_banks = num_banks_from_map_width(len(dut.bankmap_cmd_map))
-        count_w = len(dut.writer_cmd_valid_count) // self.num_banks
-        self.bank_rows = 1 << (count_w - 1)
-        self.count_w = count_w
-        self.layout = cm.PortLayout(self.num_banks, self.bank_rows)
-        assert self.layout.op_width() == len(dut.cmd_writer_op), "slot_op_t layout differs"
-        self.model = cm.CmdModel(self.num_banks, self.bank_rows)
-        self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_cmd"), dut.clk,
-                                      dut.rst_n, reset_active_level=False, byte_size=cm.BEAT_W)
-        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_cpl"), dut.clk,
-                                  dut.rst_n, reset_active_level=False, byte_size=cm.BEAT_W)
-        self.source.log.setLevel("WARNING")
-        self.sink.log.setLevel("WARNING")
-
-        # Responder knobs
-        self.lookup_rate = 0.6
-        self.op_ready_rate = 0.7
-        self.resp_delay = (1, 6)
-        self.move_ready_rate = 0.7
-        self.move_delay = (1, 4)
-        self.hit_rate = 0.5
-        self.init_cycles = 20
-
-        self.cycle = 0
-        self.tag = 0
-        self.sent = []
-        self.pops = 0
-        self.sink_frames = 0
-        self.clear_counts()
-        self.reset_state()
-
-    def clear_counts(self):
-        self.statuses = Counter()
-        self.reasons = Counter()
-        self.error_pulses = 0
-        self.update_pulses = Counter()
-        self.expected_updates = Counter()
-        self.expected_errors = 0
-
-    def reset_state(self):
-        self.in_reset = True
-        self.accepted = len(self.sent)
-        self.popped = len(self.sent)
-        self.beat_index = 0
-        self.search_seq = 0
-        self.init_at = None
-        self.busy_due = False
-        self.init_seen = False
-        self.last_taken = False
-        self.last_commit = None
-        self.map = BankMapModel(self.num_banks)
-        self.valid_rows = [set() for _ in range(self.num_banks)]
-        self.model = cm.CmdModel(self.num_banks, self.bank_rows)
-        self.resp_at = None
-        self.resp_cmd = None
-        self.resp_stamp = 0
-        self.move_stamp = 0
-        self.done_at = None
-        self.move_cmd = None
-        self.move_req = None
-
-    # DRIVE
-    def drive_state(self):
-        dut = self.dut
-        dut.writer_cmd_search_seq.value = self.search_seq
-        dut.bankmap_cmd_map.value = pack_map(self.map.entries(), self.num_banks)
-        counts = 0
-        for bank, rows in enumerate(self.valid_rows):
-            counts |= len(rows) << (bank * self.count_w)
-        dut.writer_cmd_valid_count.value = counts
-
-    def drive_idle(self):
-        dut = self.dut
-        dut.writer_cmd_init_done.value = 0
-        dut.writer_cmd_op_ready.value = 0
-        dut.writer_cmd_resp_valid.value = 0
-        dut.writer_cmd_resp.value = 0
-        dut.bankmap_cmd_move_ready.value = 0
-        dut.bankmap_cmd_move_done.value = 0
-        dut.bankmap_cmd_move_stamp.value = 0
-        self.drive_state()
-
-    async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start())
-        self.drive_idle()
-        await self.reset()
-        cocotb.start_soon(self.run())
-
-    async def reset(self, cycles=4):
-        self.dut.rst_n.value = 0
-        self.in_reset = True
-        self.source.clear()
-        self.reset_state()
-        self.drive_idle()
-        for _ in range(cycles):
-            await RisingEdge(self.dut.clk)
-        self.dut.rst_n.value = 1
-        self.init_at = self.cycle + cycles + self.init_cycles
-        self.in_reset = False
-
-    # STIMULUS
-    def next_tag(self):
-        self.tag = (self.tag + 1) & 0xFFFF
-        return self.tag
-
-    def send(self, beats, name, shadow_error=False):
-        # A write that meets a shadow error changes nothing.
-        saved_rows = [set(rows) for rows in self.model.valid_rows]
-        expect = self.model.execute(beats)
-        command = Command(beats, expect, name)
-        command.shadow_error = shadow_error
-        if shadow_error:
-            assert expect.kind == "op"
-            self.model.valid_rows = saved_rows
-        self.sent.append(command)
-        self.source.send_nowait(AxiStreamFrame(tdata=list(beats)))
-        return command
-
-    # PER-CYCLE CHECKS AND RESPONDERS
-    async def run(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            self.cycle += 1
-            assert self.cycle < CYCLE_LIMIT, "cycle limit reached"
-            if self.in_reset:
-                continue
-            self.sample()
-            self.respond()
-
-    def sample(self):
-        dut = self.dut
-        init = int(dut.writer_cmd_init_done.value)
-        tvalid = int(dut.s_axis_cmd_tvalid.value)
-        tready = int(dut.s_axis_cmd_tready.value)
-        tlast = int(dut.s_axis_cmd_tlast.value)
-        busy = int(dut.cmd_csr_busy.value)
-
-        assert int(dut.cmd_csr_table_managed.value) == 0, "a table reads as managed"
-        if self.busy_due:
-            assert busy, "busy low after a last beat was accepted"
-        self.busy_due = False
-
-        # Acceptance rules of the command stream: a registered ready, high
-        # while idle after initialization with room in the completion queue,
-        # and low in the cycle after a last beat is taken
-        allowed = (self.init_seen and not busy and not self.last_taken
-                   and self.accepted - self.popped < CPL_DEPTH)
-        assert tready == allowed, (
-            f"cycle {self.cycle}: ready {tready}, busy {busy}, "
-            f"queued {self.accepted - self.popped}, init {self.init_seen}")
-        self.init_seen = bool(init)
-        self.last_taken = bool(tvalid and tready and tlast)
-
-        if tvalid and tready:
-            command = self.sent[self.accepted]
-            if self.beat_index == 0:
-                command.first_beat_cycle = self.cycle
-            self.beat_index += 1
-            if tlast:
-                assert self.beat_index == len(command.beats)
-                command.accept_seq = self.search_seq
-                command.accept_cycle = self.cycle
-                self.accepted += 1
-                self.beat_index = 0
-                self.busy_due = True
-
-        # Register unit events
-        if int(dut.cmd_csr_error.value):
-            self.error_pulses += 1
-        update = int(dut.cmd_csr_update.value)
-        for table in range(4):
-            if update >> table & 1:
-                self.update_pulses[table] += 1
-
-        # Writer port
-        if int(dut.cmd_writer_op_valid.value) and int(dut.writer_cmd_op_ready.value):
-            self.take_op(self.layout.unpack_op(int(dut.cmd_writer_op.value)))
-
-        # Bank map port
-        if int(dut.cmd_bankmap_move_valid.value) and int(dut.bankmap_cmd_move_ready.value):
-            self.take_move(int(dut.cmd_bankmap_move_bank.value),
-                           int(dut.cmd_bankmap_move_dest.value),
-                           int(dut.cmd_bankmap_move_rank.value))
-
-        # Completions
-        if int(dut.m_axis_cpl_tvalid.value) and int(dut.m_axis_cpl_tready.value):
-            self.check_completion(cm.unpack_completion(int(dut.m_axis_cpl_tdata.value)))
-            self.popped += 1
-            self.pops += 1
-
-    def current(self):
-        assert self.popped < self.accepted, "no command executing"
-        return self.sent[self.accepted - 1]
-
-    def take_op(self, op):
-        command = self.current()
-        expect = command.expect
-        assert expect.kind == "op", f"{command}: unexpected slot operation {op}"
-        assert command.op is None, f"{command}: second slot operation"
-        assert self.resp_at is None, "slot operation while one is outstanding"
-        want = expect.op
-        bank, row = self.layout.slot_fields(op["dst"])
-        assert op["op"] == want.op, f"{command}: op {op['op']} expected {want.op}"
-        assert (bank, row) == (want.bank, want.row), f"{command}: slot {(bank, row)}"
-        assert op["width_log2"] == want.width_log2, f"{command}: width {op['width_log2']}"
-        assert op["valid"] == want.valid, f"{command}: valid {op['valid']:#x}"
-        for i in range(cm.MAX_GROUP):
-            x = cm.bits(op["x"], cm.ROW_W * i, cm.ROW_W)
-            y = cm.bits(op["y"], cm.ROW_W * i, cm.ROW_W)
-            assert x == want.x[i], f"{command}: row {i} x {x:#x} expected {want.x[i]:#x}"
-            assert y == want.y[i], f"{command}: row {i} y {y:#x} expected {want.y[i]:#x}"
-        assert op["ad"] == want.ad, f"{command}: ad {op['ad']:#x}"
-        assert op["hit_clear"] == want.hit_clear, f"{command}: hit_clear {op['hit_clear']}"
-        for name in ("src", "owner", "retire_moved", "moved_to"):
-            assert op[name] == 0, f"{command}: {name} {op[name]}"
-        command.op = op
-        # The writer stamps its bank write, which comes before its answer, so
-        # the stamp trails the search count seen with the response.
-        self.resp_stamp = self.search_seq
-        self.resp_cmd = command
-        self.resp_at = self.cycle + self.rng.randint(*self.resp_delay)
-
-    def take_move(self, bank, dest, rank):
-        command = self.current()
-        expect = command.expect
-        assert expect.kind == "move", f"{command}: unexpected bank move"
-        assert command.move_stamp is None and self.done_at is None, f"{command}: second move"
-        want_bank, want_dest, want_rank = expect.move
-        assert (bank, dest) == (want_bank, want_dest), f"{command}: move {bank} to {dest}"
-        others = sum(1 for b, e in enumerate(self.map.entries())
-                     if b != bank and e.assigned and e.table == dest)
-        if dest != DEST_NONE:
-            assert min(rank, others) == min(want_rank, others), f"{command}: rank {rank}"
-        self.move_cmd = command
-        self.move_req = (bank, dest, rank)
-        self.move_stamp = self.search_seq
-        self.done_at = self.cycle + self.rng.randint(*self.move_delay)
-
-    def check_completion(self, cpl):
-        assert self.popped < self.accepted, f"completion {cpl} with no command"
-        command = self.sent[self.popped]
-        expect = command.expect
-        name = repr(command)
-        assert cpl["opcode"] == expect.opcode, f"{name}: opcode {cpl['opcode']:#x}"
-        assert cpl["tag"] == expect.tag, f"{name}: tag {cpl['tag']:#x}"
-        assert cpl["moves"] == 0 and cpl["reserved"] == 0, f"{name}: {cpl}"
-        status, detail, hit = expect.status, expect.detail, 0
-        if expect.kind == "op":
-            assert command.resp is not None, f"{name}: completed before the writer answered"
-            resp_status, stamp, resp_hit, err_slot = command.resp
-            assert cpl["commit_seq"] == stamp, f"{name}: commit {cpl['commit_seq']} stamp {stamp}"
-            if resp_status == cm.SOP_SHADOW_ERR:
-                err_bank, err_row = self.layout.slot_fields(err_slot)
-                status, detail = cm.ST_SHADOW_ERROR, err_bank << 8 | err_row
-            elif expect.opcode == cm.OP_HIT_QUERY:
-                hit = resp_hit
-        elif expect.kind == "move":
-            assert command.move_stamp is not None, f"{name}: completed before the move"
-            assert cpl["commit_seq"] == command.move_stamp, f"{name}: commit {cpl['commit_seq']}"
-        else:
-            assert command.op is None and command.move_stamp is None, f"{name}: acted"
-            low, high = command.accept_seq, self.search_seq
-            assert low <= cpl["commit_seq"] <= high, (
-                f"{name}: commit {cpl['commit_seq']} outside {low}..{high}")
-        assert (cpl["status"], cpl["detail"], cpl["hit"]) == (status, detail, hit), (
-            f"{name}: status {cpl['status']} detail {cpl['detail']} hit {cpl['hit']}, "
-            f"expected {status} {detail} {hit}")
-        if self.last_commit is not None:
-            assert cpl["commit_seq"] >= self.last_commit, f"{name}: commit goes back"
-        self.last_commit = cpl["commit_seq"]
-        self.statuses[status] += 1
-        if status == cm.ST_MALFORMED:
-            self.reasons[detail] += 1
-        if status != cm.ST_OK:
-            self.expected_errors += 1
-        elif expect.opcode in cm.UPDATE_OPS:
-            self.expected_updates[cm.bits(command.beats[0], 32, 2)] += 1
-
-    def respond(self):
-        dut = self.dut
-        if self.rng.random() < self.lookup_rate:
-            self.search_seq = (self.search_seq + 1) & SEQ_MASK
-        dut.writer_cmd_init_done.value = int(self.init_at is not None and self.cycle >= self.init_at)
-
-        # Writer response, one cycle
-        dut.writer_cmd_resp_valid.value = 0
-        if self.resp_at is not None and self.cycle >= self.resp_at:
-            command = self.resp_cmd
-            op = command.op
-            bank, row = self.layout.slot_fields(op["dst"])
-            hit = int(self.rng.random() < self.hit_rate) if op["op"] == cm.SOP_HIT_QUERY else 0
-            stamp = self.resp_stamp
-            if command.shadow_error:
-                command.resp = (cm.SOP_SHADOW_ERR, stamp, 0, op["dst"])
-            else:
-                command.resp = (cm.SOP_OK, stamp, hit, 0)
-                rows = range(row, row + (1 << op["width_log2"]))
-                if op["op"] == cm.SOP_WRITE:
-                    self.valid_rows[bank].update(rows)
-                elif op["op"] == cm.SOP_INVALIDATE:
-                    self.valid_rows[bank].difference_update(rows)
-            dut.writer_cmd_resp.value = self.layout.pack_resp(
-                command.resp[0], stamp, command.resp[2],
-                *self.layout.slot_fields(command.resp[3]))
-            dut.writer_cmd_resp_valid.value = 1
-            self.resp_at = None
-        dut.writer_cmd_op_ready.value = int(self.rng.random() < self.op_ready_rate)
-
-        # Bank map done, one cycle, with the new map in the same cycle
-        dut.bankmap_cmd_move_done.value = 0
-        if self.done_at is not None and self.cycle >= self.done_at:
-            self.map.move(*self.move_req)
-            self.move_cmd.move_stamp = self.move_stamp
-            dut.bankmap_cmd_move_stamp.value = self.move_stamp
-            dut.bankmap_cmd_move_done.value = 1
-            self.done_at = None
-        dut.bankmap_cmd_move_ready.value = int(
-            self.done_at is None and self.rng.random() < self.move_ready_rate)
-        self.drive_state()
-
-    async def drain(self, limit=20_000):
-        for _ in range(limit):
-            await RisingEdge(self.dut.clk)
-            if self.popped == len(self.sent) and self.source.idle():
-                break
-        else:
-            raise AssertionError(f"{len(self.sent) - self.popped} commands did not complete")
-        for _ in range(4):
-            await RisingEdge(self.dut.clk)
-        while not self.sink.empty():
-            frame = self.sink.recv_nowait()
-            assert len(frame.tdata) == 1, "completion of more than one beat"
-            self.sink_frames += 1
-        assert self.sink_frames == self.pops, (
-            f"{self.sink_frames} completions at the sink, {self.pops} seen at the port")
-        assert self.error_pulses == self.expected_errors, (
-            f"error pulses {self.error_pulses}, completions with errors {self.expected_errors}")
-        assert self.update_pulses == self.expected_updates, (
-            f"update pulses {dict(self.update_pulses)}, expected {dict(self.expected_updates)}")
-
-    async def wait_cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
-
-    # COMMAND HELPERS
-    def move(self, bank, dest, rank=0, name=None):
-        return self.send(cm.bank_move(self.next_tag(), bank, dest, rank), name or "BANK_MOVE")
-
-    def write(self, table, bank, row, valid=1, ad=None, value=None, mask=None, name=None):
-        if value is None:
-            value, mask = cm.clean_ternary(table, self.rng)
-        ad = self.rng.getrandbits(24) if ad is None else ad
-        beats = cm.slot_write(self.next_tag(), table, bank, row, valid, ad, value, mask)
-        return self.send(beats, name or f"SLOT_WRITE {cm.TABLE_NAMES[table]}")
-
-    def query(self, table, bank, row, clear, name=None):
-        return self.send(cm.hit_query(self.next_tag(), table, bank, row, clear),
-                         name or "HIT_QUERY")
-
-
-async def new_bench(dut, seed):
-    bench = CmdBench(dut, seed)
-    await bench.start()
-    return bench
+from bankmap.bankmap_model import DEST_NONE
+from cmd_bench import CPL_DEPTH, CmdBench, EngineScript, new_bench, random_pause
 
 
 # DIRECTED TESTS
@@ -486,8 +81,12 @@ async def test_every_reason(dut):
     bench.send(cm.table_mode(tag(), cm.R6, 1), "TABLE_MODE managed")
     bench.write(cm.R4, 0, 3, valid=0)
     bench.move(0, DEST_NONE, 0, name="move after the invalidate")
+    bench.mode(cm.A6, 1)
     await bench.drain()
-    expected = set(range(1, 14)) | {15}
+    bench.set_used(cm.A6, True)
+    bench.move(a4_bank, cm.A6, 0, name="move into an A6 that holds rules")
+    await bench.drain()
+    expected = set(range(1, 14)) | {15, 16}
     assert set(bench.reasons) == expected, f"reasons seen {sorted(bench.reasons)}"
 
 
@@ -512,7 +111,7 @@ async def test_lowest_reason_wins(dut):
         (cm.acl_delete(tag(), cm.A4, 0), 10),
         (cm.hit_query(tag(), cm.A4, 0, 0, 1), 11),
         (cm.table_mode(tag(), cm.R4, 1), 13),
-        (cm.table_mode(tag(), cm.A4, 1), 15),
+        (cm.table_mode(tag(), cm.R6, 1), 15),
     ]
     for beats, reason in cases:
         command = bench.send(beats, f"reason {reason} case")
@@ -665,7 +264,7 @@ async def test_reset_mid_command(dut):
     bench.write(cm.R4, 0, 1)
     for _ in range(2000):
         await RisingEdge(dut.clk)
-        if bench.resp_at is not None:
+        if bench.writer_jobs:
             break
     await bench.wait_cycles(5)
     assert int(dut.cmd_csr_busy.value), "write not executing"
@@ -682,12 +281,444 @@ async def test_reset_mid_command(dut):
     assert bench.reasons[12] == 1
 
 
+# ACL ENGINE TESTS
+BEAT_MASK = (1 << cm.BEAT_W) - 1
+
+
+def named_bits(opcode, managed_query=False):
+    # Beat 0 bits that the command names
+    fields = [(0, 8), (16, 16), (32, 2)]
+    fields += {cm.OP_ACL_INSERT: [(40, 8), (48, 12), (64, 24)],
+               cm.OP_ACL_DELETE: [(48, 12)],
+               cm.OP_HIT_QUERY: [(48, 12), (63, 1)] if managed_query else []}[opcode]
+    return sum(((1 << width) - 1) << lo for lo, width in fields)
+
+
+def with_reserved(beats, rng, managed_query=False):
+    # Sets random reserved bits of beat 0, which the engine must never see.
+    opcode = cm.bits(beats[0], 0, 8)
+    reserved = BEAT_MASK & ~named_bits(opcode, managed_query)
+    return [beats[0] | (rng.getrandbits(cm.BEAT_W) & reserved)] + beats[1:]
+
+
+async def managed_bench(dut, seed):
+    # A4 and A6 managed, with bank 0 in A4 and bank 1 in A6
+    bench = await new_bench(dut, seed)
+    bench.mode(cm.A4, 1)
+    bench.mode(cm.A6, 1)
+    bench.move(0, cm.A4, 0)
+    bench.move(1, cm.A6, 0)
+    await bench.drain()
+    assert int(dut.cmd_csr_table_managed.value) == 0b1100
+    return bench
+
+
+@cocotb.test()
+async def test_table_mode_managed(dut):
+    bench = await new_bench(dut, 30)
+    checks = [
+        (bench.mode(cm.A4, 1), cm.ST_OK, 0, 0b0100),
+        (bench.mode(cm.A6, 1), cm.ST_OK, 0, 0b1100),
+        (bench.mode(cm.R4, 1), cm.ST_MALFORMED, 15, 0b1100),
+        (bench.mode(cm.R6, 1), cm.ST_MALFORMED, 15, 0b1100),
+        (bench.mode(cm.R4, 0), cm.ST_OK, 0, 0b1100),
+        (bench.mode(cm.A4, 0), cm.ST_OK, 0, 0b1000),
+        (bench.mode(cm.A4, 1), cm.ST_OK, 0, 0b1100),
+    ]
+    await bench.drain()
+    for command, status, detail, modes in checks:
+        assert (command.cpl["status"], command.cpl["detail"]) == (status, detail), command
+        assert command.expect.modes == modes, command
+
+    # A table that owns banks keeps its mode, and 13 comes before 15.
+    bench.move(0, cm.A4, 0)
+    bench.move(1, cm.R6, 0)
+    refused = [bench.mode(cm.A4, 0), bench.mode(cm.A4, 1), bench.mode(cm.R6, 1)]
+    await bench.drain()
+    assert [c.cpl["detail"] for c in refused] == [13, 13, 13]
+    assert int(dut.cmd_csr_table_managed.value) == 0b1100
+
+    # Raw forms on a managed table and managed forms on a raw one
+    value, mask = cm.clean_ternary(cm.A6, bench.rng)
+    managed_delete = bench.delete(cm.A6, 1)
+    slot = bench.write(cm.A4, 0, 0, name="SLOT_WRITE to a managed table")
+    await bench.drain()
+    assert managed_delete.engine_req is not None and slot.cpl["detail"] == 10
+    bench.move(0, DEST_NONE, 0)
+    bench.mode(cm.A6, 0)
+    await bench.drain()
+    raw = [bench.send(cm.acl_insert(bench.next_tag(), cm.A6, 1, 2, 3, value, mask), "raw A6"),
+           bench.send(cm.acl_delete(bench.next_tag(), cm.A6, 2), "raw A6 delete"),
+           bench.send(cm.acl_delete(bench.next_tag(), cm.R4, 2), "ACL_DELETE on R4")]
+    await bench.drain()
+    assert [c.cpl["detail"] for c in raw] == [10, 10, 3]
+    assert int(dut.cmd_csr_table_managed.value) == 0b0100
+
+
+@cocotb.test()
+async def test_engine_request_fields(dut):
+    # Walks a one through every key, mask and field bit of ACL_INSERT, so
+    # each bit of the request is checked on its own.
+    bench = await managed_bench(dut, 31)
+    rng = bench.rng
+    for table in (cm.A4, cm.A6):
+        width = cm.ROW_W * cm.ROWS_PER_ENTRY[table]
+        pad = ((1 << (cm.BEAT_W * cm.value_beat_count(table))) - 1) ^ ((1 << width) - 1)
+        for bit in range(width):
+            value = 1 << bit
+            mask = value | 1 << (width - 1 - bit)
+            if bit % 7 == 0:
+                value |= pad
+            beats = cm.acl_insert(bench.next_tag(), table, 1 << (bit % 6), 1 << (bit % 12),
+                                  1 << (bit % 24), value, mask)
+            if bit % 3 == 0:
+                beats = with_reserved(beats, rng)
+            bench.send(beats, f"ACL_INSERT {cm.TABLE_NAMES[table]} bit {bit}",
+                       script=EngineScript(status=cm.ST_TABLE_FULL, done_delay=(1, 1)))
+            if bit % 40 == 39:
+                await bench.drain()
+        for class_value in (0, 63):
+            value, mask = cm.clean_ternary(table, rng)
+            beats = with_reserved(cm.acl_insert(bench.next_tag(), table, class_value, 0xFFF,
+                                                0xFFFFFF, value, mask), rng)
+            bench.send(beats, f"ACL_INSERT class {class_value}",
+                       script=EngineScript(status=cm.ST_TABLE_FULL))
+        for rule_id in (0, 0xFFF, 0xA5A, 0x5A5):
+            beats = with_reserved(cm.acl_delete(bench.next_tag(), table, rule_id), rng)
+            bench.send(beats, f"ACL_DELETE {rule_id:#x}",
+                       script=EngineScript(status=cm.ST_KEY_MISSING))
+        await bench.drain()
+    requests = [c for c in bench.sent if c.expect.kind == "engine"]
+    assert requests and all(c.engine_req is not None for c in requests)
+    # Every bit of x and y was seen set in some request.
+    for table in (cm.A4, cm.A6):
+        seen_x = seen_y = 0
+        for c in requests:
+            if c.engine_req["table_id"] == table:
+                seen_x |= c.engine_req["x"]
+                seen_y |= c.engine_req["y"]
+        rows = cm.ROWS_PER_ENTRY[table]
+        full = (1 << (cm.ROW_W * rows)) - 1
+        assert seen_x == full and seen_y == full, cm.TABLE_NAMES[table]
+
+
+@cocotb.test()
+async def test_acl_dispatch(dut):
+    bench = await managed_bench(dut, 32)
+    rng = bench.rng
+    for index in range(40):
+        table = rng.choice((cm.A4, cm.A6))
+        rule_id = rng.getrandbits(12)
+        if index % 3 == 2:
+            bench.delete(table, rule_id)
+        else:
+            value, mask = cm.clean_ternary(table, rng, rng.choice((0.1, 0.5, 0.9)))
+            beats = cm.acl_insert(bench.next_tag(), table, rng.randrange(64), rule_id,
+                                  rng.getrandbits(24), value, mask)
+            bench.send(with_reserved(beats, rng), f"ACL_INSERT {cm.TABLE_NAMES[table]}")
+    await bench.drain()
+
+    # Format reasons stay ahead of the engine, and a route table id is reason 3.
+    v4, m4 = cm.clean_ternary(cm.A4, rng)
+    refused = [
+        (cm.acl_insert(bench.next_tag(), cm.A4, 64, 1, 0, v4, m4), 7),
+        (cm.acl_insert(bench.next_tag(), cm.A4, 1, 1, 0, v4 | 1 << 5, m4 & ~(1 << 5)), 6),
+        (cm.acl_insert(bench.next_tag(), cm.A6, 1, 1, 0, v4, m4)[:5], 2),
+        (cm.acl_delete(bench.next_tag(), cm.A4, 1) + [0], 2),
+        (cm.acl_delete(bench.next_tag(), cm.R6, 1), 3),
+        (cm.acl_insert(bench.next_tag(), cm.R4, 1, 1, 0, 0, 0), 3),
+    ]
+    sent = [bench.send(beats, f"refused {reason}") for beats, reason in refused]
+    await bench.drain()
+    assert [c.cpl["detail"] for c in sent] == [reason for _, reason in refused]
+    assert all(c.engine_req is None for c in sent)
+    assert bench.expected_updates[cm.A4] + bench.expected_updates[cm.A6] > 0
+
+
+@cocotb.test()
+async def test_rule_query(dut):
+    # The managed form names a rule, so bank and row checks do not apply.
+    bench = await managed_bench(dut, 33)
+    bench.set_used(cm.A4, True)
+    bench.set_used(cm.A6, True)
+    queries = []
+    for rule_id in (0x001, 0x0FF, 0xFFF, 0x803, 0x7FE):
+        for table in (cm.A4, cm.A6):
+            for clear in (0, 1):
+                beats = cm.rule_query(bench.next_tag(), table, rule_id, clear,
+                                      bench.rng.getrandbits(128))
+                beats = with_reserved(beats, bench.rng, managed_query=True)
+                hit_op = bench.random_op()
+                hit_op.update(op=cm.SOP_HIT_QUERY, hit_clear=clear)
+                script = EngineScript(ops=[hit_op], hit_op=0)
+                queries.append(bench.send(beats, f"rule query {rule_id:#x}", script=script))
+    # The hit bit of a failed query reads 0 whatever the result carries.
+    missing = bench.send(cm.rule_query(bench.next_tag(), cm.A4, 0x123, 1), "dead rule",
+                         script=EngineScript(status=cm.ST_KEY_MISSING, hit=1))
+    await bench.drain()
+    for command in queries:
+        assert command.cpl["status"] == cm.ST_OK
+        assert command.cpl["hit"] == command.engine_resps[0]["hit"]
+        assert command.cpl["commit_seq"] == command.engine_resps[0]["stamp"]
+    assert (missing.cpl["status"], missing.cpl["hit"]) == (cm.ST_KEY_MISSING, 0)
+    hits = Counter(c.cpl["hit"] for c in queries)
+    assert hits[0] and hits[1], hits
+
+    # Raw forms keep their checks on the raw tables.
+    bench.set_used(cm.A4, False)
+    bench.set_used(cm.A6, False)
+    bench.move(0, DEST_NONE, 0)
+    bench.move(1, DEST_NONE, 0)
+    bench.mode(cm.A6, 0)
+    bench.move(0, cm.A6, 0)
+    raw = [bench.query(cm.A6, 0, 2, 0, name="raw A6 row 2"),
+           bench.query(cm.A6, 0, 4, 1, name="raw A6 row 4"),
+           bench.send(cm.rule_query(bench.next_tag(), cm.A6, 0x001, 0), "raw A6 row 1 bank 0"),
+           bench.send(cm.hit_query(bench.next_tag(), cm.A4, 0, 1, 0)[:1],
+                      "managed query, one beat")]
+    await bench.drain()
+    assert [c.cpl["detail"] for c in raw] == [8, 0, 8, 2]
+    assert raw[1].expect.kind == "op"
+
+
+@cocotb.test()
+async def test_table_used_reason(dut):
+    # Every source and destination of a bank move against the used flags of
+    # both ACL tables, with the tables raw and then managed
+    bench = await new_bench(dut, 34)
+    outcomes = Counter()
+    for managed in (0, 1):
+        bench.mode(cm.A4, managed)
+        bench.mode(cm.A6, managed)
+        await bench.drain()
+        for source in (DEST_NONE, cm.R4, cm.A4, cm.A6):
+            for dest in (cm.R4, cm.A4, cm.A6, DEST_NONE):
+                for used4 in (False, True):
+                    for used6 in (False, True):
+                        bench.set_used(cm.A4, False)
+                        bench.set_used(cm.A6, False)
+                        bench.move(0, source, 0, name="place the bank")
+                        await bench.drain()
+                        bench.set_used(cm.A4, used4)
+                        bench.set_used(cm.A6, used6)
+                        command = bench.move(0, dest, bench.rng.randrange(16),
+                                             name=f"move {source} to {dest}")
+                        await bench.drain()
+                        used = {cm.A4: used4, cm.A6: used6, cm.R4: False, DEST_NONE: False}
+                        refused = bool(managed) and (used[source] or used[dest])
+                        want = (cm.ST_MALFORMED, 16) if refused else (cm.ST_OK, 0)
+                        assert (command.cpl["status"], command.cpl["detail"]) == want, command
+                        outcomes[want] += 1
+        bench.set_used(cm.A4, False)
+        bench.set_used(cm.A6, False)
+        bench.move(0, DEST_NONE, 0)
+        await bench.drain()
+    assert outcomes[(cm.ST_MALFORMED, 16)] > 0 and outcomes[(cm.ST_OK, 0)] > 0
+
+    # Reason 12 comes first, and a bank with valid rows is never offered.
+    bench.mode(cm.A6, 1)
+    bench.move(0, cm.R4, 0)
+    bench.write(cm.R4, 0, 5)
+    await bench.drain()
+    bench.set_used(cm.A6, True)
+    busy = bench.move(0, cm.A6, 0, name="valid rows and a used table")
+    bench.write(cm.R4, 0, 5, valid=0)
+    held = bench.move(0, cm.A6, 0, name="used table")
+    await bench.drain()
+    bench.set_used(cm.A6, False)
+    free = bench.move(0, cm.A6, 0, name="table empty")
+    await bench.drain()
+    assert [c.cpl["detail"] for c in (busy, held, free)] == [12, 16, 0]
+
+
+@cocotb.test()
+async def test_table_reset_pulses(dut):
+    bench = await new_bench(dut, 35)
+    bench.mode(cm.A4, 1)
+    bench.mode(cm.A6, 1)
+    steps = [
+        (cm.A4, 0b01),     # join
+        (cm.A4, 0b01),     # new rank in its own table
+        (cm.A6, 0b11),     # leave one managed table for the other
+        (cm.R4, 0b10),     # leave for a raw table
+        (DEST_NONE, 0b00),
+        (cm.A6, 0b10),
+        (DEST_NONE, 0b10),
+    ]
+    moves = [bench.move(0, dest, 1, name=f"move to {dest}") for dest, _ in steps]
+    bench.mode(cm.A4, 0)
+    raw = [bench.move(0, cm.A4, 0), bench.move(0, cm.A6, 0), bench.move(0, DEST_NONE, 0)]
+    await bench.drain()
+    pulses = [(mask, command) for mask, command in bench.reset_pulses]
+    expected = [(mask, command) for (_, mask), command in zip(steps, moves) if mask]
+    expected += [(0b10, raw[1]), (0b10, raw[2])]
+    assert pulses == expected, [(m, c.name) for m, c in pulses]
+    for mask, command in pulses:
+        assert command.cpl["status"] == cm.ST_OK
+
+    # Refused moves pulse nothing.
+    bench.move(1, cm.A6, 0)
+    await bench.drain()
+    bench.set_used(cm.A6, True)
+    count = len(bench.reset_pulses)
+    bench.move(0, cm.A6, 0)
+    bench.move(1, DEST_NONE, 0)
+    await bench.drain()
+    assert len(bench.reset_pulses) == count
+    assert bench.reasons[16] == 2
+
+
+@cocotb.test()
+async def test_engine_stamps(dut):
+    bench = await managed_bench(dut, 36)
+    bench.set_used(cm.A4, True)
+    ops = [bench.random_op() for _ in range(6)]
+    cases = [
+        ("insert stamped by its last write", bench.insert, (cm.A4, 3, 10),
+         EngineScript(ops=ops[:3], moves=2, used_after={cm.A4: True})),
+        ("delete stamped by its first write", bench.delete, (cm.A4, 10),
+         EngineScript(ops=ops[:4], moves=3, commit_op=0, done_delay=(20, 30))),
+        ("insert TABLE_FULL unstamped", bench.insert, (cm.A6, 3, 11),
+         EngineScript(status=cm.ST_TABLE_FULL, done_delay=(30, 40))),
+        ("delete KEY_MISSING unstamped", bench.delete, (cm.A6, 12),
+         EngineScript(status=cm.ST_KEY_MISSING, unstamped_seq=0, done_delay=(30, 40))),
+        ("insert SHADOW_ERROR after checks", bench.insert, (cm.A4, 5, 13),
+         EngineScript(ops=ops[:2], status=cm.ST_SHADOW_ERROR, detail=0x0106, stamped=False,
+                      pipelined=False, done_delay=(10, 20))),
+        ("query stamped", bench.send, (cm.rule_query(bench.next_tag(), cm.A4, 10, 1), "query"),
+         EngineScript(ops=ops[5:6], hit_op=0)),
+    ]
+    commands = []
+    for name, method, args, script in cases:
+        commands.append(method(*args, script=script))
+        commands[-1].name = name
+    await bench.drain()
+    for command in commands:
+        cpl, script = command.cpl, command.script
+        if script.stamped:
+            stamp = command.engine_resps[script.commit_op]["stamp"]
+            assert cpl["commit_seq"] == stamp, command
+        else:
+            assert cpl["commit_seq"] == command.done_seq != script.unstamped_seq, command
+            assert command.done_seq > command.accept_seq, command
+    assert commands[1].cpl["commit_seq"] < commands[1].engine_resps[-1]["stamp"]
+
+
+@cocotb.test()
+async def test_engine_results(dut):
+    bench = await managed_bench(dut, 37)
+    bench.set_used(cm.A4, True)
+    bench.set_used(cm.A6, True)
+    op = bench.random_op
+    results = [
+        (bench.insert, (cm.A4, 0, 1), dict(ops=[op()], moves=0)),
+        (bench.insert, (cm.A6, 63, 2), dict(ops=[op() for _ in range(4)], moves=31)),
+        (bench.delete, (cm.A4, 1), dict(ops=[op(), op()], moves=32, hit=1)),
+        (bench.insert, (cm.A4, 7, 3), dict(status=cm.ST_TABLE_FULL, hit=1, detail=0)),
+        (bench.delete, (cm.A6, 9), dict(status=cm.ST_KEY_MISSING)),
+        (bench.insert, (cm.A6, 7, 2), dict(status=cm.ST_MALFORMED, detail=14)),
+        (bench.insert, (cm.A4, 7, 4), dict(ops=[op(), op()], status=cm.ST_SHADOW_ERROR,
+                                           detail=0x0F3C, stamped=False)),
+        (bench.insert, (cm.A6, 1, 5), dict(ops=[op()], moves=0xFFFF, detail=0xFFFFFFFF)),
+    ]
+    commands = [method(*args, script=EngineScript(**fields)) for method, args, fields in results]
+    query = bench.send(cm.rule_query(bench.next_tag(), cm.A6, 5, 0), "query",
+                       script=EngineScript(ops=[op()], hit=1, moves=4))
+    await bench.drain()
+    for command in commands + [query]:
+        script = command.script
+        hit = script.hit if command is query else 0
+        want = (script.status, script.detail, script.moves, hit)
+        seen = tuple(command.cpl[name] for name in ("status", "detail", "moves", "hit"))
+        assert seen == want, (command, seen, want)
+    # One update for each OK insert or delete, and one error for each other status
+    assert bench.update_pulses == Counter({cm.A4: 2, cm.A6: 2}), bench.update_pulses
+    assert bench.error_pulses == 4
+
+
+@cocotb.test()
+async def test_engine_writer_path(dut):
+    # Long operation lists through a slow writer, with and without pipelining
+    bench = await managed_bench(dut, 38)
+    bench.op_ready_rate = 0.3
+    bench.resp_delay = (1, 12)
+    bench.engine_issue_rate = 0.5
+    bench.sink.set_pause_generator(random_pause(bench.rng, 0.4))
+    raw_bank = 1
+    commands = []
+    for index in range(24):
+        ops = [bench.random_op() for _ in range(bench.rng.randrange(1, 40))]
+        script = EngineScript(ops=ops, moves=len(ops), pipelined=index % 2 == 0,
+                              used_after={cm.A4: True})
+        commands.append(bench.insert(cm.A4, index % 64, index, script=script))
+        if index == 11:
+            bench.move(raw_bank, cm.R4, 0)
+            bench.write(cm.R4, raw_bank, 3, name="SLOT_WRITE between engine commands")
+            bench.query(cm.R4, raw_bank, 3, 1)
+            bench.write(cm.R4, raw_bank, 3, valid=0)
+    await bench.drain(limit=60_000)
+    bench.sink.clear_pause_generator()
+    for command in commands:
+        packed = [bench.layout.pack_op(op) for op in command.script.ops]
+        assert command.engine_ops == packed, f"{command}: operations differ at the writer"
+        assert len(command.engine_resps) == len(packed)
+    # The next command waits for the engine's result.
+    for first, second in zip(commands, commands[1:]):
+        assert second.accept_cycle > first.done_cycle, second
+
+
+@cocotb.test()
+async def test_reset_mid_engine(dut):
+    bench = await managed_bench(dut, 39)
+    ops = [bench.random_op() for _ in range(8)]
+    bench.resp_delay = (10, 10)
+    command = bench.insert(cm.A4, 2, 7, script=EngineScript(ops=ops, pipelined=False))
+    for _ in range(3000):
+        await RisingEdge(dut.clk)
+        if command.engine_resps:
+            break
+    assert bench.engine is command, "engine not working"
+    bench.sent = bench.sent[:bench.popped]
+    await bench.reset()
+    await bench.wait_cycles(3)
+    assert not int(dut.m_axis_cpl_tvalid.value), "completion after reset"
+    assert not int(dut.cmd_csr_busy.value)
+    assert int(dut.cmd_csr_table_managed.value) == 0, "modes survive reset"
+    assert not int(dut.cmd_plo_req_valid.value)
+    bench.resp_delay = (1, 3)
+    again = bench.insert(cm.A4, 2, 7, name="ACL_INSERT on the raw table after reset")
+    bench.mode(cm.A4, 1)
+    bench.move(0, cm.A4, 0)
+    done = bench.insert(cm.A4, 2, 7, script=EngineScript(ops=ops[:2]))
+    await bench.drain()
+    assert again.cpl["detail"] == 10
+    assert done.cpl["status"] == cm.ST_OK
+
+
 # RANDOM TEST
-def random_command(bench):
+def random_acl_command(bench, tag):
+    rng = bench.rng
+    table = rng.choice(cm.ACL_TABLES)
+    rule_id = rng.randrange(8) if rng.random() < 0.8 else rng.getrandbits(12)
+    pick = rng.random()
+    if pick < 0.5:
+        value, mask = cm.clean_ternary(table, rng, rng.choice([0.2, 0.6, 0.95]))
+        beats = cm.acl_insert(tag, table, rng.randrange(64), rule_id, rng.getrandbits(24),
+                              value, mask)
+        return with_reserved(beats, rng), "ACL_INSERT"
+    if pick < 0.8:
+        return with_reserved(cm.acl_delete(tag, table, rule_id), rng), "ACL_DELETE"
+    beats = cm.rule_query(tag, table, rule_id, rng.randrange(2), rng.getrandbits(128))
+    return with_reserved(beats, rng, managed_query=True), "HIT_QUERY by rule"
+
+
+def random_command(bench, acl_rate=0.0):
     rng = bench.rng
     model = bench.model
     nb, rows = bench.num_banks, bench.bank_rows
     tag = bench.next_tag()
+    if rng.random() < acl_rate:
+        return random_acl_command(bench, tag)
     tables = [t for t in range(4) if model.bankmap.owns_banks(t)]
     table = rng.choice(tables) if tables and rng.random() < 0.85 else rng.randrange(4)
     owned = [b for b in range(nb) if model.owner(b) == table]
@@ -734,14 +765,17 @@ def random_command(bench):
     return beats, f"{name} with {length} beats"
 
 
-async def run_random(dut, seed, count):
+async def run_random(dut, seed, count, acl_rate=0.0, ok_share=3):
     bench = await new_bench(dut, seed)
     bench.source.set_pause_generator(random_pause(bench.rng, 0.2))
     bench.sink.set_pause_generator(random_pause(bench.rng, 0.3))
+    if acl_rate:
+        bench.mode(cm.A4, 1)
+        bench.mode(cm.A6, 1)
     for table in range(min(4, bench.num_banks)):
         bench.move(table, table, 0)
     for _ in range(count):
-        beats, name = random_command(bench)
+        beats, name = random_command(bench, acl_rate)
         bench.send(beats, name)
         if bench.rng.random() < 0.05:
             await bench.drain()
@@ -749,9 +783,20 @@ async def run_random(dut, seed, count):
     bench.source.clear_pause_generator()
     bench.sink.clear_pause_generator()
     dut._log.info("statuses %s, reasons %s", dict(bench.statuses), dict(bench.reasons))
-    assert bench.statuses[cm.ST_OK] > count // 3, "too few commands succeeded"
+    assert bench.statuses[cm.ST_OK] > count // ok_share, "too few commands succeeded"
+    return bench
 
 
 @cocotb.test()
 async def test_random_commands(dut):
     await run_random(dut, 500, 500)
+
+
+@cocotb.test()
+async def test_random_engine(dut):
+    # Engine results fail often by design, so fewer commands succeed.
+    bench = await run_random(dut, 501, 600, acl_rate=0.4, ok_share=4)
+    engine = [c for c in bench.sent if c.expect.kind == "engine"]
+    dut._log.info("engine commands %d, table resets %d", len(engine), len(bench.reset_pulses))
+    assert len(engine) > 150, "too few engine commands"
+    assert bench.reasons[16] > 0 and bench.reset_pulses, "no bank move met a managed table"

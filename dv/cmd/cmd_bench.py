@@ -1,0 +1,730 @@
+import random
+from collections import Counter, deque
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+
+import cmd_model as cm
+from bankmap.bankmap_model import (DEST_NONE, BankMapModel, num_banks_from_map_width,
+                                   pack_map)
+
+CLOCK_NS = 2.5
+CYCLE_LIMIT = 400_000
+CPL_DEPTH = 2
+SEQ_MASK = (1 << 32) - 1
+ENGINE_MAX_OPEN = 2  # engine operations awaiting a writer response
+
+
+def random_pause(rng, rate):
+    while True:
+        yield int(rng.random() < rate)
+
+
+@dataclass
+class EngineScript:
+    # What the engine responder does with one command: the slot operations
+    # it sends through the unit, then the result. A stamped result carries
+    # the stamp of operation commit_op, and hit_op names the operation whose
+    # response gives the hit bit.
+    ops: list = field(default_factory=list)
+    status: int = cm.ST_OK
+    detail: int = 0
+    moves: int = 0
+    hit: int = 0
+    stamped: bool = None
+    commit_op: int = None
+    hit_op: int = None
+    unstamped_seq: int = 0xDEADBEEF  # must be ignored
+    used_after: dict = field(default_factory=dict)
+    pipelined: bool = True
+    done_delay: tuple = (1, 6)
+
+    def __post_init__(self):
+        if self.stamped is None:
+            self.stamped = bool(self.ops)
+        if self.stamped:
+            assert self.ops, "a stamped result needs a writer operation"
+            if self.commit_op is None:
+                self.commit_op = len(self.ops) - 1
+
+
+class Command:
+
+    def __init__(self, beats, expect, name):
+        self.beats = beats
+        self.expect = expect
+        self.name = name
+        self.accept_seq = None
+        self.accept_cycle = None
+        self.first_beat_cycle = None
+        self.op = None
+        self.resp = None
+        self.move_stamp = None
+        self.move_done_cycle = None
+        self.shadow_error = False
+        self.script = None
+        self.engine_req = None
+        self.engine_ops = []  # packed operations seen at the writer port
+        self.engine_resps = []  # responses seen at the engine port
+        self.engine_result = None
+        self.done_seq = None
+        self.done_cycle = None
+        self.cpl = None
+
+    def __repr__(self):
+        return f"{self.name} (tag {self.expect.tag:#x})"
+
+
+@dataclass
+class WriterJob:
+    command: Command
+    engine: bool
+    word: int
+    due: int
+    stamp: int
+    packed_resp: int = None
+
+
+class CmdBench:
+    # The writer, the bank map and the ACL engine are Python responders, and
+    # every cycle is checked at the edge, on the values the design samples
+    # there.
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.num_banks = num_banks_from_map_width(len(dut.bankmap_cmd_map))
+        count_w = len(dut.writer_cmd_valid_count) // self.num_banks
+        self.bank_rows = 1 << (count_w - 1)
+        self.count_w = count_w
+        self.layout = cm.PortLayout(self.num_banks, self.bank_rows)
+        assert self.layout.op_width() == len(dut.cmd_writer_op), "slot_op_t layout differs"
+        assert self.layout.resp_width() == len(dut.writer_cmd_resp), "slot_resp_t layout differs"
+        assert cm.layout_width(cm.ENGINE_CMD_FIELDS) == len(dut.cmd_plo_req), \
+            "engine_cmd_t layout differs"
+        assert cm.layout_width(cm.ENGINE_RESULT_FIELDS) == len(dut.plo_cmd_result), \
+            "engine_result_t layout differs"
+        self.model = cm.CmdModel(self.num_banks, self.bank_rows)
+        self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_cmd"), dut.clk,
+                                      dut.rst_n, reset_active_level=False, byte_size=cm.BEAT_W)
+        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_cpl"), dut.clk,
+                                  dut.rst_n, reset_active_level=False, byte_size=cm.BEAT_W)
+        self.source.log.setLevel("WARNING")
+        self.sink.log.setLevel("WARNING")
+
+        # Responder knobs
+        self.lookup_rate = 0.6
+        self.op_ready_rate = 0.7
+        self.resp_delay = (1, 6)
+        self.move_ready_rate = 0.7
+        self.move_delay = (1, 4)
+        self.hit_rate = 0.5
+        self.init_cycles = 20
+        self.engine_ready_rate = 0.6
+        self.engine_issue_rate = 0.7
+
+        self.cycle = 0
+        self.tag = 0
+        self.sent = []
+        self.pops = 0
+        self.sink_frames = 0
+        self.reset_pulses = []  # (mask, command)
+        self.clear_counts()
+        self.reset_state()
+
+    def clear_counts(self):
+        self.statuses = Counter()
+        self.reasons = Counter()
+        self.error_pulses = 0
+        self.update_pulses = Counter()
+        self.expected_updates = Counter()
+        self.expected_errors = 0
+
+    def reset_state(self):
+        self.in_reset = True
+        self.accepted = len(self.sent)
+        self.popped = len(self.sent)
+        self.epoch = len(self.sent)  # first command after the last reset
+        self.beat_index = 0
+        self.search_seq = 0
+        self.init_at = None
+        self.busy_due = False
+        self.init_seen = False
+        self.last_taken = False
+        self.last_commit = None
+        self.map = BankMapModel(self.num_banks)
+        self.valid_rows = [set() for _ in range(self.num_banks)]
+        self.model = cm.CmdModel(self.num_banks, self.bank_rows)
+        self.writer_jobs = deque()
+        self.resp_driven = None
+        self.move_stamp = 0
+        self.done_at = None
+        self.move_cmd = None
+        self.move_req = None
+        self.reset_due = 0
+        self.table_used = {cm.A4: False, cm.A6: False}
+        self.engine = None
+        self.engine_queue = []
+        self.engine_driving = None
+        self.engine_open = 0
+        self.engine_done_at = None
+        self.engine_done_driven = None
+
+    # DRIVE
+    def drive_state(self):
+        dut = self.dut
+        dut.writer_cmd_search_seq.value = self.search_seq
+        dut.bankmap_cmd_map.value = pack_map(self.map.entries(), self.num_banks)
+        counts = 0
+        for bank, rows in enumerate(self.valid_rows):
+            counts |= len(rows) << (bank * self.count_w)
+        dut.writer_cmd_valid_count.value = counts
+        dut.plo_cmd_table_used.value = (int(self.table_used[cm.A4])
+                                        | int(self.table_used[cm.A6]) << 1)
+
+    def drive_idle(self):
+        dut = self.dut
+        dut.writer_cmd_init_done.value = 0
+        dut.writer_cmd_op_ready.value = 0
+        dut.writer_cmd_resp_valid.value = 0
+        dut.writer_cmd_resp.value = 0
+        dut.bankmap_cmd_move_ready.value = 0
+        dut.bankmap_cmd_move_done.value = 0
+        dut.bankmap_cmd_move_stamp.value = 0
+        dut.plo_cmd_req_ready.value = 0
+        dut.plo_cmd_done.value = 0
+        dut.plo_cmd_result.value = 0
+        dut.plo_cmd_result_stamped.value = 0
+        dut.plo_cmd_op_valid.value = 0
+        dut.plo_cmd_op.value = 0
+        self.drive_state()
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start())
+        self.drive_idle()
+        await self.reset()
+        cocotb.start_soon(self.run())
+
+    async def reset(self, cycles=4):
+        self.dut.rst_n.value = 0
+        self.in_reset = True
+        self.source.clear()
+        self.reset_state()
+        self.drive_idle()
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        self.init_at = self.cycle + cycles + self.init_cycles
+        self.in_reset = False
+
+    # STIMULUS
+    def next_tag(self):
+        self.tag = (self.tag + 1) & 0xFFFF
+        return self.tag
+
+    def send(self, beats, name, shadow_error=False, script=None):
+        # A write that meets a shadow error changes nothing.
+        saved_rows = [set(rows) for rows in self.model.valid_rows]
+        expect = self.model.execute(beats)
+        command = Command(beats, expect, name)
+        command.shadow_error = shadow_error
+        if shadow_error:
+            assert expect.kind == "op"
+            self.model.valid_rows = saved_rows
+        if expect.kind == "engine":
+            command.script = script if script is not None else self.random_script(expect)
+            self.model.table_used.update(command.script.used_after)
+        else:
+            assert script is None, f"{name}: the model sends it to no engine"
+        self.sent.append(command)
+        self.source.send_nowait(AxiStreamFrame(tdata=list(beats)))
+        return command
+
+    def set_used(self, table, used):
+        # The engine's table state changes only between commands here.
+        assert self.popped == len(self.sent), "set_used while commands are open"
+        self.table_used[table] = bool(used)
+        self.model.table_used[table] = bool(used)
+        self.drive_state()
+
+    def random_op(self):
+        nb = self.num_banks
+        width_log2 = self.rng.randrange(3)
+        row = self.rng.randrange(self.bank_rows) & ~((1 << width_log2) - 1)
+        dst = self.rng.randrange(nb) << self.layout.row_w | row
+        slot_mask = (1 << self.layout.slot_w) - 1
+        return {"op": self.rng.choice(cm.ENGINE_SOPS), "dst": dst,
+                "src": self.rng.getrandbits(self.layout.slot_w) & slot_mask,
+                "width_log2": width_log2, "valid": self.rng.getrandbits(cm.MAX_GROUP),
+                "x": self.rng.getrandbits(cm.MAX_GROUP * cm.ROW_W),
+                "y": self.rng.getrandbits(cm.MAX_GROUP * cm.ROW_W),
+                "ad": self.rng.getrandbits(24), "owner": self.rng.getrandbits(13),
+                "hit_clear": self.rng.getrandbits(1), "retire_moved": self.rng.getrandbits(1),
+                "moved_to": self.rng.getrandbits(self.layout.slot_w)}
+
+    def random_script(self, expect):
+        # A plausible engine: inserts succeed only in a table with banks,
+        # deletes and queries only in a table that holds rules.
+        rng = self.rng
+        opcode = expect.opcode
+        table = expect.engine["table_id"]
+        has_banks = self.model.bankmap.owns_banks(table)
+        used = self.model.table_used[table]
+        checks = [self.random_op() for _ in range(rng.randrange(3))]
+        if opcode == cm.OP_ACL_INSERT:
+            choices = [cm.ST_TABLE_FULL, cm.ST_SHADOW_ERROR, cm.ST_MALFORMED]
+            choices += [cm.ST_OK] * 4 if has_banks else []
+        elif opcode == cm.OP_ACL_DELETE:
+            choices = [cm.ST_KEY_MISSING, cm.ST_SHADOW_ERROR] + ([cm.ST_OK] * 3 if used else [])
+        else:
+            choices = [cm.ST_KEY_MISSING] + ([cm.ST_OK] * 3 if used else [])
+        status = rng.choice(choices)
+        if status == cm.ST_OK:
+            ops = checks + [self.random_op() for _ in range(1 + rng.randrange(3))]
+            script = EngineScript(ops=ops, status=status, moves=rng.randrange(33))
+            if opcode == cm.OP_HIT_QUERY:
+                script.moves = 0
+                script.hit_op = len(ops) - 1
+            elif opcode == cm.OP_ACL_INSERT:
+                script.used_after = {table: True}
+            else:
+                script.used_after = {table: rng.random() < 0.7}
+            return script
+        detail = {cm.ST_MALFORMED: 14,
+                  cm.ST_SHADOW_ERROR: rng.getrandbits(16)}.get(status, 0)
+        stamped = bool(checks) and rng.random() < 0.3
+        return EngineScript(ops=checks, status=status, detail=detail, stamped=stamped,
+                            pipelined=rng.random() < 0.5)
+
+    # PER-CYCLE CHECKS AND RESPONDERS
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            assert self.cycle < CYCLE_LIMIT, "cycle limit reached"
+            if self.in_reset:
+                continue
+            self.sample()
+            self.respond()
+
+    def sample(self):
+        dut = self.dut
+        init = int(dut.writer_cmd_init_done.value)
+        tvalid = int(dut.s_axis_cmd_tvalid.value)
+        tready = int(dut.s_axis_cmd_tready.value)
+        tlast = int(dut.s_axis_cmd_tlast.value)
+        busy = int(dut.cmd_csr_busy.value)
+
+        self.check_modes(int(dut.cmd_csr_table_managed.value))
+        if self.busy_due:
+            assert busy, "busy low after a last beat was accepted"
+        self.busy_due = False
+
+        # Acceptance rules of the command stream: a registered ready, high
+        # while idle after initialization with room in the completion queue,
+        # and low in the cycle after a last beat is taken
+        allowed = (self.init_seen and not busy and not self.last_taken
+                   and self.accepted - self.popped < CPL_DEPTH)
+        assert tready == allowed, (
+            f"cycle {self.cycle}: ready {tready}, busy {busy}, "
+            f"queued {self.accepted - self.popped}, init {self.init_seen}")
+        self.init_seen = bool(init)
+        self.last_taken = bool(tvalid and tready and tlast)
+
+        if tvalid and tready:
+            command = self.sent[self.accepted]
+            if self.beat_index == 0:
+                command.first_beat_cycle = self.cycle
+            self.beat_index += 1
+            if tlast:
+                assert self.beat_index == len(command.beats)
+                command.accept_seq = self.search_seq
+                command.accept_cycle = self.cycle
+                self.accepted += 1
+                self.beat_index = 0
+                self.busy_due = True
+
+        # Register unit events
+        if int(dut.cmd_csr_error.value):
+            self.error_pulses += 1
+        update = int(dut.cmd_csr_update.value)
+        for table in range(4):
+            if update >> table & 1:
+                self.update_pulses[table] += 1
+
+        # Writer and engine ports
+        self.check_engine_ports()
+        if int(dut.cmd_writer_op_valid.value) and int(dut.writer_cmd_op_ready.value):
+            self.take_op(int(dut.cmd_writer_op.value))
+        if int(dut.cmd_plo_req_valid.value) and int(dut.plo_cmd_req_ready.value):
+            self.take_engine_request(int(dut.cmd_plo_req.value))
+        if int(dut.plo_cmd_done.value):
+            self.take_engine_done()
+
+        # Bank map port and engine table resets
+        reset = int(dut.cmd_plo_table_reset.value)
+        assert reset == self.reset_due, (
+            f"cycle {self.cycle}: table reset {reset:#b}, expected {self.reset_due:#b}")
+        if reset:
+            self.reset_pulses.append((reset, self.move_cmd))
+            for index, table in enumerate(cm.ACL_TABLES):
+                if reset >> index & 1:
+                    assert not self.table_used[table], f"reset of {table} while it holds rules"
+        self.reset_due = 0
+        if int(dut.cmd_bankmap_move_valid.value) and int(dut.bankmap_cmd_move_ready.value):
+            self.take_move(int(dut.cmd_bankmap_move_bank.value),
+                           int(dut.cmd_bankmap_move_dest.value),
+                           int(dut.cmd_bankmap_move_rank.value))
+        if int(dut.bankmap_cmd_move_done.value):
+            self.move_cmd.move_done_cycle = self.cycle
+            self.reset_due = self.move_cmd.expect.table_reset
+
+        # Completions
+        if int(dut.m_axis_cpl_tvalid.value) and int(dut.m_axis_cpl_tready.value):
+            self.check_completion(cm.unpack_completion(int(dut.m_axis_cpl_tdata.value)))
+            self.popped += 1
+            self.pops += 1
+
+    def check_modes(self, modes):
+        # The mode register shows the state after some completed prefix of
+        # the commands, from the last one taken from the queue on.
+        first = max(self.popped - 1, self.epoch)
+        allowed = {self.sent[index].expect.modes for index in range(first, self.accepted)}
+        if self.popped == self.epoch:
+            allowed.add(0)
+        assert modes in allowed, f"cycle {self.cycle}: modes {modes:#06b}, allowed {allowed}"
+
+    def check_engine_ports(self):
+        # The engine owns the writer port from the edge that accepts its
+        # request up to and including the edge of its result.
+        dut = self.dut
+        plo_valid = int(dut.plo_cmd_op_valid.value)
+        plo_ready = int(dut.cmd_plo_op_ready.value)
+        writer_valid = int(dut.cmd_writer_op_valid.value)
+        writer_ready = int(dut.writer_cmd_op_ready.value)
+        resp_valid = int(dut.writer_cmd_resp_valid.value)
+        plo_resp_valid = int(dut.cmd_plo_resp_valid.value)
+        if self.engine is not None:
+            assert writer_valid == plo_valid, f"cycle {self.cycle}: op valid not passed"
+            if plo_valid:
+                assert int(dut.cmd_writer_op.value) == self.engine_driving, (
+                    f"cycle {self.cycle}: engine operation changed on its way to the writer")
+                assert plo_ready == writer_ready, f"cycle {self.cycle}: op ready not passed"
+        else:
+            assert not plo_valid
+            assert not plo_ready, f"cycle {self.cycle}: op ready to an idle engine"
+        job = self.resp_driven
+        if resp_valid and job is not None and job.engine:
+            assert plo_resp_valid, f"cycle {self.cycle}: writer response kept from the engine"
+            word = int(dut.cmd_plo_resp.value)
+            assert word == job.packed_resp == int(dut.writer_cmd_resp.value), (
+                f"cycle {self.cycle}: response changed on its way to the engine")
+            self.engine_open -= 1
+            assert self.engine_open >= 0
+            job.command.engine_resps.append(self.layout.unpack_resp(word))
+        else:
+            assert not plo_resp_valid, f"cycle {self.cycle}: response to the engine unasked"
+        if plo_valid and plo_ready:
+            assert writer_valid and writer_ready
+            self.engine_driving = None
+            self.engine_open += 1
+
+    def current(self):
+        assert self.popped < self.accepted, "no command executing"
+        return self.sent[self.accepted - 1]
+
+    def queue_job(self, command, engine, word):
+        due = self.cycle + self.rng.randint(*self.resp_delay)
+        if self.writer_jobs:
+            due = max(due, self.writer_jobs[-1].due + 1)
+        # The writer stamps its bank write, which comes before its answer, so
+        # the stamp trails the search count seen with the response.
+        self.writer_jobs.append(WriterJob(command, engine, word, due, self.search_seq))
+
+    def take_op(self, word):
+        command = self.current()
+        expect = command.expect
+        if expect.kind == "engine":
+            assert self.engine is command, f"{command}: operation outside the engine's turn"
+            command.engine_ops.append(word)
+            self.queue_job(command, True, word)
+            return
+        op = self.layout.unpack_op(word)
+        assert expect.kind == "op", f"{command}: unexpected slot operation {op}"
+        assert command.op is None, f"{command}: second slot operation"
+        assert not self.writer_jobs, "slot operation while one is outstanding"
+        want = expect.op
+        bank, row = self.layout.slot_fields(op["dst"])
+        assert op["op"] == want.op, f"{command}: op {op['op']} expected {want.op}"
+        assert (bank, row) == (want.bank, want.row), f"{command}: slot {(bank, row)}"
+        assert op["width_log2"] == want.width_log2, f"{command}: width {op['width_log2']}"
+        assert op["valid"] == want.valid, f"{command}: valid {op['valid']:#x}"
+        for i in range(cm.MAX_GROUP):
+            x = cm.bits(op["x"], cm.ROW_W * i, cm.ROW_W)
+            y = cm.bits(op["y"], cm.ROW_W * i, cm.ROW_W)
+            assert x == want.x[i], f"{command}: row {i} x {x:#x} expected {want.x[i]:#x}"
+            assert y == want.y[i], f"{command}: row {i} y {y:#x} expected {want.y[i]:#x}"
+        assert op["ad"] == want.ad, f"{command}: ad {op['ad']:#x}"
+        assert op["hit_clear"] == want.hit_clear, f"{command}: hit_clear {op['hit_clear']}"
+        for name in ("src", "owner", "retire_moved", "moved_to"):
+            assert op[name] == 0, f"{command}: {name} {op[name]}"
+        command.op = op
+        self.queue_job(command, False, word)
+
+    def take_engine_request(self, word):
+        command = self.current()
+        assert command.expect.kind == "engine", f"{command}: unexpected engine request"
+        assert self.engine is None and command.engine_req is None, f"{command}: second request"
+        want = cm.pack_fields(cm.ENGINE_CMD_FIELDS, command.expect.engine)
+        if word != want:
+            got = cm.unpack_fields(cm.ENGINE_CMD_FIELDS, word)
+            expected = cm.unpack_fields(cm.ENGINE_CMD_FIELDS, want)
+            wrong = {name: (hex(got[name]), hex(expected[name]))
+                     for name in got if got[name] != expected[name]}
+            flipped = [bit for bit in range(cm.layout_width(cm.ENGINE_CMD_FIELDS))
+                       if (word ^ want) >> bit & 1]
+            raise AssertionError(f"{command}: engine request fields (seen, expected) {wrong}, "
+                                 f"bits {flipped[:16]}")
+        command.engine_req = cm.unpack_fields(cm.ENGINE_CMD_FIELDS, word)
+        self.engine = command
+        self.engine_queue = [self.layout.pack_op(op) for op in command.script.ops]
+        self.engine_done_at = None
+
+    def take_engine_done(self):
+        command = self.engine
+        assert command is not None and self.engine_done_driven is not None
+        assert not self.engine_queue and self.engine_driving is None and self.engine_open == 0
+        command.done_seq = int(self.dut.writer_cmd_search_seq.value)
+        command.done_cycle = self.cycle
+        command.engine_result = self.engine_done_driven
+        self.engine = None
+        self.engine_done_driven = None
+
+    def take_move(self, bank, dest, rank):
+        command = self.current()
+        expect = command.expect
+        assert expect.kind == "move", f"{command}: unexpected bank move"
+        assert command.move_stamp is None and self.done_at is None, f"{command}: second move"
+        want_bank, want_dest, want_rank = expect.move
+        assert (bank, dest) == (want_bank, want_dest), f"{command}: move {bank} to {dest}"
+        others = sum(1 for b, e in enumerate(self.map.entries())
+                     if b != bank and e.assigned and e.table == dest)
+        if dest != DEST_NONE:
+            assert min(rank, others) == min(want_rank, others), f"{command}: rank {rank}"
+        self.move_cmd = command
+        self.move_req = (bank, dest, rank)
+        self.move_stamp = self.search_seq
+        self.done_at = self.cycle + self.rng.randint(*self.move_delay)
+
+    def check_completion(self, cpl):
+        assert self.popped < self.accepted, f"completion {cpl} with no command"
+        command = self.sent[self.popped]
+        command.cpl = cpl
+        expect = command.expect
+        name = repr(command)
+        assert cpl["opcode"] == expect.opcode, f"{name}: opcode {cpl['opcode']:#x}"
+        assert cpl["tag"] == expect.tag, f"{name}: tag {cpl['tag']:#x}"
+        assert cpl["reserved"] == 0, f"{name}: {cpl}"
+        status, detail, hit, moves = expect.status, expect.detail, 0, 0
+        if expect.kind == "op":
+            assert command.resp is not None, f"{name}: completed before the writer answered"
+            resp_status, stamp, resp_hit, err_slot = command.resp
+            assert cpl["commit_seq"] == stamp, f"{name}: commit {cpl['commit_seq']} stamp {stamp}"
+            if resp_status == cm.SOP_SHADOW_ERR:
+                err_bank, err_row = self.layout.slot_fields(err_slot)
+                status, detail = cm.ST_SHADOW_ERROR, err_bank << 8 | err_row
+            elif expect.opcode == cm.OP_HIT_QUERY:
+                hit = resp_hit
+        elif expect.kind == "move":
+            assert command.move_stamp is not None, f"{name}: completed before the move"
+            assert cpl["commit_seq"] == command.move_stamp, f"{name}: commit {cpl['commit_seq']}"
+        elif expect.kind == "engine":
+            result = command.engine_result
+            assert result is not None, f"{name}: completed before the engine's result"
+            # The completion's hit bit belongs to a query that succeeded.
+            status, detail, moves = result["status"], result["detail"], result["moves"]
+            if expect.opcode == cm.OP_HIT_QUERY and status == cm.ST_OK:
+                hit = result["hit"]
+            commit = result["commit_seq"] if command.script.stamped else command.done_seq
+            assert cpl["commit_seq"] == commit, (
+                f"{name}: commit {cpl['commit_seq']} expected {commit}")
+        else:
+            assert command.op is None and command.move_stamp is None, f"{name}: acted"
+            low, high = command.accept_seq, self.search_seq
+            assert low <= cpl["commit_seq"] <= high, (
+                f"{name}: commit {cpl['commit_seq']} outside {low}..{high}")
+        assert (cpl["status"], cpl["detail"], cpl["hit"], cpl["moves"]) == (
+            status, detail, hit, moves), (
+            f"{name}: status {cpl['status']} detail {cpl['detail']} hit {cpl['hit']} "
+            f"moves {cpl['moves']}, expected {status} {detail} {hit} {moves}")
+        if self.last_commit is not None:
+            assert cpl["commit_seq"] >= self.last_commit, f"{name}: commit goes back"
+        self.last_commit = cpl["commit_seq"]
+        self.statuses[status] += 1
+        if status == cm.ST_MALFORMED:
+            self.reasons[detail] += 1
+        if status != cm.ST_OK:
+            self.expected_errors += 1
+        elif expect.opcode in cm.UPDATE_OPS:
+            self.expected_updates[cm.bits(command.beats[0], 32, 2)] += 1
+
+    def respond(self):
+        dut = self.dut
+        if self.rng.random() < self.lookup_rate:
+            self.search_seq = (self.search_seq + 1) & SEQ_MASK
+        dut.writer_cmd_init_done.value = int(self.init_at is not None and self.cycle >= self.init_at)
+        self.respond_writer()
+        self.respond_engine()
+
+        # Bank map done, one cycle, with the new map in the same cycle
+        dut.bankmap_cmd_move_done.value = 0
+        if self.done_at is not None and self.cycle >= self.done_at:
+            self.map.move(*self.move_req)
+            self.move_cmd.move_stamp = self.move_stamp
+            dut.bankmap_cmd_move_stamp.value = self.move_stamp
+            dut.bankmap_cmd_move_done.value = 1
+            self.done_at = None
+        dut.bankmap_cmd_move_ready.value = int(
+            self.done_at is None and self.rng.random() < self.move_ready_rate)
+        self.drive_state()
+
+    def respond_writer(self):
+        # Responses leave in operation order, at most one a cycle.
+        dut = self.dut
+        dut.writer_cmd_resp_valid.value = 0
+        self.resp_driven = None
+        if self.writer_jobs and self.cycle >= self.writer_jobs[0].due:
+            job = self.writer_jobs.popleft()
+            owner = self.rng.getrandbits(13)
+            if job.engine:
+                status = cm.SOP_SHADOW_ERR if self.rng.random() < 0.1 else cm.SOP_OK
+                err_slot = self.rng.getrandbits(self.layout.slot_w)
+                job.packed_resp = self.layout.pack_resp(
+                    status, job.stamp, self.rng.getrandbits(1),
+                    *self.layout.slot_fields(err_slot), owner=owner)
+            else:
+                command = job.command
+                op = command.op
+                bank, row = self.layout.slot_fields(op["dst"])
+                hit = int(self.rng.random() < self.hit_rate) if op["op"] == cm.SOP_HIT_QUERY else 0
+                if command.shadow_error:
+                    command.resp = (cm.SOP_SHADOW_ERR, job.stamp, 0, op["dst"])
+                else:
+                    command.resp = (cm.SOP_OK, job.stamp, hit, 0)
+                    rows = range(row, row + (1 << op["width_log2"]))
+                    if op["op"] == cm.SOP_WRITE:
+                        self.valid_rows[bank].update(rows)
+                    elif op["op"] == cm.SOP_INVALIDATE:
+                        self.valid_rows[bank].difference_update(rows)
+                job.packed_resp = self.layout.pack_resp(
+                    command.resp[0], job.stamp, command.resp[2],
+                    *self.layout.slot_fields(command.resp[3]), owner=owner)
+            dut.writer_cmd_resp.value = job.packed_resp
+            dut.writer_cmd_resp_valid.value = 1
+            self.resp_driven = job
+        dut.writer_cmd_op_ready.value = int(self.rng.random() < self.op_ready_rate)
+
+    def respond_engine(self):
+        # Outside its result cycle the result bus carries noise, which the
+        # unit must ignore.
+        dut = self.dut
+        rng = self.rng
+        dut.plo_cmd_done.value = 0
+        dut.plo_cmd_result_stamped.value = rng.getrandbits(1)
+        dut.plo_cmd_result.value = rng.getrandbits(cm.layout_width(cm.ENGINE_RESULT_FIELDS))
+        command = self.engine
+        if command is None:
+            dut.plo_cmd_req_ready.value = int(rng.random() < self.engine_ready_rate)
+            dut.plo_cmd_op_valid.value = 0
+            dut.plo_cmd_op.value = rng.getrandbits(self.layout.op_width())
+            return
+        dut.plo_cmd_req_ready.value = 0
+        script = command.script
+        if (self.engine_driving is None and self.engine_queue
+                and self.engine_open < ENGINE_MAX_OPEN
+                and (script.pipelined or self.engine_open == 0)
+                and rng.random() < self.engine_issue_rate):
+            self.engine_driving = self.engine_queue.pop(0)
+        dut.plo_cmd_op_valid.value = int(self.engine_driving is not None)
+        dut.plo_cmd_op.value = (self.engine_driving if self.engine_driving is not None
+                                else rng.getrandbits(self.layout.op_width()))
+        if self.engine_queue or self.engine_driving is not None or self.engine_open:
+            return
+        if self.engine_done_at is None:
+            self.engine_done_at = self.cycle + rng.randint(*script.done_delay)
+        if self.cycle < self.engine_done_at or self.engine_done_driven is not None:
+            return
+        result = {"status": script.status, "detail": script.detail, "moves": script.moves,
+                  "hit": script.hit, "commit_seq": script.unstamped_seq}
+        if script.stamped:
+            result["commit_seq"] = command.engine_resps[script.commit_op]["stamp"]
+        if script.hit_op is not None:
+            result["hit"] = command.engine_resps[script.hit_op]["hit"]
+        dut.plo_cmd_result.value = cm.pack_fields(cm.ENGINE_RESULT_FIELDS, result)
+        dut.plo_cmd_result_stamped.value = int(script.stamped)
+        dut.plo_cmd_done.value = 1
+        self.engine_done_driven = result
+        self.table_used.update(script.used_after)
+
+    async def drain(self, limit=20_000):
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk)
+            if self.popped == len(self.sent) and self.source.idle():
+                break
+        else:
+            raise AssertionError(f"{len(self.sent) - self.popped} commands did not complete")
+        for _ in range(4):
+            await RisingEdge(self.dut.clk)
+        while not self.sink.empty():
+            frame = self.sink.recv_nowait()
+            assert len(frame.tdata) == 1, "completion of more than one beat"
+            self.sink_frames += 1
+        assert self.sink_frames == self.pops, (
+            f"{self.sink_frames} completions at the sink, {self.pops} seen at the port")
+        assert self.error_pulses == self.expected_errors, (
+            f"error pulses {self.error_pulses}, completions with errors {self.expected_errors}")
+        assert self.update_pulses == self.expected_updates, (
+            f"update pulses {dict(self.update_pulses)}, expected {dict(self.expected_updates)}")
+
+    async def wait_cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    # COMMAND HELPERS
+    def move(self, bank, dest, rank=0, name=None):
+        return self.send(cm.bank_move(self.next_tag(), bank, dest, rank), name or "BANK_MOVE")
+
+    def write(self, table, bank, row, valid=1, ad=None, value=None, mask=None, name=None):
+        if value is None:
+            value, mask = cm.clean_ternary(table, self.rng)
+        ad = self.rng.getrandbits(24) if ad is None else ad
+        beats = cm.slot_write(self.next_tag(), table, bank, row, valid, ad, value, mask)
+        return self.send(beats, name or f"SLOT_WRITE {cm.TABLE_NAMES[table]}")
+
+    def query(self, table, bank, row, clear, name=None):
+        return self.send(cm.hit_query(self.next_tag(), table, bank, row, clear),
+                         name or "HIT_QUERY")
+
+    def mode(self, table, managed, name=None):
+        return self.send(cm.table_mode(self.next_tag(), table, managed),
+                         name or f"TABLE_MODE {cm.TABLE_NAMES[table]} {managed}")
+
+    def insert(self, table, rule_class, rule_id, action=None, script=None, name=None):
+        value, mask = cm.clean_ternary(table, self.rng)
+        action = self.rng.getrandbits(24) if action is None else action
+        beats = cm.acl_insert(self.next_tag(), table, rule_class, rule_id, action, value, mask)
+        return self.send(beats, name or f"ACL_INSERT {cm.TABLE_NAMES[table]}", script=script)
+
+    def delete(self, table, rule_id, script=None, name=None):
+        return self.send(cm.acl_delete(self.next_tag(), table, rule_id),
+                         name or f"ACL_DELETE {cm.TABLE_NAMES[table]}", script=script)
+
+
+async def new_bench(dut, seed):
+    bench = CmdBench(dut, seed)
+    await bench.start()
+    return bench

@@ -1,0 +1,560 @@
+import random
+from collections import Counter
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, Event, FallingEdge, with_timeout
+
+import plo_model as pm
+
+CLOCK_NS = 2.5
+COMMAND_TIMEOUT_NS = 20_000
+
+
+@dataclass
+class Stored:
+    owner: int
+    x: int  # whole entry, group row 0 on top
+    y: int
+    ad: int
+
+
+@dataclass
+class Record:
+    """One command as the responder saw it."""
+
+    command: pm.Command
+    outcome: pm.Outcome
+    moves: int = 0
+    accept_cycle: int = None
+    ops: list = field(default_factory=list)
+    checked: set = field(default_factory=set)
+    writes: int = 0
+    failed_check: int = None
+    last_move: tuple = None  # source, destination, rule id
+    commit_index: int = None
+    commit_cycle: int = None
+    last_stamp: int = None
+    commit_stamp: int = None
+    reported_hit: int = 0
+    result: dict = None
+    stamped: int = None
+
+
+class PloBench:
+    # The writer is a Python responder that keeps the array and checks the
+    # table after every operation against a model with no placement.
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.layout = pm.Layout(len(dut.bankmap_plo_map), len(dut.plo_cmd_op))
+        self.banks = [pm.BankEntry() for _ in range(self.layout.num_banks)]
+        self.geometry = {}
+        self.model = pm.RuleModel()
+        self.update_geometry()
+
+        # Responder knobs
+        self.ready_rate = 0.8
+        self.resp_delay = (1, 5)
+        self.lookup_rate = 0.5
+        self.hit_rate = 0.05
+        self.answer_checks = True
+
+        self.array = {}  # slot -> Stored
+        self.where = {}  # rule id -> slots holding it
+        self.hits = {}  # slot -> hit bit
+        self.poisoned = set()
+        self.free_ids = list(range(pm.NUM_RULES))
+        self.rng.shuffle(self.free_ids)
+
+        self.cycle = 0
+        self.seq = 0
+        self.record = None
+        self.request_state = None
+        self.done_event = Event()
+        self.errors = []
+        self.worst = {}
+        self.worst_done = {}
+        self.stats = Counter()
+        self.loop = None
+
+    # SET-UP
+    def update_geometry(self):
+        for table in pm.ACL_TABLES:
+            self.geometry[table] = pm.TableGeometry(self.layout, self.banks, table)
+            self.model.capacity[table] = self.geometry[table].capacity
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        await self.reset()
+
+    async def reset(self, cycles=3):
+        dut = self.dut
+        if self.loop is not None:
+            self.loop.cancel()
+            self.loop = None
+        dut.rst_n.value = 0
+        dut.cmd_plo_req_valid.value = 0
+        dut.cmd_plo_req.value = 0
+        dut.cmd_plo_op_ready.value = 0
+        dut.cmd_plo_resp_valid.value = 0
+        dut.cmd_plo_resp.value = 0
+        dut.cmd_plo_table_reset.value = 0
+        # The bank map resets with the block, so every table is empty.
+        self.banks = [pm.BankEntry() for _ in range(self.layout.num_banks)]
+        self.update_geometry()
+        dut.bankmap_plo_map.value = self.layout.pack_map(self.banks)
+        self.model = pm.RuleModel()
+        self.update_geometry()
+        self.array = {}
+        self.where = {}
+        self.hits = {}
+        self.poisoned = set()
+        self.record = None
+        self.request_state = None
+        self.done_event.clear()
+        await ClockCycles(dut.clk, cycles)
+        await FallingEdge(dut.clk)
+        assert not int(dut.plo_cmd_req_ready.value), "request ready while in reset"
+        dut.rst_n.value = 1
+        await FallingEdge(dut.clk)
+        assert int(dut.plo_cmd_req_ready.value), "request not ready after reset"
+        assert int(dut.plo_cmd_table_used.value) == 0
+        self.loop = cocotb.start_soon(self.run())
+
+    async def assign_banks(self, assignment, same_cycle=True):
+        """assignment: bank -> (table, rank) for every assigned bank"""
+        dut = self.dut
+        old = {table: list(self.geometry[table].banks) for table in pm.ACL_TABLES}
+        self.banks = [pm.BankEntry() for _ in range(self.layout.num_banks)]
+        for bank, (table, rank) in assignment.items():
+            self.banks[bank] = pm.BankEntry(True, table, rank)
+        self.update_geometry()
+        changed = [table for table in pm.ACL_TABLES if self.geometry[table].banks != old[table]]
+        for table in changed:
+            assert self.model.live_count(table) == 0, "bank change in a table with rules"
+        pulse = sum(1 << (table - pm.TBL_A4) for table in changed)
+        await FallingEdge(dut.clk)
+        dut.bankmap_plo_map.value = self.layout.pack_map(self.banks)
+        if not same_cycle:
+            await FallingEdge(dut.clk)
+        dut.cmd_plo_table_reset.value = pulse
+        await FallingEdge(dut.clk)
+        dut.cmd_plo_table_reset.value = 0
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        for table in changed:
+            bit = (int(dut.plo_cmd_table_used.value) >> (table - pm.TBL_A4)) & 1
+            assert bit == 0, f"{pm.TABLE_NAMES[table]} reports rules after its reset"
+
+    # STIMULUS
+    def take_id(self):
+        return self.free_ids.pop()
+
+    def random_rule_bits(self, table):
+        # Two care bits in a four-bit window of every row, so that random
+        # keys match several rules and every row holds its own pattern.
+        rows = pm.rows_of(table)
+        width = pm.key_width(table)
+        value = 0
+        mask = 0
+        for row in range(rows):
+            lo = width - pm.ROW_W * (row + 1)
+            for bit in self.rng.sample(range(4), 2):
+                mask |= 1 << (lo + bit)
+                value |= self.rng.getrandbits(1) << (lo + bit)
+        return value, mask
+
+    def insert(self, table, acl_class, rule_id=None):
+        if rule_id is None:
+            rule_id = self.take_id()
+        value, mask = self.random_rule_bits(table)
+        return pm.Command(pm.OP_ACL_INSERT, table, rule_id, acl_class, value, mask,
+                          self.rng.getrandbits(pm.AD_W))
+
+    def delete(self, table, rule_id):
+        return pm.Command(pm.OP_ACL_DELETE, table, rule_id)
+
+    def query(self, table, rule_id, hit_clear=0):
+        return pm.Command(pm.OP_HIT_QUERY, table, rule_id, hit_clear=hit_clear)
+
+    def pack_command(self, command):
+        x_rows, y_rows = pm.encode_rows(command.table, command.value, command.mask)
+        if command.opcode != pm.OP_ACL_INSERT:
+            x_rows = y_rows = [0] * pm.MAX_GROUP
+        values = dict(opcode=command.opcode, table_id=command.table, acl_class=command.acl_class,
+                      rule_id=command.rule_id, ad=command.ad, hit_clear=command.hit_clear,
+                      x=self.layout.pack_rows(x_rows), y=self.layout.pack_rows(y_rows))
+        return self.layout.pack(self.layout.cmd_fields, values)
+
+    # PLACEMENT QUERIES
+    def position_of_rule(self, rule_id):
+        rule = self.model.rules[rule_id]
+        slots = self.where.get(rule_id, set())
+        assert len(slots) == 1
+        return self.geometry[rule.table].position_of(next(iter(slots)))
+
+    def class_by_position(self, table, acl_class):
+        """Ids of a class's rules in table order"""
+        found = []
+        for slot in self.geometry[table].slots:
+            entry = self.array.get(slot)
+            if entry and self.model.rules[entry.owner].acl_class == acl_class:
+                found.append(entry.owner)
+        return found
+
+    def hit_rule(self, rule_id):
+        slots = sorted(self.where[rule_id])
+        self.hits[self.rng.choice(slots)] = 1
+        self.model.rules[rule_id].hit = True
+
+    # COMMANDS
+    async def execute(self, command):
+        record = self.begin(command)
+        self.request_state = "new"
+        await with_timeout(self.done_event.wait(), COMMAND_TIMEOUT_NS, "ns")
+        self.done_event.clear()
+        if self.errors:
+            raise AssertionError(self.errors[0])
+        self.record = None
+        return record
+
+    async def run_all(self, commands):
+        return [await self.execute(command) for command in commands]
+
+    def begin(self, command):
+        outcome = self.model.expect(command)
+        record = Record(command, outcome)
+        if outcome.kind == "insert":
+            record.moves = self.model.moves_between(command.table, command.acl_class)
+        elif outcome.kind == "delete":
+            rule = self.model.rules[command.rule_id]
+            peers = self.class_by_position(command.table, rule.acl_class)
+            pool_side = peers[-1] if rule.acl_class < pm.HALF_CLASSES else peers[0]
+            record.moves = self.model.moves_between(command.table, rule.acl_class) \
+                + int(pool_side != command.rule_id)
+        self.record = record
+        return record
+
+    def finish(self, result_word, stamped):
+        record = self.record
+        command = record.command
+        result = self.layout.unpack(self.layout.result_fields, result_word)
+        record.result = result
+        record.stamped = stamped
+        where = f"{command}"
+        counts = Counter(record.ops)
+        if record.failed_check is not None:
+            bank, row = self.layout.slot_parts(record.failed_check)
+            assert result["status"] == pm.ST_SHADOW_ERROR, f"{where}: status {result}"
+            assert result["detail"] == (bank << 8) | row, f"{where}: detail {result['detail']:#x}"
+            assert record.writes == 0
+            assert stamped == 1 and result["commit_seq"] == record.last_stamp, \
+                f"{where}: commit_seq {result['commit_seq']} after a failed check at " \
+                f"{record.last_stamp}"
+            assert result["moves"] == 0 and result["hit"] == 0
+            self.stats["shadow_error"] += 1
+            return
+        outcome = record.outcome
+        assert result["status"] == outcome.status, \
+            f"{where}: status {result['status']}, expected {outcome.status}"
+        assert result["detail"] == outcome.detail, f"{where}: detail {result['detail']}"
+        self.stats[f"status_{outcome.status}"] += 1
+        if outcome.status != pm.ST_OK:
+            assert not record.ops, f"{where}: failed command issued {len(record.ops)} operations"
+            assert stamped == 0, f"{where}: failed command stamped"
+            assert result["moves"] == 0 and result["hit"] == 0
+            return
+        assert record.commit_index is not None, f"{where}: no commit"
+        assert stamped == 1, f"{where}: result not stamped"
+        assert result["commit_seq"] == record.commit_stamp, \
+            f"{where}: commit_seq {result['commit_seq']}, commit stamped {record.commit_stamp}"
+        moves = counts[pm.SOP_MOVE]
+        assert result["moves"] == moves == record.moves, \
+            f"{where}: moves reported {result['moves']}, issued {moves}, expected {record.moves}"
+        limit = pm.MAX_INSERT_MOVES if outcome.kind == "insert" else pm.MAX_DELETE_MOVES
+        assert moves <= limit
+        expected_ops = {"insert": 2 * moves + 1, "delete": 2 * moves + 1 + int(moves > 0),
+                        "replace": 1, "query": 1}[outcome.kind]
+        assert len(record.ops) == expected_ops, \
+            f"{where}: {len(record.ops)} operations, expected {expected_ops}"
+        assert counts[pm.SOP_CHECK] == moves
+        if outcome.kind == "query":
+            assert result["hit"] == record.reported_hit, f"{where}: hit {result['hit']}"
+        else:
+            assert result["hit"] == 0
+        cycles = record.commit_cycle - record.accept_cycle
+        kind = outcome.kind
+        if kind not in self.worst or cycles > self.worst[kind][0]:
+            self.worst[kind] = (cycles, moves, str(command))
+        done = self.cycle - record.accept_cycle
+        self.worst_done[kind] = max(self.worst_done.get(kind, 0), done)
+        self.stats[kind] += 1
+        self.stats["max_moves_" + kind] = max(self.stats["max_moves_" + kind], moves)
+
+    def check_used(self):
+        used = int(self.dut.plo_cmd_table_used.value)
+        for table in pm.ACL_TABLES:
+            bit = (used >> (table - pm.TBL_A4)) & 1
+            assert bit == int(self.model.live_count(table) > 0), \
+                f"{pm.TABLE_NAMES[table]} used {bit} with {self.model.live_count(table)} rules"
+
+    # RESPONDER
+    # Every step runs at the falling edge and drives the inputs for the
+    # rising edge ahead, whose number is self.cycle.
+    async def run(self):
+        dut = self.dut
+        rng = self.rng
+        resp_at = None
+        resp_word = 0
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            try:
+                # Request
+                if self.request_state == "accepted":
+                    dut.cmd_plo_req_valid.value = 0
+                    self.request_state = None
+                if self.request_state == "new":
+                    dut.cmd_plo_req.value = self.pack_command(self.record.command)
+                    dut.cmd_plo_req_valid.value = 1
+                    self.request_state = "driven"
+                if self.request_state == "driven" and int(dut.plo_cmd_req_ready.value):
+                    self.record.accept_cycle = self.cycle
+                    self.request_state = "accepted"
+
+                # Response
+                if resp_at == self.cycle:
+                    dut.cmd_plo_resp.value = resp_word
+                    dut.cmd_plo_resp_valid.value = 1
+                    resp_at = None
+                else:
+                    dut.cmd_plo_resp_valid.value = 0
+
+                # Operation
+                ready = int(rng.random() < self.ready_rate)
+                dut.cmd_plo_op_ready.value = ready
+                if ready and int(dut.plo_cmd_op_valid.value):
+                    assert resp_at is None, "operation issued before the last response"
+                    op = self.layout.unpack(self.layout.op_fields, int(dut.plo_cmd_op.value))
+                    response = self.apply_op(op)
+                    resp_at = self.cycle + rng.randint(*self.resp_delay)
+                    self.record.last_stamp = response["stamp"]
+                    if self.record.commit_cycle is None and self.record.commit_index is not None:
+                        self.record.commit_cycle = resp_at
+                        self.record.commit_stamp = response["stamp"]
+                    resp_word = self.layout.pack(self.layout.resp_fields, response)
+
+                # Completion
+                if int(dut.plo_cmd_done.value):
+                    assert self.record is not None and self.record.accept_cycle is not None, \
+                        "done with no request"
+                    assert self.record.result is None, "second done for one request"
+                    assert resp_at is None, "done with an operation outstanding"
+                    self.finish(int(dut.plo_cmd_result.value),
+                                int(dut.plo_cmd_result_stamped.value))
+                    self.check_used()
+                    self.done_event.set()
+            except AssertionError as error:
+                self.errors.append(str(error))
+                self.done_event.set()
+                raise
+
+            # Lookups between operations
+            if rng.random() < self.lookup_rate:
+                self.seq = (self.seq + 1) & ((1 << pm.SEQ_W) - 1)
+            if self.hit_rate and rng.random() < self.hit_rate and self.where:
+                self.hit_rule(rng.choice(list(self.where)))
+
+    def set_slot(self, slot, entry):
+        old = self.array.get(slot)
+        if old is not None:
+            self.where[old.owner].discard(slot)
+            if not self.where[old.owner]:
+                del self.where[old.owner]
+        if entry is None:
+            self.array.pop(slot, None)
+        else:
+            self.array[slot] = entry
+            self.where.setdefault(entry.owner, set()).add(slot)
+
+    def apply_op(self, op):
+        record = self.record
+        assert record is not None and record.accept_cycle is not None, "operation with no request"
+        command = record.command
+        table = command.table
+        geometry = self.geometry[table]
+        kind = op["op"]
+        record.ops.append(kind)
+        name = pm.SOP_NAMES.get(kind)
+        where = f"{command}: operation {len(record.ops)}"
+        assert name is not None, f"{where}: unexpected code {kind}"
+        where += f" ({name})"
+        assert record.outcome.status == pm.ST_OK, f"{where}: the command should issue nothing"
+        assert record.failed_check is None, f"{where}: issued after a failed CHECK"
+        assert op["width_log2"] == pm.WIDTH_LOG2[table], f"{where}: width {op['width_log2']}"
+
+        def position(slot, what):
+            found = geometry.position_of(slot)
+            assert found is not None, f"{where}: {what} {slot:#x} is no entry of the table"
+            return found
+
+        response = dict(status=pm.SOP_OK, stamp=self.seq)
+        dst = op["dst"]
+        src = op["src"]
+        if kind == pm.SOP_CHECK:
+            assert record.outcome.kind in ("insert", "delete"), f"{where}: not expected"
+            assert record.writes == 0, f"{where}: CHECK after a write"
+            position(src, "source")
+            entry = self.array.get(src)
+            assert entry is not None, f"{where}: CHECK of an empty slot"
+            record.checked.add(src)
+            if src in self.poisoned:
+                response.update(status=pm.SOP_SHADOW_ERR, err_slot=src)
+                record.failed_check = src
+            else:
+                response["owner"] = entry.owner
+            return response
+
+        record.writes += 1
+        position(dst, "destination")
+        old = self.array.get(dst)
+        others = sorted(self.where[old.owner] - {dst}) if old is not None else []
+        retire = bool(others)
+        assert op["retire_moved"] == int(retire), f"{where}: retire_moved {op['retire_moved']}"
+        if retire:
+            assert len(others) == 1
+            assert op["moved_to"] == others[0], \
+                f"{where}: moved_to {op['moved_to']:#x}, copy at {others[0]:#x}"
+            if kind != pm.SOP_HIT_QUERY:
+                self.hits[others[0]] = self.hits.get(others[0], 0) | self.hits.get(dst, 0)
+
+        if kind == pm.SOP_MOVE:
+            assert record.outcome.kind in ("insert", "delete"), f"{where}: not expected"
+            assert record.commit_index is not None or record.outcome.kind == "insert", \
+                f"{where}: a delete moves only after its commit"
+            assert src in record.checked, f"{where}: source {src:#x} was never checked"
+            position(src, "source")
+            entry = self.array.get(src)
+            assert entry is not None, f"{where}: MOVE from an empty slot"
+            assert len(self.where[entry.owner]) == 1, f"{where}: source is a stale copy"
+            assert old is None or retire, f"{where}: overwrites rule {old.owner}"
+            self.set_slot(dst, Stored(entry.owner, entry.x, entry.y, entry.ad))
+            self.hits[dst] = 0
+            record.last_move = (src, dst, entry.owner)
+        elif kind == pm.SOP_WRITE:
+            assert record.outcome.kind in ("insert", "replace"), f"{where}: not expected"
+            assert record.commit_index is None, f"{where}: second commit"
+            x_rows, y_rows = pm.encode_rows(table, command.value, command.mask)
+            rows = pm.rows_of(table)
+            op_x = self.layout.unpack_rows(op["x"])
+            op_y = self.layout.unpack_rows(op["y"])
+            assert op["valid"] == (1 << rows) - 1, f"{where}: valid {op['valid']:#x}"
+            assert op_x[:rows] == x_rows[:rows] and op_y[:rows] == y_rows[:rows], \
+                f"{where}: key rows differ"
+            assert op["ad"] == command.ad and op["owner"] == command.rule_id, \
+                f"{where}: action or owner differs"
+            if record.outcome.kind == "replace":
+                assert old is not None and old.owner == command.rule_id and not retire, \
+                    f"{where}: replace writes elsewhere"
+            else:
+                assert old is None or retire, f"{where}: overwrites rule {old.owner}"
+                if record.moves:
+                    assert record.last_move and dst == record.last_move[0], \
+                        f"{where}: commit is not the last source"
+            self.set_slot(dst, Stored(command.rule_id, pm.join_rows(table, x_rows),
+                                      pm.join_rows(table, y_rows), command.ad))
+            self.hits[dst] = 0
+            self.commit(record)
+        elif kind == pm.SOP_INVALIDATE:
+            assert record.outcome.kind == "delete", f"{where}: not expected"
+            assert old is not None, f"{where}: slot already empty"
+            if record.commit_index is None:
+                assert old.owner == command.rule_id and not retire, \
+                    f"{where}: commit invalidates rule {old.owner}"
+                self.commit(record)
+            else:
+                assert retire and record.last_move and dst == record.last_move[0], \
+                    f"{where}: final INVALIDATE is not the last source"
+            self.set_slot(dst, None)
+            self.hits[dst] = 0
+        elif kind == pm.SOP_HIT_QUERY:
+            assert record.outcome.kind == "query", f"{where}: not expected"
+            assert old is not None and old.owner == command.rule_id and not retire, \
+                f"{where}: query of another slot"
+            assert op["hit_clear"] == command.hit_clear
+            bit = self.hits.get(dst, 0)
+            rule = self.model.rules[command.rule_id]
+            assert bit == int(rule.hit), f"{where}: slot hit {bit}, rule hit {int(rule.hit)}"
+            response["hit"] = bit
+            record.reported_hit = bit
+            if command.hit_clear:
+                self.hits[dst] = 0
+                rule.hit = False
+            self.commit(record)
+        else:
+            raise AssertionError(f"{where}: unexpected")
+        self.check_table(table, record, where)
+        return response
+
+    def commit(self, record):
+        record.commit_index = len(record.ops) - 1
+        self.model.commit(record.command, record.outcome)
+
+    # TABLE CHECKS
+    def check_table(self, table, record, where):
+        geometry = self.geometry[table]
+        expected = self.model.table_rules(table)
+        stale = None
+        if record.last_move is not None:
+            source, _, owner = record.last_move
+            if len(self.where.get(owner, ())) == 2:
+                stale = source
+        seen = Counter()
+        last_class = -1
+        for position, slot in enumerate(geometry.slots):
+            entry = self.array.get(slot)
+            if entry is None:
+                continue
+            rule = expected.get(entry.owner)
+            assert rule is not None, f"{where}: rule {entry.owner} at {position} is not live"
+            assert (entry.x, entry.y, entry.ad) == (rule.x_word, rule.y_word, rule.ad), \
+                f"{where}: rule {entry.owner} at {position} holds other contents"
+            seen[entry.owner] += 1
+            if slot == stale:
+                continue
+            assert rule.acl_class >= last_class, \
+                f"{where}: class {rule.acl_class} at {position} after class {last_class}"
+            last_class = rule.acl_class
+        for owner, copies in seen.items():
+            if copies > 1:
+                assert copies == 2 and stale is not None and owner == record.last_move[2], \
+                    f"{where}: rule {owner} held {copies} times"
+        missing = set(expected) - set(seen)
+        assert not missing, f"{where}: rules {sorted(missing)[:8]} lost"
+        if self.answer_checks:
+            self.check_answer(table, geometry, expected, where)
+
+    def check_answer(self, table, geometry, expected, where):
+        width = pm.key_width(table)
+        if expected:
+            pattern = self.rng.choice(list(expected.values()))
+            key = pattern.value | (self.rng.getrandbits(width) & ~pattern.mask)
+        else:
+            key = self.rng.getrandbits(width)
+        best = self.model.best_class(table, key)
+        answer = None
+        for slot in geometry.slots:
+            entry = self.array.get(slot)
+            if entry is not None and pm.stored_matches(entry.x, entry.y, key, width):
+                answer = entry
+                break
+        if best is None:
+            assert answer is None, f"{where}: array answers rule {answer.owner}, model misses"
+        else:
+            assert answer is not None, f"{where}: array misses, model answers class {best}"
+            got = expected[answer.owner].acl_class
+            assert got == best, f"{where}: array answers class {got}, model class {best}"
