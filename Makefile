@@ -7,6 +7,7 @@ BUILD_DIR := $(CURDIR)/build
 
 include tools/sim.mk
 include tools/tools.mk
+include tools/synth.mk
 include dv/tests.mk
 
 .PHONY: ci lint elab test test-list test-run-pymodel model mutants clean
