@@ -21,13 +21,15 @@ cocotbext-axi, and the monitors are our own.
      - job
    * - reference model
      - ``dv/model/solmodel``
-     - holds the tables, bank map, hit bits, counters and registers, and
-       answers a lookup or predicts a completion from the state at a
-       sequence number
+     - holds the raw tables, the rule sets of the managed ACL tables, bank
+       map, hit bits, counters, registers and the faults planted for the
+       scrub, and answers a lookup or predicts a completion from the state at
+       a sequence number
    * - stimulus generator
      - ``dv/gen/solgen``
-     - standard profiles and comparators, raw-table command streams, header
-       vectors aimed at a given entry
+     - standard profiles and comparators, raw-table command streams, ACL rule
+       sets with overlapping prefixes and port ranges, header vectors aimed
+       at a given entry or rule
    * - environment
      - ``dv/top/tcam_env.py``
      - drivers, monitors, scoreboard, reset, register access
@@ -52,6 +54,19 @@ or below its number, which holds when the oldest outstanding command was
 accepted after the lookup's result left. Completions can therefore be held
 back for long stretches without losing the alignment.
 
+A managed ACL table is held as a set of rules with no placement. A lookup
+may return the action of any matching rule of the best matching class, so the
+generator gives every rule an action of its own and the result names the rule
+that won, whose hit bit the model then sets. Where the specification leaves a
+completion field open (the moves of an update, reason 12 or 16 for a bank of a
+managed table with rules), the model takes the value seen if it is allowed.
+
+The scrub runs on its own, so the model keeps every fault planted with
+``ERR_INJECT`` as an open event until a read shows it found. A read may show
+any set of open events as found, and must show every event whose sweep has run
+for the bound since the fault was written. A read that only one set of events
+explains settles those events.
+
 Checks on every test
 --------------------
 
@@ -66,7 +81,9 @@ Checks on every test
   completion became valid, and never fall below a lookup whose result had
   left before the command was accepted.
 - Each register write response matches the model. Reads made in a quiet state
-  match the model exactly.
+  match the model exactly, or one of its outcomes for open scrub events.
+- An ACL update makes no more moves than its bound (31 for an insert, 32 for a
+  delete), and a failed command or a replace makes none.
 - During reset and until E3 every ready and valid output is low, and from E3
   ``s_axis_req_tready`` stays high.
 - A control output that is X or Z fails the test.
@@ -97,7 +114,6 @@ readings.
   the entry's first row.
 - Completion bit 80 is zero except for a successful HIT_QUERY.
 - A command of more than seven beats completes once as MALFORMED, reason 2.
-  ACL_INSERT on a route table has no stated beat count and is never sent.
 - LOOKUP_CNT counts every lookup whose profile enables the table, with or
   without banks. An ACL table that is not searched gives ``default_action``.
 - RC counters are cleared by writes only, as the register text says.
@@ -107,6 +123,33 @@ readings.
   stage at which a hit sets its bit is not stated.
 - In the layout build the array registers between the layout size and the
   release size, and profile words 14 and 15, are never accessed.
+- The bank sweep bound scales with the row count, so it is 625 cycles in the
+  layout build. The shadow sweep has no stated bound, and we hold it to the
+  bank sweep bound while no command runs.
+- "Wrong on two reads in a row" means two reads close together in one sweep.
+  A fault must be counted within the bound plus 128 cycles of the write that
+  planted it, counting only cycles in which its sweep is enabled.
+- A SCRUB_CTRL write takes effect between its W transfer and 16 cycles later.
+  SCRUB_PASSES must reach one pass per bound of enabled bank sweep and must
+  not change while the bank sweep is stopped. No upper rate is stated.
+- An uncorrectable shadow word stays bad until the entry is written again, so
+  every shadow pass may count it again in ``SHADOW_ERR_CNT`` and raise cause
+  2 again.
+- Which shadow word of a wide entry takes ``ERR_INJECT[3:2]`` is not stated,
+  so shadow faults are planted on R4 entries only. Faults are never planted
+  in a managed table, whose moves would use the armed fields.
+- A bank that joins an empty managed table takes its rank as in a raw table.
+- When a managed table with rules owns several banks, a BANK_MOVE of one of
+  them fails with reason 12 or 16 depending on where the rules sit, and
+  either is accepted. For the same reason ``VALID_COUNT`` of such a bank is
+  checked only as a sum over the table's banks, and HIT words are compared
+  only on rows of raw tables.
+- A HIT_QUERY on a managed ACL table always takes the rule-id form, so reason
+  10 cannot arise for it. A HIT register clear of a managed row leaves the hit
+  bit of every rule of that table open until a HIT_QUERY reads it.
+- The update latency of an ACL rule is the acceptance cycle of lookup
+  ``commit_seq`` less the acceptance cycle of the last beat, with a request in
+  every cycle. The few cycles from acceptance to the search are not added.
 
 Tests
 -----
@@ -188,6 +231,52 @@ Tests
    * - ``layout_smoke``, ``layout_random``
      - ``test_top_layout``
      - the smoke and random tests on the 2 x 64 build
+   * - ``scrub_parity``
+     - ``test_top_scrub``
+     - a parity error planted on an R4 and on an A4 entry while a lookup
+       every cycle hits them, found within the bound, ``PARITY_ERR_CNT``,
+       ``PARITY_ERR_SLOT``, cause 4, hit bits kept, count and cause cleared
+   * - ``scrub_control``
+     - ``test_top_scrub``
+     - the bank sweep stopped for 3,000 cycles with a parity error planted
+       (``SCRUB_PASSES`` and ``PARITY_ERR_CNT`` unchanged), then resumed, the
+       error found and ``SCRUB_PASSES`` counting again
+   * - ``scrub_repair_in_traffic``
+     - ``test_top_scrub``
+     - parity repairs of an A4 and an R4 entry while SLOT_WRITEs to other
+       entries of the same banks and a lookup every cycle run, with 30%
+       completion backpressure
+   * - ``scrub_shadow``
+     - ``test_top_scrub_shadow``
+     - a correctable shadow word (cause 5) and an uncorrectable one (cause 2,
+       ``SHADOW_ERR_CNT``, ``SHADOW_ERR_SLOT``) on the first row of a shadow
+       quad, each found within one shadow pass of about 16,400 cycles; the
+       other rows are left to the layout build, where a pass is short
+   * - ``layout_scrub_*``
+     - ``test_top_scrub_layout``
+     - the four scrub tests on the 2 x 64 build, with shadow faults on every
+       row of a shadow quad, a fresh write that ends the repeated finds of an
+       uncorrectable word, and the shadow sweep stopped and resumed as well
+   * - ``acl_commands``
+     - ``test_top_acl``
+     - TABLE_MODE on all four tables, bank moves of empty managed tables,
+       TABLE_FULL with no bank, reasons 6, 7, 10, 12, 13, 14, 15 and 16,
+       KEY_MISSING for dead ids and ids of the other table, HIT_QUERY by rule
+       id with and without clear, replace clearing the hit bit, tables
+       emptied and their banks given back, under a lookup every cycle
+   * - ``acl_fill_a6``, ``acl_fill_a4``
+     - ``test_top_acl``, ``test_top_acl_fill``
+     - inserts of overlapping rules to 95% of one bank (60 A6 or 121 A4
+       rules) with a lookup in about one cycle of five, then with a lookup
+       every cycle random inserts, deletes, replaces and queries at that
+       level, the table filled, an insert that finds it full, replaces in the
+       full table, inserts into classes 0 and 63, and the update latency of
+       every one of these commits against 384 cycles. A6 rules take 12
+       classes, so that lookups often meet several rules of one class, and A4
+       rules take all 64, so that inserts cross many classes
+   * - ``layout_acl_fill_a4``, ``layout_acl_fill_a6``
+     - ``test_top_acl_layout``
+     - the fill test on the 2 x 64 build, A4 over both banks
 
 The model and generator have their own unit tests (``dv/model/test_*.py``
 and ``dv/gen/test_gen.py``), run with pytest.
@@ -202,10 +291,20 @@ Cover points
    * - point
      - bins
    * - ``top.cmd.opcode_x_status``
-     - every opcode and unknown opcodes against OK and MALFORMED, where the
-       opcode can reach the status in raw mode
+     - every opcode and unknown opcodes against OK, MALFORMED, TABLE_FULL and
+       KEY_MISSING, where the opcode can reach the status
    * - ``top.cmd.reason``
-     - reasons 1 to 15 except 14, which needs a live managed rule
+     - reasons 1 to 16
+   * - ``top.acl.opcode_x_status``
+     - ACL_INSERT, ACL_DELETE and HIT_QUERY on a managed table against every
+       status they can reach
+   * - ``top.acl.insert_moves``, ``top.acl.delete_moves``
+     - successful updates with no move, one, two to seven, and eight or more
+   * - ``top.acl.tie``
+     - a lookup whose best matching class holds several matching rules
+   * - ``top.scrub.event``
+     - a parity error, a corrected shadow word and an uncorrectable one,
+       each seen found
    * - ``top.table.entry_width``
      - a successful SLOT_WRITE in R4, R6, A4 and A6
    * - ``top.lookup.table_x_rank``
@@ -224,11 +323,11 @@ Cover points
 Not covered yet
 ---------------
 
-- Managed tables and their statuses (TABLE_FULL, KEY_MISSING, SHADOW_ERROR,
-  reason 14) and the update latency targets.
-- The scrub and the shadow store: ``ERR_INJECT[4:2]``, causes 2, 4 and 5,
-  ``SHADOW_ERR_CNT``, ``SHADOW_ERR_SLOT`` and ``REFRESH_DROP_CNT`` beyond
-  their reset value.
+- SHADOW_ERROR from an uncorrectable move source of a managed table, because
+  the model does not know which slots a move reads.
+- An uncorrectable shadow word met by an associated-data refresh, and
+  ``REFRESH_DROP_CNT`` beyond its reset value.
+- A scrub repair of an entry that a managed table is moving.
 - Sequence numbers past 2\ :sup:`32`.
 - Reads of ``BANK_MAP``, ``VALID_COUNT`` and ``TABLE_MODES`` while commands
   run.

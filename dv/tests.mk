@@ -210,6 +210,42 @@ csr_layout_MOD = test_csr
 csr_layout_PYDIR = dv/csr
 csr_layout_DEFS = +define+SOL_CFG_LAYOUT
 
+TESTS += top_scrub
+top_scrub_TOP = sol_tcam_top
+top_scrub_F = dv/top/tb.f
+top_scrub_MOD = test_top_scrub
+top_scrub_PYDIR = dv/top
+
+TESTS += top_scrub_layout
+top_scrub_layout_TOP = sol_tcam_top
+top_scrub_layout_F = dv/top/tb_layout.f
+top_scrub_layout_MOD = test_top_scrub_layout
+top_scrub_layout_PYDIR = dv/top
+
+TESTS += top_scrub_shadow
+top_scrub_shadow_TOP = sol_tcam_top
+top_scrub_shadow_F = dv/top/tb.f
+top_scrub_shadow_MOD = test_top_scrub_shadow
+top_scrub_shadow_PYDIR = dv/top
+
+TESTS += top_acl
+top_acl_TOP = sol_tcam_top
+top_acl_F = dv/top/tb.f
+top_acl_MOD = test_top_acl
+top_acl_PYDIR = dv/top
+
+TESTS += top_acl_fill
+top_acl_fill_TOP = sol_tcam_top
+top_acl_fill_F = dv/top/tb.f
+top_acl_fill_MOD = test_top_acl_fill
+top_acl_fill_PYDIR = dv/top
+
+TESTS += top_acl_layout
+top_acl_layout_TOP = sol_tcam_top
+top_acl_layout_F = dv/top/tb_layout.f
+top_acl_layout_MOD = test_top_acl_layout
+top_acl_layout_PYDIR = dv/top
+
 TESTS += plo
 plo_TOP = sol_plo
 plo_F = dv/plo/tb.f

@@ -225,8 +225,12 @@ def test_malformed_reasons():
     assert reason(bank_move(1, 3, 5)) == Reason.DESTINATION_RANGE
     assert reason(table_mode(1, Table.R6, False)) == Reason.TABLE_OWNS_BANKS
     assert reason(table_mode(1, Table.R6, True)) == Reason.TABLE_OWNS_BANKS
-    assert reason(table_mode(1, Table.A4, True)) == Reason.MANAGED_UNAVAILABLE
+    assert reason(table_mode(1, Table.R4, True)) == Reason.MANAGED_UNAVAILABLE
+    assert reason(table_mode(1, Table.A4, True)) == 0
     assert reason(table_mode(1, Table.A4, False)) == 0
+    assert reason(acl_insert(1, Table.R4, 0, 1, 0, 0, 0)) == Reason.TABLE_KIND
+    assert reason(acl_insert(1, Table.R4, 0, 1, 0, 0, 0)[:2]) == Reason.BEAT_COUNT
+    assert reason(acl_insert(1, Table.R6, 0, 1, 0, 0, 0)) == Reason.TABLE_KIND
 
 
 def test_layout_slot_range():

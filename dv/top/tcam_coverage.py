@@ -2,26 +2,35 @@ from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
 OPCODES = ["ROUTE_INSERT", "ROUTE_DELETE", "ACL_INSERT", "ACL_DELETE", "SLOT_WRITE", "BANK_MOVE",
            "TABLE_MODE", "HIT_QUERY", "UNKNOWN"]
-# TABLE_FULL, KEY_MISSING and SHADOW_ERROR need a managed table.
-STATUSES = ["OK", "MALFORMED"]
+# SHADOW_ERROR needs an uncorrectable move source in a managed table, which no test plants.
+STATUSES = ["OK", "MALFORMED", "TABLE_FULL", "KEY_MISSING"]
 TABLES = ["R4", "R6", "A4", "A6"]
 
-# Route and ACL opcodes need a managed table, which this release refuses.
-UNREACHABLE_STATUS = [(op, "OK") for op in ("ROUTE_INSERT", "ROUTE_DELETE", "ACL_INSERT", "ACL_DELETE", "UNKNOWN")]
+# Route tables cannot be managed in this release.
+UNREACHABLE_STATUS = [(op, "OK") for op in ("ROUTE_INSERT", "ROUTE_DELETE", "UNKNOWN")]
+UNREACHABLE_STATUS += [(op, "TABLE_FULL") for op in OPCODES if op != "ACL_INSERT"]
+UNREACHABLE_STATUS += [(op, "KEY_MISSING") for op in OPCODES if op not in ("ACL_DELETE", "HIT_QUERY")]
 
-# Reason 14 needs a live managed ACL rule.
-REASONS = [r for r in range(1, 16) if r != 14]
+REASONS = list(range(1, 17))
+
+MANAGED_OPCODES = ["ACL_INSERT", "ACL_DELETE", "HIT_QUERY"]
+MANAGED_STATUSES = ["OK", "TABLE_FULL", "KEY_MISSING", "MALFORMED"]
+MANAGED_UNREACHABLE = [("ACL_DELETE", "TABLE_FULL"), ("HIT_QUERY", "TABLE_FULL"), ("ACL_INSERT", "KEY_MISSING")]
+MOVE_BINS = ["none", "one", "several", "many"]
+SCRUB_EVENTS = ["parity", "shadow_fixed", "shadow_bad"]
 
 REGISTERS = ["ID", "CONFIG", "STATUS", "SEQ", "IRQ_STATUS", "IRQ_ENABLE", "IRQ_TEST", "ERR_INJECT",
-             "TABLE_MODES", "BANK_MAP", "VALID_COUNT", "LOOKUP_CNT", "HIT_CNT", "UPDATE_CNT",
+             "TABLE_MODES", "SCRUB_CTRL", "SCRUB_PASSES", "PARITY_ERR_CNT", "PARITY_ERR_SLOT", "BANK_MAP", "VALID_COUNT", "LOOKUP_CNT", "HIT_CNT", "UPDATE_CNT",
              "AD_CORR_CNT", "AD_UNCORR_CNT", "CMD_ERR_CNT", "SHADOW_ERR_CNT", "AD_ERR_SLOT",
              "SHADOW_ERR_SLOT", "REFRESH_DROP_CNT", "RANGE", "PROFILE", "HIT", "UNMAPPED"]
 ACCESSES = ["read", "write", "partial"]
 READ_ONLY = ["ID", "CONFIG", "STATUS", "SEQ", "TABLE_MODES", "BANK_MAP", "VALID_COUNT", "AD_ERR_SLOT",
-             "SHADOW_ERR_SLOT"]
+             "SHADOW_ERR_SLOT", "PARITY_ERR_SLOT"]
 # Only the writes that tests make are bins; read-only registers ignore writes.
 UNTESTED_ACCESS = [(name, "write") for name in READ_ONLY] + [("IRQ_TEST", "read")]
-UNTESTED_ACCESS += [(name, "partial") for name in REGISTERS if name not in ("IRQ_ENABLE", "RANGE", "PROFILE")]
+UNTESTED_ACCESS += [
+    (name, "partial") for name in REGISTERS if name not in ("IRQ_ENABLE", "RANGE", "PROFILE", "SCRUB_CTRL")
+]
 
 
 @CoverPoint("top.cmd.opcode", xf=lambda opcode, status: opcode, bins=OPCODES)
@@ -60,6 +69,35 @@ def commit_boundary(table):
 
 @CoverPoint("top.commit.bank_move", vname="straddled", bins=[True])
 def bank_move_boundary(straddled):
+    pass
+
+
+def move_bin(moves):
+    if moves == 0:
+        return "none"
+    if moves == 1:
+        return "one"
+    return "several" if moves < 8 else "many"
+
+
+@CoverPoint("top.acl.opcode", xf=lambda opcode, status, moves: opcode, bins=MANAGED_OPCODES)
+@CoverPoint("top.acl.status", xf=lambda opcode, status, moves: status, bins=MANAGED_STATUSES)
+@CoverCross("top.acl.opcode_x_status", items=["top.acl.opcode", "top.acl.status"], ign_bins=MANAGED_UNREACHABLE)
+@CoverPoint("top.acl.insert_moves", xf=lambda opcode, status, moves: move_bin(moves) if opcode == "ACL_INSERT"
+            and status == "OK" else None, bins=MOVE_BINS)
+@CoverPoint("top.acl.delete_moves", xf=lambda opcode, status, moves: move_bin(moves) if opcode == "ACL_DELETE"
+            and status == "OK" else None, bins=MOVE_BINS)
+def managed_update(opcode, status, moves):
+    pass
+
+
+@CoverPoint("top.acl.tie", vname="rules", bins=[True])
+def acl_tie(rules):
+    pass
+
+
+@CoverPoint("top.scrub.event", vname="kind", bins=SCRUB_EVENTS)
+def scrub_event(kind):
     pass
 
 

@@ -63,7 +63,21 @@ READY_VALID_OUTPUTS = (
 # Writes the model can place while lookups and commands run. A HIT clear is
 # exact only while the entry keeps being hit, because the stage that sets a
 # hit bit is not stated.
-TRAFFIC_SAFE_WRITES = {Reg.PROFILE, Reg.RANGE, Reg.IRQ_ENABLE, Reg.HIT}
+TRAFFIC_SAFE_WRITES = {Reg.PROFILE, Reg.RANGE, Reg.IRQ_ENABLE, Reg.HIT, Reg.SCRUB_CTRL}
+
+# Writes that only the next command uses, so lookups may be in flight
+COMMAND_SAFE_WRITES = {Reg.ERR_INJECT}
+
+# Registers that lookups and the commands of the scrub tests leave alone, so
+# they can be checked while traffic runs
+SCRUB_REGISTERS = {
+    Reg.SCRUB_CTRL,
+    Reg.SCRUB_PASSES,
+    Reg.PARITY_ERR_CNT,
+    Reg.PARITY_ERR_SLOT,
+    Reg.SHADOW_ERR_CNT,
+    Reg.SHADOW_ERR_SLOT,
+}
 
 
 class TestbenchError(AssertionError):
@@ -150,6 +164,7 @@ class TcamEnv:
         self.error_event = Event()
         self.post_reset = -1
         self.e3_cycle = None
+        self.scrub_covered = set()
 
         # Power-on reset: a falling edge on rst_n, so that flops which start
         # from random values see their asynchronous reset
@@ -389,7 +404,11 @@ class TcamEnv:
         kind = "write" if strb == 0xF else "partial"
         coverage.register(name, kind)
         reg, _ = self.model.register_at(addr & ~3)
-        if reg not in TRAFFIC_SAFE_WRITES and strb == 0xF and reg is not None and not self.idle():
+        if reg in COMMAND_SAFE_WRITES:
+            safe = self.commands_idle()
+        else:
+            safe = reg in TRAFFIC_SAFE_WRITES or self.idle()
+        if strb == 0xF and reg is not None and not safe:
             self.error(f"write to {name} while lookups or commands are in flight is not modelled")
         versions = len(self.model.config_log)
         write.expected_resp = self.model.write_register(addr & ~3, data, strb, w_cycle, FOREVER)
@@ -399,15 +418,11 @@ class TcamEnv:
 
     # SCOREBOARD
 
+    def commands_idle(self):
+        return not self.sent_commands and not self.cmd_inflight and not self.cmd_done and not self.cmd_beats
+
     def idle(self):
-        return (
-            not self.inflight
-            and not self.sent_commands
-            and not self.cmd_inflight
-            and not self.cmd_done
-            and not self.cmd_beats
-            and self.model.next_seq == self.req_count
-        )
+        return not self.inflight and self.commands_idle() and self.model.next_seq == self.req_count
 
     def _lookup_safe(self, record):
         if self.cmd_done:
@@ -451,6 +466,9 @@ class TcamEnv:
             coverage.winner(Table(winner.table).name, winner.rank > 0)
         if chosen.route is not None and chosen.acl is not None:
             coverage.two_tables(True)
+        rules = {a.acl.entry.rule_id for a in answers if a.acl is not None and a.acl.managed}
+        if len(rules) > 1:
+            coverage.acl_tie(True)
 
     def _try_command(self, record):
         seen = Completion.from_int(record.raw)
@@ -478,12 +496,13 @@ class TcamEnv:
         target = min(max(commit, self.model.next_seq), self.req_count)
         while self.model.next_seq < target:
             self._check_lookup(self.lookups[self.model.next_seq])
-        predicted = self.model.command(record.beats, target)
+        predicted = self.model.command(record.beats, target, seen=seen, cycles=(record.accept_cycle, self.cycle))
         predicted = Completion(**{**predicted.__dict__, "commit_seq": commit})
         record.seen = seen
         record.predicted = predicted
         if seen != predicted:
-            self.error(f"completion {seen.describe()}, expected {predicted.describe()}")
+            bound = f" (at most {self.model.moves_bound} moves)" if self.model.moves_bound else ""
+            self.error(f"completion {seen.describe()}, expected {predicted.describe()}{bound}")
         self._cover_command(record, commit)
         record.done.set()
         return True
@@ -494,12 +513,16 @@ class TcamEnv:
         status = Status(seen.status).name if seen.status in set(Status) else None
         if status:
             coverage.completion(opcode, status)
-        if seen.status == Status.MALFORMED and 1 <= seen.detail <= 15 and seen.detail != 14:
+        if seen.status == Status.MALFORMED:
             coverage.reason(seen.detail)
+        command = Command(record.beats)
+        if seen.opcode in (Opcode.ACL_INSERT, Opcode.ACL_DELETE) or (
+            seen.opcode == Opcode.HIT_QUERY and self.model.managed[command.table]
+        ):
+            coverage.managed_update(opcode, status, seen.moves)
         if seen.status != Status.OK:
             return
         straddled = 0 < commit < self.req_count and self.lookups[commit].cycle == self.lookups[commit - 1].cycle + 1
-        command = Command(record.beats)
         if seen.opcode == Opcode.SLOT_WRITE:
             coverage.entry_width(command.table.name)
             if straddled:
@@ -554,6 +577,7 @@ class TcamEnv:
         while True:
             value, resp = await self.read(Reg.STATUS)
             if resp == OKAY and value & 1:
+                self.model.scrub_start(self.reads[-1].r_cycle)
                 return
             if self.cycle - start > INIT_BOUND + 64:
                 raise TestbenchError(f"STATUS.init_done not set {self.cycle - start} cycles after E3")
@@ -596,17 +620,27 @@ class TcamEnv:
             coverage.register(name, "read")
         return int.from_bytes(result.data, "little"), int(result.resp)
 
-    async def check_read(self, addr, what=""):
-        """Read a register in a quiet state and compare it with the model."""
-        await self.quiet()
+    async def check_read(self, addr, what="", quiet=True):
+        """Read a register in a quiet state, or a scrub register at any time, and compare it with the model."""
+        if quiet:
+            await self.quiet()
+        elif addr not in SCRUB_REGISTERS:
+            raise TestbenchError(f"register 0x{addr:04x} can only be checked in a quiet state")
         value, resp = await self.read(addr)
-        expect = self.model.read_register(addr, seq=self.req_count)
+        read = self.reads[-1]
+        cycles = (read.ar_cycle, read.r_cycle)
+        expect = self.model.read_register(addr, seq=self.req_count, cycles=cycles)
         if not expect.accepts(value, resp):
-            slack = f" to 0x{expect.value + expect.slack:08x}" if expect.slack else ""
             self.error(
                 f"read of 0x{addr:04x} {what}gave 0x{value:08x} response {resp}, "
-                f"expected 0x{expect.value:08x}{slack} response {expect.resp}"
+                f"expected {expect.describe()} response {expect.resp}"
             )
+        else:
+            self.model.observe(addr, value, cycles)
+            for event in self.model.scrub_events:
+                if event.done and id(event) not in self.scrub_covered:
+                    self.scrub_covered.add(id(event))
+                    coverage.scrub_event(event.kind)
         return value
 
     async def setup_standard(self, numbers=None):

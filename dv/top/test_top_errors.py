@@ -51,6 +51,8 @@ def malformed_cases(config, r4, r6, a4, spare):
         route_delete(0x20B, Table.A6, 8, 1, 0x0A000000),
         acl_delete(0x20C, Table.R4, 7),
         acl_delete(0x20D, Table.R6, 7),
+        acl_insert(0x234, Table.R4, 0, 9, 7, 0, 0),
+        acl_insert(0x235, Table.R6, 0, 9, 7, 0, 0)[:3],
         # prefix length and address past it
         route_insert(0x20E, Table.R4, 33, 1, 0, 5),
         route_delete(0x20F, Table.R6, 129, 1, 0),
@@ -88,7 +90,6 @@ def malformed_cases(config, r4, r6, a4, spare):
         # table owns banks, managed mode
         table_mode(0x228, Table.R4, False),
         table_mode(0x229, Table.R6, True),
-        table_mode(0x22A, Table.A6, True),
         # lowest reason wins
         [beat0(0x0C, 0x22B)] + [0] * 9,
         slot_write(0x22C, Table.R6, r4, 1, 1, 0, 1)[:3],

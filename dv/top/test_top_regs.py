@@ -5,8 +5,9 @@ from solgen import HeaderBuilder, prefix_mask, prefix_value, standard_profile
 from solmodel import Reg, Table, bank_move, slot_write, table_mode
 from solmodel.keys import PROFILE_WORD_MASKS
 
-COUNTERS = [Reg.AD_CORR_CNT, Reg.AD_UNCORR_CNT, Reg.CMD_ERR_CNT, Reg.SHADOW_ERR_CNT, Reg.REFRESH_DROP_CNT]
-UNMAPPED = [0x0024, 0x003C, 0x00C0, 0x00FC, 0x015C, 0x01FC, 0x0280, 0x03FC, 0x0800, 0x0FFC, 0x1200, 0x8000, 0xFFFC]
+COUNTERS = [Reg.AD_CORR_CNT, Reg.AD_UNCORR_CNT, Reg.CMD_ERR_CNT, Reg.SHADOW_ERR_CNT, Reg.REFRESH_DROP_CNT,
+            Reg.SCRUB_PASSES, Reg.PARITY_ERR_CNT]
+UNMAPPED = [0x0024, 0x002C, 0x00C0, 0x00FC, 0x015C, 0x01FC, 0x0280, 0x03FC, 0x0800, 0x0FFC, 0x1200, 0x8000, 0xFFFC]
 
 
 def table_counters():
@@ -23,7 +24,8 @@ async def registers(dut):
 
     # RESET VALUES
     for addr in [Reg.ID, Reg.CONFIG, Reg.STATUS, Reg.SEQ, Reg.IRQ_STATUS, Reg.IRQ_ENABLE, Reg.ERR_INJECT,
-                 Reg.TABLE_MODES, Reg.AD_ERR_SLOT, Reg.SHADOW_ERR_SLOT] + COUNTERS + table_counters():
+                 Reg.TABLE_MODES, Reg.SCRUB_CTRL, Reg.PARITY_ERR_SLOT, Reg.AD_ERR_SLOT,
+                 Reg.SHADOW_ERR_SLOT] + COUNTERS + table_counters():
         await env.check_read(addr)
     for index in range(32):
         await env.check_read(Reg.RANGE + 4 * index)
@@ -48,19 +50,24 @@ async def registers(dut):
     for value in (0xFFFFFFFF, 0x0C, 0x10, 0):
         await env.write(Reg.ERR_INJECT, value)
         await env.check_read(Reg.ERR_INJECT)
+    for value in (0, 0xFFFFFFFE, 0x1, 0xFFFFFFFF):
+        await env.write(Reg.SCRUB_CTRL, value)
+        await env.check_read(Reg.SCRUB_CTRL)
 
     # READ-ONLY REGISTERS IGNORE WRITES
     for addr in (Reg.ID, Reg.CONFIG, Reg.STATUS, Reg.SEQ, Reg.TABLE_MODES, Reg.BANK_MAP, Reg.VALID_COUNT,
-                 Reg.AD_ERR_SLOT):
+                 Reg.AD_ERR_SLOT, Reg.PARITY_ERR_SLOT):
         await env.write(addr, 0xFFFFFFFF)
         await env.check_read(addr)
 
     # PARTIAL STROBES CHANGE NOTHING
     for strobe in (0x1, 0x3, 0x7, 0xE, 0x8, 0x6):
         await env.write(Reg.IRQ_ENABLE, 0x3F, strb=strobe)
+        await env.write(Reg.SCRUB_CTRL, 0, strb=strobe)
         await env.write(Reg.RANGE + 4 * rng.randrange(32), rng.getrandbits(32), strb=strobe)
         await env.write(Reg.PROFILE + 4 * rng.randrange(14), rng.getrandbits(32), strb=strobe)
     await env.check_read(Reg.IRQ_ENABLE)
+    await env.check_read(Reg.SCRUB_CTRL)
     for index in range(32):
         await env.check_read(Reg.RANGE + 4 * index)
     for word in range(14):
@@ -153,7 +160,7 @@ async def interrupts(dut):
     await env.write(Reg.IRQ_STATUS, 0x3F)
     await env.write(Reg.IRQ_ENABLE, 1 << 3)
     await env.check_irq()
-    await env.command(table_mode(1, Table.A6, True))
+    await env.command(table_mode(1, Table.R6, True))
     await env.check_read(Reg.IRQ_STATUS)
     await env.check_irq()
 

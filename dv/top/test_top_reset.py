@@ -13,6 +13,7 @@ async def load(env, tables, ranges, commands=40):
     for _ in range(commands):
         await env.command(tables.random_command(tables=[t for _, t in plan]))
     await env.write(Reg.IRQ_ENABLE, 0x3F)
+    await env.write(Reg.SCRUB_CTRL, 0x1)
     for _ in range(50):
         env.lookup(*tables.lookup(ranges))
     await env.quiet()
@@ -22,7 +23,8 @@ async def load(env, tables, ranges, commands=40):
 async def check_empty(env, plan):
     """Everything the reset must clear, read back and looked up."""
     for addr in (Reg.SEQ, Reg.IRQ_STATUS, Reg.IRQ_ENABLE, Reg.ERR_INJECT, Reg.TABLE_MODES, Reg.AD_ERR_SLOT,
-                 Reg.CMD_ERR_CNT, Reg.AD_CORR_CNT, Reg.AD_UNCORR_CNT):
+                 Reg.CMD_ERR_CNT, Reg.AD_CORR_CNT, Reg.AD_UNCORR_CNT, Reg.SCRUB_CTRL, Reg.PARITY_ERR_CNT,
+                 Reg.PARITY_ERR_SLOT):
         await env.check_read(addr)
     for table in Table:
         for base in (Reg.LOOKUP_CNT, Reg.HIT_CNT, Reg.UPDATE_CNT):

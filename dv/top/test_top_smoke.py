@@ -2,7 +2,7 @@ import cocotb
 
 from tcam_env import TcamEnv
 from solgen import HeaderBuilder, prefix_mask, prefix_value, standard_profiles, standard_ranges
-from solmodel import RELEASE, Reg, Table, bank_move, slot_write
+from solmodel import RELEASE, Reg, Table, bank_move, slot_write, table_mode
 
 
 async def run_smoke(dut, config):
@@ -56,6 +56,12 @@ async def run_smoke(dut, config):
         await env.check_read(Reg.HIT_CNT + 16 * table)
         await env.check_read(Reg.UPDATE_CNT + 16 * table)
     await env.check_read(Reg.SEQ)
+
+    # MANAGED MODE ON AN ACL TABLE WITHOUT BANKS
+    await env.command(table_mode(0x30, Table.A6, True))
+    await env.check_read(Reg.TABLE_MODES)
+    await env.command(table_mode(0x31, Table.A6, False))
+    await env.check_read(Reg.TABLE_MODES)
     await env.finish()
 
 

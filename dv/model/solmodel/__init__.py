@@ -8,6 +8,7 @@ from .commands import (
     entry_bits,
     from_bytes,
     hit_query,
+    hit_query_rule,
     route_delete,
     route_insert,
     slot_write,

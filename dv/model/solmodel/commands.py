@@ -63,6 +63,11 @@ def hit_query(tag, table, bank, row, clear=False):
     return [beat0(Opcode.HIT_QUERY, tag, table, extra), 0]
 
 
+def hit_query_rule(tag, table, rule_id, clear=False):
+    extra = (rule_id & 0xFFF) << 48 | int(clear) << 63
+    return [beat0(Opcode.HIT_QUERY, tag, table, extra), 0]
+
+
 def route_insert(tag, table, length, vrf, address, next_hop):
     extra = (length & 0xFF) << 40 | (vrf & 0xFFF) << 48 | (next_hop & ones(20)) << 64
     return [beat0(Opcode.ROUTE_INSERT, tag, table, extra), address & ones(128)]
@@ -75,7 +80,7 @@ def route_delete(tag, table, length, vrf, address):
 
 def acl_insert(tag, table, rule_class, rule_id, action, value, mask):
     extra = (rule_class & 0xFF) << 40 | (rule_id & 0xFFF) << 48 | (action & ones(24)) << 64
-    count = data_beats(table) if table in (Table.A4, Table.A6) else 2
+    count = data_beats(table)
     return (
         [beat0(Opcode.ACL_INSERT, tag, table, extra)]
         + split_beats(value, count)

@@ -139,7 +139,7 @@ def route_key(header, profile):
 def range_bits(port, ranges):
     bits = 0
     for index, port_range in enumerate(ranges):
-        if port_range.contains(port):
+        if port_range.lo <= port <= port_range.hi:
             bits |= 1 << index
     return bits
 

@@ -1,9 +1,21 @@
 from dataclasses import dataclass, field as dc_field
-from itertools import product
+from itertools import combinations, permutations, product
 
 from .commands import Command, Completion, data_beats
 from .keys import PROFILE_WORD_MASKS, PortRange, Profile, acl_key, route_key, table_key
+from .scrub import (
+    BANK_SWEEP,
+    PARITY,
+    REPAIR_MARGIN,
+    SHADOW_BAD,
+    SHADOW_FIXED,
+    ScrubEvent,
+    ScrubRegisters,
+    SweepClock,
+)
 from .spec import (
+    ACL_DELETE_MOVES,
+    ACL_INSERT_MOVES,
     ACL_TABLES,
     ID_VALUE,
     MAX_CMD_BEATS,
@@ -49,8 +61,15 @@ READ_ONLY = {
     Reg.VALID_COUNT,
     Reg.AD_ERR_SLOT,
     Reg.SHADOW_ERR_SLOT,
+    Reg.PARITY_ERR_SLOT,
 }
 ERR_INJECT_MASK = 0x1F
+SCRUB_CTRL_MASK = 0x3
+ALL_BITS = ones(32)
+INJECT_AD = 0x3
+INJECT_SHADOW_SHIFT = 2
+INJECT_PARITY = 0x10
+MAX_OPEN_EVENTS = 4
 
 
 class ModelError(Exception):
@@ -71,6 +90,16 @@ class Entry:
 
 
 @dataclass
+class Rule(Entry):
+    """A rule of a managed ACL table. Its hit bit is None while a tie leaves it open."""
+
+    rule_id: int = 0
+    rule_class: int = 0
+    table: int = 0
+    hit: object = 0
+
+
+@dataclass
 class BankState:
     assigned: bool = False
     table: int = 0
@@ -87,6 +116,11 @@ class Winner:
     repaired: bool = False
     fresh_fault: bool = False
     maybe_corrected: bool = False
+    ties: int = 0
+
+    @property
+    def managed(self):
+        return isinstance(self.entry, Rule)
 
     @property
     def slot(self):
@@ -113,18 +147,43 @@ class ConfigVersion:
     b_cycle: int
     profiles: list
     ranges: list
+    parsed: dict = dc_field(default_factory=dict)
+
+    def profile(self, number):
+        if number not in self.parsed:
+            self.parsed[number] = Profile.from_words(self.profiles[number])
+        return self.parsed[number]
+
+    def port_ranges(self):
+        if "ranges" not in self.parsed:
+            self.parsed["ranges"] = [PortRange.from_word(word) for word in self.ranges]
+        return self.parsed["ranges"]
 
 
 @dataclass
 class RegExpect:
+    """Allowed read values: value to value + slack, any of the alternatives, on the care bits."""
+
     value: int
     resp: int = OKAY
     slack: int = 0
+    alternatives: tuple = ()
+    care: int = ALL_BITS
 
     def accepts(self, value, resp):
         if resp != self.resp:
             return False
-        return self.value <= value <= self.value + self.slack
+        if self.care != ALL_BITS:
+            return ((value ^ self.value) & self.care) == 0
+        ranges = ((self.value, self.slack),) + tuple(self.alternatives)
+        return any(low <= value <= low + slack for low, slack in ranges)
+
+    def describe(self):
+        if self.care != ALL_BITS:
+            return f"0x{self.value:08x} on bits 0x{self.care:08x}"
+        ranges = ((self.value, self.slack),) + tuple(self.alternatives)
+        text = [f"0x{low:08x}" + (f" to 0x{low + slack:08x}" if slack else "") for low, slack in ranges]
+        return " or ".join(text)
 
 
 def result_word(tag, next_hop, action, route_hit, acl_hit, route_error, acl_error):
@@ -166,6 +225,7 @@ class TcamModel:
         self.banks = [BankState() for _ in range(cfg.num_banks)]
         self.entries = [dict() for _ in range(cfg.num_banks)]
         self.managed = [False] * 4
+        self.rules = {}
         self.hit_bits = bytearray(cfg.total_rows)
         self.irq_status = 0
         self.irq_enable = 0
@@ -173,8 +233,16 @@ class TcamModel:
         self.counters = Counters()
         self.ad_err_slot = 0
         self.shadow_err_slot = 0
+        self.parity_err_cnt = 0
+        self.parity_err_slot = 0
+        self.scrub_ctrl = SCRUB_CTRL_MASK
+        self.sweeps = SweepClock()
+        self.scrub_events = []
+        self.passes_seen = (0, 0, 0)
+        self.passes_cleared = 0
         self.next_seq = 0
         self.last_commit = 0
+        self.moves_bound = 0
         self.history = []
         self.config_log = [
             ConfigVersion(
@@ -203,7 +271,26 @@ class TcamModel:
         return self._order[table]
 
     def valid_rows(self, bank):
+        """Valid rows of a bank, or None when its managed table leaves the placement open."""
+        state = self.banks[bank]
+        if state.assigned and self.managed[state.table]:
+            rules = self.rules_of(state.table)
+            if not rules:
+                return 0
+            if len(self.table_banks(state.table)) == 1:
+                return sum(rule.rows for rule in rules)
+            return None
         return sum(entry.rows for entry in self.entries[bank].values())
+
+    def rules_of(self, table):
+        return [rule for rule in self.rules.values() if rule.table == table]
+
+    def capacity(self, table):
+        return len(self.table_banks(table)) * self.config.entries_per_bank(table)
+
+    def is_managed_bank(self, bank):
+        state = self.banks[bank]
+        return state.assigned and self.managed[state.table]
 
     def flat_row(self, bank, row):
         return bank * self.config.bank_rows + row
@@ -218,20 +305,40 @@ class TcamModel:
 
     def config_candidates(self, cycle):
         """Profile and range versions a lookup accepted in this cycle may use."""
-        low = 0
-        high = 0
-        for index, version in enumerate(self.config_log):
+        # Writes are served one at a time, so both cycles grow with the index
+        low = high = None
+        for index in range(len(self.config_log) - 1, -1, -1):
+            version = self.config_log[index]
+            if high is None and version.w_cycle - PROFILE_READ_LEAD <= cycle:
+                high = index
             if version.b_cycle < cycle:
                 low = index
-            if version.w_cycle - PROFILE_READ_LEAD <= cycle:
-                high = index
-        return list(range(low, max(low, high) + 1))
+                break
+        low = low or 0
+        return list(range(low, max(low, high or 0) + 1))
 
     def _search(self, table, key):
         for bank, row, entry in self.table_order(table):
             if entry.matches(key):
                 return Winner(table=table, bank=bank, row=row, rank=self.banks[bank].rank, entry=entry)
         return None
+
+    def _candidates(self, table, route_value, acl_value):
+        """Every correct winner: the first match of a raw table, any best-class rule of a managed one."""
+        if table is None:
+            return [None]
+        key = table_key(table, route_value, acl_value)
+        if not self.managed[table]:
+            return [self._search(table, key)]
+        matching = [rule for rule in self.rules_of(table) if rule.matches(key)]
+        if not matching:
+            return [None]
+        best = min(rule.rule_class for rule in matching)
+        return [
+            Winner(table=table, bank=None, row=None, rank=0, entry=rule)
+            for rule in sorted(matching, key=lambda r: r.rule_id)
+            if rule.rule_class == best
+        ]
 
     def _winner_variants(self, winner, cycle):
         if winner is None or winner.entry.fault == 0:
@@ -268,21 +375,19 @@ class TcamModel:
         seen = set()
         for version_index in self.config_candidates(cycle):
             version = self.config_log[version_index]
-            profile = Profile.from_words(version.profiles[profile_number])
-            ranges = [PortRange.from_word(w) for w in version.ranges]
+            profile = version.profile(profile_number)
+            ranges = version.port_ranges()
             route_value = route_key(header, profile)
             acl_value = acl_key(header, profile_number, profile, ranges)
             route_table = profile.route_table
             acl_table = profile.acl_table
-            route = None
-            acl = None
-            if route_table is not None:
-                route = self._search(route_table, table_key(route_table, route_value, acl_value))
-            if acl_table is not None:
-                acl = self._search(acl_table, table_key(acl_table, route_value, acl_value))
-            for route_variant, acl_variant in product(
-                self._winner_variants(route, cycle), self._winner_variants(acl, cycle)
-            ):
+            routes = self._candidates(route_table, route_value, acl_value)
+            acls = self._candidates(acl_table, route_value, acl_value)
+            variants = product(
+                [v for w in routes for v in self._winner_variants(w, cycle)],
+                [v for w in acls for v in self._winner_variants(w, cycle)],
+            )
+            for route_variant, acl_variant in variants:
                 next_hop, route_hit, route_error = self._winner_output(route_variant, 20)
                 action, acl_hit, acl_error = self._winner_output(acl_variant, 24)
                 if next_hop is None:
@@ -291,6 +396,10 @@ class TcamModel:
                     action = profile.default_action
                 result = result_word(tag, next_hop, action, route_hit, acl_hit, route_error, acl_error)
                 if result in seen:
+                    # Two rules with one action: the hit bit of either may be set
+                    for other in found:
+                        if other.result == result and other.acl is not None:
+                            other.acl.ties += 1
                     continue
                 seen.add(result)
                 found.append(
@@ -316,6 +425,9 @@ class TcamModel:
         for winner in answer.winners:
             table = winner.table
             self.counters.hit[table] = (self.counters.hit[table] + 1) & ones(32)
+            if winner.managed:
+                self._set_rule_hit(winner)
+                continue
             self.hit_bits[self.flat_row(winner.bank, winner.row)] = 1
             entry = winner.entry
             if winner.repaired:
@@ -336,6 +448,15 @@ class TcamModel:
                 self.counters.ad_uncorr += 1
                 self.ad_err_slot = (1 << 31) | self.config.slot_id(winner.bank, winner.row)
 
+    def _set_rule_hit(self, winner):
+        if not winner.ties:
+            winner.entry.hit = 1
+            return
+        action = winner.entry.data
+        for rule in self.rules_of(winner.table):
+            if rule.data == action and rule.hit != 1:
+                rule.hit = None
+
     # COMMANDS
 
     def expected_beats(self, command):
@@ -344,11 +465,8 @@ class TcamModel:
             return 2
         if opcode in (Opcode.ACL_DELETE, Opcode.BANK_MOVE, Opcode.TABLE_MODE):
             return 1
-        if opcode == Opcode.SLOT_WRITE:
+        if opcode in (Opcode.SLOT_WRITE, Opcode.ACL_INSERT):
             return 1 + 2 * data_beats(command.table)
-        if opcode == Opcode.ACL_INSERT and command.table in ACL_TABLES:
-            return 1 + 2 * data_beats(command.table)
-        # ACL_INSERT on a route table has no stated beat count, so only reason 3 is checked.
         return None
 
     def _slot_reasons(self, command):
@@ -401,7 +519,7 @@ class TcamModel:
                 reasons.append(Reason.SLOT_RANGE)
             if command.destination > DEST_NONE:
                 reasons.append(Reason.DESTINATION_RANGE)
-        if opcode == Opcode.TABLE_MODE and command.managed:
+        if opcode == Opcode.TABLE_MODE and command.managed and table in ROUTE_TABLES:
             reasons.append(Reason.MANAGED_UNAVAILABLE)
         return reasons
 
@@ -410,13 +528,13 @@ class TcamModel:
         opcode = command.opcode
         table = command.table
         reasons = []
-        if opcode in (Opcode.SLOT_WRITE, Opcode.HIT_QUERY):
-            if opcode == Opcode.SLOT_WRITE and self.managed[table]:
-                reasons.append(Reason.TABLE_MODE)
-            if command.bank < self.config.num_banks:
-                state = self.banks[command.bank]
-                if not state.assigned or state.table != table:
-                    reasons.append(Reason.BANK_OWNER)
+        raw_form = opcode == Opcode.SLOT_WRITE or (opcode == Opcode.HIT_QUERY and not self.managed[table])
+        if opcode == Opcode.SLOT_WRITE and self.managed[table]:
+            reasons.append(Reason.TABLE_MODE)
+        if raw_form and command.bank < self.config.num_banks:
+            state = self.banks[command.bank]
+            if not state.assigned or state.table != table:
+                reasons.append(Reason.BANK_OWNER)
         if opcode in (
             Opcode.ROUTE_INSERT,
             Opcode.ROUTE_DELETE,
@@ -424,21 +542,66 @@ class TcamModel:
             Opcode.ACL_DELETE,
         ) and not self.managed[table]:
             reasons.append(Reason.TABLE_MODE)
-        if opcode == Opcode.BANK_MOVE and command.bank < self.config.num_banks:
-            if self.valid_rows(command.bank):
-                reasons.append(Reason.BANK_NOT_EMPTY)
+        if opcode == Opcode.ACL_INSERT and table in ACL_TABLES:
+            rule = self.rules.get(command.rule_id)
+            if rule is not None and (rule.table != table or rule.rule_class != command.rule_class):
+                reasons.append(Reason.RULE_CLASS)
         if opcode == Opcode.TABLE_MODE and self.table_banks(table):
             reasons.append(Reason.TABLE_OWNS_BANKS)
         return reasons
 
-    def check_command(self, beats):
-        """Lowest failing reason of a command, or 0, against the present state."""
+    def _bank_move_variants(self, command):
+        """State reasons of a BANK_MOVE, one list per placement the model cannot tell apart."""
+        bank = command.bank
+        if bank >= self.config.num_banks:
+            return [[]]
+        state = self.banks[bank]
+        destination = command.destination
+        source = state.table if state.assigned else None
+        if destination == DEST_NONE:
+            target = None
+        elif destination < DEST_NONE:
+            target = destination
+        else:
+            return [[Reason.BANK_NOT_EMPTY]] if self.valid_rows(bank) else [[]]
+        if target is not None and target == source:
+            others = len(self.table_banks(target)) - 1
+            changes = min(command.rank, others) != state.rank
+        else:
+            changes = True
+        unsettled = False
+        if source is not None and self.managed[source] and self.rules_of(source) and changes:
+            unsettled = True
+        if target is not None and self.managed[target] and self.rules_of(target) and changes:
+            unsettled = True
+        managed_reason = [Reason.MANAGED_BANK_MOVE] if unsettled else []
+        rows = self.valid_rows(bank)
+        if rows is None:
+            return [[Reason.BANK_NOT_EMPTY] + managed_reason, managed_reason]
+        if rows:
+            return [[Reason.BANK_NOT_EMPTY] + managed_reason]
+        return [managed_reason]
+
+    def check_options(self, beats):
+        """Every lowest failing reason (0 when none) that some placement allows."""
         command = Command(list(beats))
         reasons = self.format_reasons(command) + self.state_reasons(command)
-        return min(reasons) if reasons else 0
+        variants = [[]]
+        if command.opcode == Opcode.BANK_MOVE:
+            variants = self._bank_move_variants(command)
+        return sorted({min(reasons + extra, default=0) for extra in variants})
 
-    def command(self, beats, commit_seq):
-        """Execute one command at its commit number and predict its completion."""
+    def check_command(self, beats):
+        """Lowest failing reason of a command, or 0, against the present state."""
+        return self.check_options(beats)[0]
+
+    def command(self, beats, commit_seq, seen=None, cycles=(0, 0)):
+        """Execute one command at its commit number and predict its completion.
+
+        Where the specification leaves a field open (the moves of a managed
+        update, a hit bit after a tie, reason 12 or 16 in a managed table), the
+        completion seen, when given, picks among the allowed values.
+        """
         if commit_seq < self.last_commit:
             raise ModelError(f"commit {commit_seq} below the previous {self.last_commit}")
         if self.next_seq != commit_seq:
@@ -446,54 +609,270 @@ class TcamModel:
                 f"command committed at {commit_seq} but lookups are evaluated up to {self.next_seq}"
             )
         self.last_commit = commit_seq
+        self.moves_bound = 0
         command = Command(list(beats))
         opcode = command.opcode if command.beats else 0
-        reason = self.check_command(beats)
+        options = self.check_options(beats)
+        reason = options[0]
+        if seen is not None and seen.status == Status.MALFORMED and seen.detail in options:
+            reason = seen.detail
         hit = 0
-        if reason:
-            status = Status.MALFORMED
-        else:
-            status = Status.OK
+        status = Status.MALFORMED if reason else Status.OK
+        if not reason:
             if opcode == Opcode.SLOT_WRITE:
-                self._slot_write(command)
+                self._slot_write(command, cycles)
             elif opcode == Opcode.BANK_MOVE:
                 self._bank_move(command)
+            elif opcode == Opcode.TABLE_MODE:
+                self.managed[command.table] = command.managed
+            elif opcode == Opcode.HIT_QUERY and self.managed[command.table]:
+                status, hit = self._rule_query(command, seen)
             elif opcode == Opcode.HIT_QUERY:
                 hit = self._hit_query(command)
+            elif opcode == Opcode.ACL_INSERT:
+                status = self._acl_insert(command)
+            elif opcode == Opcode.ACL_DELETE:
+                status = self._acl_delete(command)
         if status != Status.OK:
             self.counters.cmd_err = (self.counters.cmd_err + 1) & ones(32)
             self.irq_status |= 1 << Cause.COMMAND_ERROR
-        elif opcode == Opcode.SLOT_WRITE:
+        elif opcode in (Opcode.SLOT_WRITE, Opcode.ACL_INSERT, Opcode.ACL_DELETE):
             table = command.table
             self.counters.update[table] = (self.counters.update[table] + 1) & ones(32)
+        moves = 0
+        if status == Status.OK and self.moves_bound and seen is not None:
+            moves = min(seen.moves, self.moves_bound)
         completion = Completion(
             opcode=opcode,
             status=status,
             tag=command.tag,
             commit_seq=commit_seq,
-            moves=0,
+            moves=moves,
             hit=hit,
             detail=reason,
         )
         self.history.append((commit_seq, list(beats), completion))
         return completion
 
-    def _slot_write(self, command):
+    # MANAGED ACL TABLES
+
+    def _acl_insert(self, command):
+        table = command.table
+        rule = self.rules.get(command.rule_id)
+        value, mask = command.ternary()
+        if rule is None and len(self.rules_of(table)) >= self.capacity(table):
+            return Status.TABLE_FULL
+        if self.err_inject:
+            raise ModelError("error injection into a managed table is not modelled")
+        if rule is not None:
+            rule.value, rule.mask, rule.data, rule.hit = value, mask, command.data, 0
+            return Status.OK
+        self.rules[command.rule_id] = Rule(
+            value=value,
+            mask=mask,
+            data=command.data,
+            rows=ROWS_PER_ENTRY[table],
+            rule_id=command.rule_id,
+            rule_class=command.rule_class,
+            table=table,
+        )
+        self.moves_bound = ACL_INSERT_MOVES
+        return Status.OK
+
+    def _acl_delete(self, command):
+        rule = self.rules.get(command.rule_id)
+        if rule is None or rule.table != command.table:
+            return Status.KEY_MISSING
+        if self.err_inject:
+            raise ModelError("error injection into a managed table is not modelled")
+        del self.rules[command.rule_id]
+        self.moves_bound = ACL_DELETE_MOVES
+        return Status.OK
+
+    def _rule_query(self, command, seen):
+        rule = self.rules.get(command.rule_id)
+        if rule is None or rule.table != command.table:
+            return Status.KEY_MISSING, 0
+        bit = rule.hit
+        if bit is None:
+            bit = seen.hit if seen is not None else 0
+        rule.hit = 0 if command.clear else bit
+        return Status.OK, bit
+
+    def _slot_write(self, command, cycles):
         bank = command.bank
         row = command.row
         rows = ROWS_PER_ENTRY[command.table]
         if command.valid:
             value, mask = command.ternary()
-            code_errors = min(self.err_inject & 0x3, 2)
+            code_errors = min(self.err_inject & INJECT_AD, 2)
             self.entries[bank][row] = Entry(
                 value=value, mask=mask, data=command.data, rows=rows, fault=code_errors
             )
         else:
             self.entries[bank].pop(row, None)
+        self._plant_scrub_faults(command, cycles)
         # The write uses up every armed injection field.
         self.err_inject = 0
         self.hit_bits[self.flat_row(bank, row)] = 0
         self._touch()
+
+    # SCRUB
+
+    def _plant_scrub_faults(self, command, cycles):
+        """Record the faults an armed ERR_INJECT leaves for the sweeps, and retire rewritten ones."""
+        bank, row = command.bank, command.row
+        early, late = cycles
+        for event in self.scrub_events:
+            if (event.bank, event.row) == (bank, row) and event.live:
+                event.live = False
+                event.rewritten = late
+        shadow = (self.err_inject >> INJECT_SHADOW_SHIFT) & 0x3
+        if shadow and ROWS_PER_ENTRY[command.table] > 1:
+            raise ModelError("which shadow word of a wide entry takes the injected error is not stated")
+        planted = []
+        if self.err_inject & INJECT_PARITY:
+            planted.append(PARITY)
+        if shadow:
+            planted.append(SHADOW_FIXED if shadow == 1 else SHADOW_BAD)
+        for kind in planted:
+            self.scrub_events.append(ScrubEvent(kind=kind, bank=bank, row=row, early=early, late=late))
+
+    def scrub_start(self, cycle):
+        """The initialization was seen finished in this cycle, so the sweeps have started."""
+        self.sweeps.set_start(cycle)
+
+    def _scrub_registers(self):
+        return ScrubRegisters(
+            parity_count=self.parity_err_cnt,
+            parity_slot=self.parity_err_slot,
+            shadow_count=self.counters.shadow_err,
+            shadow_slot=self.shadow_err_slot,
+            irq_status=self.irq_status,
+        )
+
+    def _apply_scrub(self, event):
+        registers = self._scrub_registers()
+        registers.apply(event, self.config.slot_id(event.bank, event.row))
+        self.parity_err_cnt = registers.parity_count
+        self.parity_err_slot = registers.parity_slot
+        self.counters.shadow_err = registers.shadow_count
+        self.shadow_err_slot = registers.shadow_slot
+        self.irq_status = registers.irq_status
+        event.done = True
+
+    def _can_happen(self, event, last):
+        end = min(last, event.rewritten)
+        return self.sweeps.enabled(event.sweep, event.early, end, generous=True) > 0
+
+    def _forced(self, event, first):
+        if not event.live:
+            return False
+        bound = self.config.scrub_bound + REPAIR_MARGIN
+        return self.sweeps.enabled(event.sweep, event.late, first, generous=False) >= bound
+
+    def scrub_pending(self, cycles):
+        """Open events that must have happened by the read cycles, and those that may have."""
+        first, last = cycles
+        pending = [e for e in self.scrub_events if not e.done and self._can_happen(e, last)]
+        forced = [e for e in pending if self._forced(e, first)]
+        optional = [e for e in pending if e not in forced]
+        if len(optional) > MAX_OPEN_EVENTS:
+            raise ModelError(f"{len(optional)} open scrub events are more than the model follows")
+        return forced, optional
+
+    def settle_scrub(self, cycles):
+        """Apply every event that must have happened by now."""
+        forced, _ = self.scrub_pending(cycles)
+        for event in forced:
+            self._apply_scrub(event)
+
+    def scrub_settled(self):
+        """True when every planted fault has been found or rewritten."""
+        return all(event.done or not event.live for event in self.scrub_events)
+
+    def _scrub_options(self, name, cycles):
+        """Value of a scrub-affected register for each set and order of open events that happened."""
+        forced, optional = self.scrub_pending(cycles)
+        options = []
+        for size in range(len(optional) + 1):
+            for subset in combinations(optional, size):
+                happened = forced + list(subset)
+                for order in permutations(happened):
+                    registers = self._scrub_registers()
+                    for event in order:
+                        registers.apply(event, self.config.slot_id(event.bank, event.row))
+                    options.append((self._scrub_value(name, registers), happened))
+        return options
+
+    @staticmethod
+    def _scrub_value(name, registers):
+        return {
+            Reg.PARITY_ERR_CNT: registers.parity_count,
+            Reg.PARITY_ERR_SLOT: registers.parity_slot,
+            Reg.SHADOW_ERR_CNT: registers.shadow_count,
+            Reg.SHADOW_ERR_SLOT: registers.shadow_slot,
+            Reg.IRQ_STATUS: registers.irq_status,
+        }[name]
+
+    def _option_ranges(self, name, value):
+        """Reads one outcome allows, as (low, slack), counting the passes that find a bad word again."""
+        if any(event.repeats for event in self.scrub_events):
+            if name == Reg.SHADOW_ERR_CNT:
+                return [(value, ALL_BITS - value)]
+            if name == Reg.IRQ_STATUS:
+                return [(value, 0), (value | 1 << Cause.SHADOW_UNCORRECTABLE, 0)]
+        return [(value, 0)]
+
+    def _scrub_expect(self, name, cycles):
+        ranges = []
+        for value, _ in self._scrub_options(name, cycles):
+            ranges += self._option_ranges(name, value)
+        ranges = list(dict.fromkeys(ranges))
+        (low, slack), rest = ranges[0], ranges[1:]
+        return RegExpect(low, OKAY, slack, tuple(rest))
+
+    def _passes_expect(self, cycles):
+        first, last = cycles
+        floor = self.sweeps.enabled(BANK_SWEEP, self.passes_cleared, first, generous=False)
+        low = floor // self.config.scrub_bound
+        seen_value, seen_first, _ = self.passes_seen
+        low = max(low, seen_value)
+        if self.sweeps.enabled(BANK_SWEEP, seen_first, last, generous=True) == 0:
+            return RegExpect(seen_value)
+        return RegExpect(low, OKAY, ALL_BITS - low)
+
+    def observe(self, addr, value, cycles):
+        """Take a read in a quiet state as evidence of which open scrub events have happened."""
+        name, _ = self.register_at(addr)
+        if name == Reg.SCRUB_PASSES:
+            self.passes_seen = (value, cycles[0], cycles[1])
+            return
+        if name not in (Reg.PARITY_ERR_CNT, Reg.PARITY_ERR_SLOT, Reg.SHADOW_ERR_CNT, Reg.SHADOW_ERR_SLOT,
+                        Reg.IRQ_STATUS):
+            return
+        consistent = [
+            set(map(id, happened))
+            for option, happened in self._scrub_options(name, cycles)
+            if any(low <= value <= low + slack for low, slack in self._option_ranges(name, option))
+        ]
+        if consistent:
+            # Only the events that every consistent outcome contains are known to have happened
+            known = set.intersection(*consistent)
+            for event in self.scrub_events:
+                if id(event) in known:
+                    self._apply_scrub(event)
+        for event in self.scrub_events:
+            if event.repeats and name == Reg.SHADOW_ERR_CNT:
+                self.counters.shadow_err = value
+            if event.repeats and name == Reg.IRQ_STATUS:
+                self.irq_status |= value & 1 << Cause.SHADOW_UNCORRECTABLE
+
+    def _check_scrub_clear(self, bits, cycle, kinds):
+        for event in self.scrub_events:
+            open_event = not event.done and self._can_happen(event, cycle + 1)
+            if (open_event or event.repeats) and event.kind in kinds and bits:
+                raise ModelError(f"a clear that meets an open {event.kind} event is not modelled")
 
     def _bank_move(self, command):
         bank = command.bank
@@ -540,6 +919,10 @@ class TcamModel:
             Reg.IRQ_TEST,
             Reg.ERR_INJECT,
             Reg.TABLE_MODES,
+            Reg.SCRUB_CTRL,
+            Reg.SCRUB_PASSES,
+            Reg.PARITY_ERR_CNT,
+            Reg.PARITY_ERR_SLOT,
             Reg.AD_CORR_CNT,
             Reg.AD_UNCORR_CNT,
             Reg.CMD_ERR_CNT,
@@ -612,8 +995,21 @@ class TcamModel:
             word |= self.hit_bits[32 * index + j] << j
         return word
 
-    def read_register(self, addr, seq=None):
-        """Expected read of a register in a quiet cycle (no lookup or command in flight)."""
+    def hit_word_care(self, index):
+        """Bits of a HIT word that the model knows: rows of managed banks move with their rules."""
+        care = 0
+        for j in range(32):
+            bank = (32 * index + j) // self.config.bank_rows
+            if not self.is_managed_bank(bank):
+                care |= 1 << j
+        return care
+
+    def read_register(self, addr, seq=None, cycles=(0, 0)):
+        """Expected read of a register in a quiet cycle (no lookup or command in flight).
+
+        cycles are the AR and R cycles of the read, which bound what the sweeps
+        may have done.
+        """
         name, index = self.register_at(addr)
         if name == "?":
             raise ModelError(f"register 0x{addr:04x} is not defined for this build")
@@ -647,6 +1043,18 @@ class TcamModel:
         }
         if name == Reg.IRQ_TEST:
             raise ModelError("IRQ_TEST is write-only and its read value is not stated")
+        if name in (Reg.PARITY_ERR_CNT, Reg.PARITY_ERR_SLOT, Reg.SHADOW_ERR_CNT, Reg.SHADOW_ERR_SLOT,
+                    Reg.IRQ_STATUS):
+            self.settle_scrub(cycles)
+            return self._scrub_expect(name, cycles)
+        if name == Reg.SCRUB_PASSES:
+            return self._passes_expect(cycles)
+        if name == Reg.SCRUB_CTRL:
+            return RegExpect(self.scrub_ctrl)
+        if name == Reg.HIT:
+            return RegExpect(self.hit_word(index), OKAY, care=self.hit_word_care(index))
+        if name == Reg.VALID_COUNT and self.valid_rows(index) is None:
+            return RegExpect(0, OKAY, self.config.bank_rows)
         slack = counters.ad_corr_maybe if name == Reg.AD_CORR_CNT else 0
         return RegExpect(values[name](), OKAY, slack)
 
@@ -662,6 +1070,9 @@ class TcamModel:
             # The write is ignored, and its response is not stated.
             return None
         if name == Reg.IRQ_STATUS:
+            self._check_scrub_clear(data >> Cause.SCRUB_PARITY & 1, w_cycle, (PARITY,))
+            self._check_scrub_clear(data >> Cause.SHADOW_UNCORRECTABLE & 1, w_cycle, (SHADOW_BAD,))
+            self._check_scrub_clear(data >> Cause.SCRUB_SHADOW_CORRECTED & 1, w_cycle, (SHADOW_FIXED,))
             self.irq_status &= ~data & IRQ_MASK
         elif name == Reg.IRQ_ENABLE:
             self.irq_enable = data & IRQ_MASK
@@ -669,6 +1080,15 @@ class TcamModel:
             self.irq_status |= data & IRQ_MASK
         elif name == Reg.ERR_INJECT:
             self.err_inject = data & ERR_INJECT_MASK
+        elif name == Reg.SCRUB_CTRL:
+            self.scrub_ctrl = data & SCRUB_CTRL_MASK
+            self.sweeps.write(w_cycle, self.scrub_ctrl)
+        elif name == Reg.SCRUB_PASSES:
+            self.passes_cleared = w_cycle
+            self.passes_seen = (0, w_cycle, w_cycle)
+        elif name == Reg.PARITY_ERR_CNT:
+            self._check_scrub_clear(1, w_cycle, (PARITY,))
+            self.parity_err_cnt = 0
         elif name == Reg.LOOKUP_CNT:
             counters.lookup[index] = 0
         elif name == Reg.HIT_CNT:
@@ -683,6 +1103,7 @@ class TcamModel:
         elif name == Reg.CMD_ERR_CNT:
             counters.cmd_err = 0
         elif name == Reg.SHADOW_ERR_CNT:
+            self._check_scrub_clear(1, w_cycle, (SHADOW_BAD,))
             counters.shadow_err = 0
         elif name == Reg.REFRESH_DROP_CNT:
             counters.refresh_drop = 0
@@ -700,7 +1121,17 @@ class TcamModel:
             for j in range(32):
                 if data >> j & 1:
                     self.hit_bits[32 * index + j] = 0
+                    self._clear_managed_row(32 * index + j)
         return OKAY
+
+    def _clear_managed_row(self, flat_row):
+        """A HIT clear of a managed row clears whichever rule sits there, which the model cannot name."""
+        state = self.banks[flat_row // self.config.bank_rows]
+        if not (state.assigned and self.managed[state.table]):
+            return
+        for rule in self.rules_of(state.table):
+            if rule.hit == 1:
+                rule.hit = None
 
     # CONVENIENCE
 

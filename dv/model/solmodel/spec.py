@@ -17,6 +17,13 @@ PROFILE_WORDS = 16
 NUM_RANGES = 32
 NUM_IRQ_CAUSES = 6
 ID_VALUE = 0x534F4C54
+RULE_ID_BITS = 12
+NUM_CLASSES = 64
+ACL_INSERT_MOVES = 31
+ACL_DELETE_MOVES = 32
+ACL_COMMIT_BOUND = 384
+SCRUB_SWEEP_BOUND = 20000
+RELEASE_TOTAL_ROWS = 16 * 256
 
 
 class Table(IntEnum):
@@ -67,6 +74,7 @@ class Reason(IntEnum):
     TABLE_OWNS_BANKS = 13
     RULE_CLASS = 14
     MANAGED_UNAVAILABLE = 15
+    MANAGED_BANK_MOVE = 16
 
 
 class Cause(IntEnum):
@@ -88,6 +96,10 @@ class Reg(IntEnum):
     IRQ_TEST = 0x0018
     ERR_INJECT = 0x001C
     TABLE_MODES = 0x0020
+    SCRUB_CTRL = 0x0030
+    SCRUB_PASSES = 0x0034
+    PARITY_ERR_CNT = 0x0038
+    PARITY_ERR_SLOT = 0x003C
     BANK_MAP = 0x0040
     VALID_COUNT = 0x0080
     LOOKUP_CNT = 0x0100
@@ -166,6 +178,14 @@ class Config:
     @property
     def row_index_bits(self):
         return (self.bank_rows - 1).bit_length()
+
+    def entries_per_bank(self, table):
+        return self.bank_rows // ROWS_PER_ENTRY[Table(table)]
+
+    @property
+    def scrub_bound(self):
+        """Cycles for a bank sweep, scaled from the release figure by the row count."""
+        return -(-SCRUB_SWEEP_BOUND * self.total_rows // RELEASE_TOTAL_ROWS)
 
     def slot_id(self, bank, row):
         """Bank in [15:8] and row in [7:0], as the error registers report them."""
