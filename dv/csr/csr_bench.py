@@ -6,6 +6,7 @@ from dataclasses import fields, replace
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.simtime import get_sim_time
 from cocotb.triggers import RisingEdge
 from cocotb.types import LogicArray
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
@@ -15,6 +16,7 @@ import csr_model as cm
 CLOCK_NS = 2.5
 CYCLE_LIMIT = 400_000
 RESET_CYCLES = 4
+TABLE_CHECK_PERIOD = 64
 
 # Field order of the packed structs, most significant first
 OFFSET_W = 5
@@ -44,11 +46,13 @@ EVENT_PORTS = {
     "shadow_err": "writer_csr_shadow_err",
     "shadow_fixed": "writer_csr_shadow_fixed",
     "parity_err": "scrub_csr_parity_err",
+    "bank_pass": "scrub_csr_bank_pass",
     "inject_used": "writer_csr_inject_used",
 }
 SLOT_PORTS = {
     "ad_err_slot": "adram_csr_err_slot_q10",
     "shadow_err_slot": "writer_csr_shadow_err_slot",
+    "parity_slot": "scrub_csr_parity_slot",
 }
 WINNER_PORTS = {
     "route_win": "prio_csr_route_win_q8",
@@ -62,6 +66,8 @@ EVENT_COUNTER = {
     "ad_uncorrectable": "AD_UNCORR_CNT",
     "refresh_drop": "REFRESH_DROP_CNT",
     "shadow_err": "SHADOW_ERR_CNT",
+    "bank_pass": "SCRUB_PASSES",
+    "parity_err": "PARITY_ERR_CNT",
 }
 TABLE_EVENT = {"LOOKUP_CNT": "lookup", "HIT_CNT": "hit", "UPDATE_CNT": "update"}
 
@@ -122,6 +128,7 @@ class CsrBench:
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
 
+        self.port_values = {}
         self.cycle = 0
         self.in_reset = True
         self.write_delay = None
@@ -140,7 +147,8 @@ class CsrBench:
         self.irq_history = deque(maxlen=4)
         self.write_log = []
         self.read_log = []
-        self.outputs_dirty = True
+        self.tables_dirty = {"profiles": True, "ranges": True}
+        self.tables_expected = None
         self.query_results = {}
         self.next_status = None
 
@@ -164,14 +172,18 @@ class CsrBench:
         return (word << bits) | self.slot_value(op.src)
 
     def drive_inputs(self, inputs):
-        dut = self.dut
+        values = {}
         for name, port in EVENT_PORTS.items():
-            getattr(dut, port).value = getattr(inputs, name)
+            values[port] = getattr(inputs, name)
         for name, port in SLOT_PORTS.items():
-            getattr(dut, port).value = self.slot_value(getattr(inputs, name))
+            values[port] = self.slot_value(getattr(inputs, name))
         for name, port in WINNER_PORTS.items():
-            getattr(dut, port).value = self.winner_value(getattr(inputs, name))
-        dut.writer_csr_hit_op.value = self.hit_op_value(inputs.hit_op)
+            values[port] = self.winner_value(getattr(inputs, name))
+        values["writer_csr_hit_op"] = self.hit_op_value(inputs.hit_op)
+        for port, value in values.items():
+            if self.port_values.get(port) != value:
+                getattr(self.dut, port).value = value
+                self.port_values[port] = value
         self.driven = inputs
 
     def drive_status(self):
@@ -214,6 +226,12 @@ class CsrBench:
         self.drive_inputs(cm.Inputs())
         for _ in range(RESET_CYCLES):
             await RisingEdge(dut.clk)
+            # The clock's first edge at time 0 comes before rst_n has been applied.
+            if get_sim_time() == 0:
+                continue
+            for name in ("csr_scrub_bank_en", "csr_scrub_shadow_en"):
+                if not self.value(getattr(dut, name)):
+                    raise BenchError(f"{name} low in reset")
         for name in ("s_axil_bvalid", "s_axil_rvalid", "irq"):
             if self.value(getattr(dut, name)):
                 raise BenchError(f"{name} high in reset")
@@ -299,7 +317,7 @@ class CsrBench:
                                      f"expected {queried}")
                 self.query_results[self.cycle] = seen
             if write is not None:
-                self.outputs_dirty = True
+                self.note_table_write(write[0])
             self.drive_next()
 
     def drive_next(self):
@@ -335,11 +353,26 @@ class CsrBench:
                 raise BenchError(f"cycle {self.cycle}: {name} injection output {got}, expected {want} "
                                  f"(ERR_INJECT 0x{model.inject:02x})")
 
-        # The typed tables are compared in full for a few cycles after each
-        # write and on every eighth cycle otherwise, which keeps long runs fast.
-        if self.outputs_dirty or self.cycle % 8 == 0:
-            self.check_tables()
-            self.outputs_dirty = False
+        seen = (self.value(dut.csr_scrub_bank_en), self.value(dut.csr_scrub_shadow_en))
+        expected = (model.scrub_bank_en, model.scrub_shadow_en)
+        if seen != expected:
+            raise BenchError(f"cycle {self.cycle}: scrub enables (bank, shadow) {seen}, expected {expected} "
+                             f"(SCRUB_CTRL 0x{model.scrub_ctrl:x})")
+
+        # Reading a wide table port costs milliseconds, so a table is compared
+        # in the cycle after a write to it lands, and otherwise every
+        # TABLE_CHECK_PERIOD cycles and at the end of check_all.
+        periodic = self.cycle % TABLE_CHECK_PERIOD == 0
+        if periodic or any(self.tables_dirty.values()):
+            self.check_tables(profiles=periodic or self.tables_dirty["profiles"],
+                              ranges=periodic or self.tables_dirty["ranges"])
+
+    def note_table_write(self, addr):
+        place = self.model.place(addr)
+        table = {"PROFILE": "profiles", "RANGE": "ranges"}.get(place.name) if place else None
+        if table:
+            self.tables_dirty[table] = True
+            self.tables_expected = None
 
     def expected_tables(self):
         profiles = 0
@@ -351,8 +384,17 @@ class CsrBench:
             ranges |= ((high << 16) | low) << (index * RANGE_BITS)
         return profiles, ranges
 
-    def check_tables(self):
-        profiles, ranges = self.expected_tables()
+    def check_tables(self, profiles=True, ranges=True):
+        if self.tables_expected is None:
+            self.tables_expected = self.expected_tables()
+        if profiles:
+            self.check_profiles(self.tables_expected[0])
+            self.tables_dirty["profiles"] = False
+        if ranges:
+            self.check_ranges(self.tables_expected[1])
+            self.tables_dirty["ranges"] = False
+
+    def check_profiles(self, profiles):
         seen = self.value(self.dut.csr_keybld_profiles)
         if seen != profiles:
             for profile in range(cm.NUM_PROFILES):
@@ -363,6 +405,8 @@ class CsrBench:
                     if got[name] != want[name]:
                         raise BenchError(f"cycle {self.cycle}: profile {profile} {name} is {got[name]}, "
                                          f"expected {want[name]}")
+
+    def check_ranges(self, ranges):
         seen = self.value(self.dut.csr_keybld_ranges)
         if seen != ranges:
             for index in range(cm.NUM_RANGES):
@@ -552,6 +596,8 @@ class CsrBench:
         """Read every register of the map; the monitor compares each one."""
         for addr in self.mapped_addresses():
             await self.read(addr)
+        self.tables_dirty = {"profiles": True, "ranges": True}
+        await self.edges(2)
 
     def mapped_addresses(self):
         size = self.size

@@ -24,6 +24,10 @@ IRQ_ENABLE = 0x0014
 IRQ_TEST = 0x0018
 ERR_INJECT = 0x001C
 TABLE_MODES = 0x0020
+SCRUB_CTRL = 0x0030
+SCRUB_PASSES = 0x0034
+PARITY_ERR_CNT = 0x0038
+PARITY_ERR_SLOT = 0x003C
 BANK_MAP = 0x0040
 VALID_COUNT = 0x0080
 LOOKUP_CNT = 0x0100
@@ -50,6 +54,10 @@ SINGLE_REGISTERS = {
     IRQ_TEST: "IRQ_TEST",
     ERR_INJECT: "ERR_INJECT",
     TABLE_MODES: "TABLE_MODES",
+    SCRUB_CTRL: "SCRUB_CTRL",
+    SCRUB_PASSES: "SCRUB_PASSES",
+    PARITY_ERR_CNT: "PARITY_ERR_CNT",
+    PARITY_ERR_SLOT: "PARITY_ERR_SLOT",
     AD_CORR_CNT: "AD_CORR_CNT",
     AD_UNCORR_CNT: "AD_UNCORR_CNT",
     CMD_ERR_CNT: "CMD_ERR_CNT",
@@ -59,7 +67,8 @@ SINGLE_REGISTERS = {
     REFRESH_DROP_CNT: "REFRESH_DROP_CNT",
 }
 TABLE_COUNTERS = {0: "LOOKUP_CNT", 4: "HIT_CNT", 8: "UPDATE_CNT"}
-EVENT_COUNTERS = ["AD_CORR_CNT", "AD_UNCORR_CNT", "CMD_ERR_CNT", "SHADOW_ERR_CNT", "REFRESH_DROP_CNT"]
+EVENT_COUNTERS = ["AD_CORR_CNT", "AD_UNCORR_CNT", "CMD_ERR_CNT", "SHADOW_ERR_CNT", "REFRESH_DROP_CNT",
+                  "SCRUB_PASSES", "PARITY_ERR_CNT"]
 
 # INTERRUPT CAUSES
 CAUSE_AD_CORRECTED = 0
@@ -81,6 +90,12 @@ INJECT_SHADOW = (2, 2)
 INJECT_PARITY = (4, 1)
 INJECT_FIELDS = [INJECT_AD, INJECT_SHADOW, INJECT_PARITY]
 INJECT_MASK = 0x1F
+
+# SCRUB_CTRL
+SCRUB_BANK_EN = 0
+SCRUB_SHADOW_EN = 1
+SCRUB_CTRL_MASK = 0x3
+SCRUB_CTRL_RESET = 0x3
 
 # PROFILE WORDS
 # (field, word, low bit, width) as the register map places them
@@ -188,6 +203,8 @@ class Inputs:
     shadow_err_slot: Slot = Slot()
     shadow_fixed: int = 0
     parity_err: int = 0
+    parity_slot: Slot = Slot()
+    bank_pass: int = 0
     route_win: Winner = Winner()
     acl_win: Winner = Winner()
     hit_op: HitOp = HitOp()
@@ -234,12 +251,14 @@ class CsrModel:
         self.irq_status = 0
         self.irq_enable = 0
         self.inject = 0
+        self.scrub_ctrl = SCRUB_CTRL_RESET
         self.counters = {name: 0 for name in EVENT_COUNTERS}
         for name in TABLE_COUNTERS.values():
             for table in range(NUM_TABLES):
                 self.counters[(name, table)] = 0
         self.ad_err_slot = None
         self.shadow_err_slot = None
+        self.parity_err_slot = None
         self.ranges = [0] * NUM_RANGES
         self.profiles = [[0] * PROFILE_WORDS for _ in range(NUM_PROFILES)]
         self.hit_bits = 0
@@ -308,6 +327,8 @@ class CsrModel:
             return self.inject
         if name == "TABLE_MODES":
             return status.managed
+        if name == "SCRUB_CTRL":
+            return self.scrub_ctrl
         if name == "BANK_MAP":
             word = 0
             for byte in range(4):
@@ -326,6 +347,8 @@ class CsrModel:
             return self.slot_word(self.ad_err_slot)
         if name == "SHADOW_ERR_SLOT":
             return self.slot_word(self.shadow_err_slot)
+        if name == "PARITY_ERR_SLOT":
+            return self.slot_word(self.parity_err_slot)
         if name == "RANGE":
             return self.ranges[index]
         if name == "PROFILE":
@@ -356,6 +379,8 @@ class CsrModel:
             self.irq_status |= data & IRQ_MASK
         elif name == "ERR_INJECT":
             self.inject = data & INJECT_MASK
+        elif name == "SCRUB_CTRL":
+            self.scrub_ctrl = data & SCRUB_CTRL_MASK
         elif name in TABLE_COUNTERS.values():
             self.counters[(name, index)] = 0
         elif name in self.counters:
@@ -416,10 +441,14 @@ class CsrModel:
         self.count("CMD_ERR_CNT", inputs.cmd_error)
         self.count("SHADOW_ERR_CNT", inputs.shadow_err)
         self.count("REFRESH_DROP_CNT", inputs.refresh_drop)
+        self.count("SCRUB_PASSES", inputs.bank_pass)
+        self.count("PARITY_ERR_CNT", inputs.parity_err)
         if corrected or uncorrectable:
             self.ad_err_slot = inputs.ad_err_slot
         if inputs.shadow_err:
             self.shadow_err_slot = inputs.shadow_err_slot
+        if inputs.parity_err:
+            self.parity_err_slot = inputs.parity_slot
 
         self.irq_status |= cause_bits(inputs)
 
@@ -436,6 +465,14 @@ class CsrModel:
     @property
     def irq(self):
         return int(bool(self.irq_status & self.irq_enable))
+
+    @property
+    def scrub_bank_en(self):
+        return self.scrub_ctrl >> SCRUB_BANK_EN & 1
+
+    @property
+    def scrub_shadow_en(self):
+        return self.scrub_ctrl >> SCRUB_SHADOW_EN & 1
 
     def inject_field(self, field_place):
         low, width = field_place

@@ -8,7 +8,7 @@ from csr_model import HIT_CLEAR, HIT_MERGE, HIT_NONE, HIT_QUERY, HitOp, Slot, Wi
 
 # Values restated for direct checks
 PROFILE_NAMED_BITS = [0x1F1F1F0F, 0x1F, 0xFFFFF, 0xFFFFFF] + [0x3F3F3F3F] * 10 + [0, 0]
-ALWAYS_UNMAPPED = [0x0024, 0x003C, 0x0050, 0x007C, 0x00C0, 0x00FC, 0x010C, 0x011C, 0x013C, 0x015C, 0x01FC,
+ALWAYS_UNMAPPED = [0x0024, 0x0028, 0x002C, 0x0050, 0x007C, 0x00C0, 0x00FC, 0x010C, 0x011C, 0x013C, 0x015C, 0x01FC,
                    0x0280, 0x03FC, 0x0800, 0x0FFC, 0x1200, 0x2000, 0x8000, 0xFFFC]
 SWEEP = range(9)
 
@@ -26,6 +26,8 @@ def counter_events():
         (cm.CMD_ERR_CNT, "cmd_error", 1, 1),
         (cm.SHADOW_ERR_CNT, "shadow_err", 1, 1),
         (cm.REFRESH_DROP_CNT, "refresh_drop", 1, 1),
+        (cm.SCRUB_PASSES, "bank_pass", 1, 1),
+        (cm.PARITY_ERR_CNT, "parity_err", 1, 1),
     ]
     return events
 
@@ -198,6 +200,7 @@ async def counters(dut):
     totals = {addr: 0 for addr, *_ in events}
     await expect_read(bench, cm.AD_ERR_SLOT, 0, "AD_ERR_SLOT after reset")
     await expect_read(bench, cm.SHADOW_ERR_SLOT, 0, "SHADOW_ERR_SLOT after reset")
+    await expect_read(bench, cm.PARITY_ERR_SLOT, 0, "PARITY_ERR_SLOT after reset")
 
     # RANDOM EVENT VECTORS
     start = bench.cycle + 3
@@ -211,8 +214,10 @@ async def counters(dut):
             "ad_uncorrectable": rng.getrandbits(2) if rng.random() < 0.5 else 0,
             "shadow_err": int(rng.random() < 0.2),
             "refresh_drop": int(rng.random() < 0.2),
+            "bank_pass": int(rng.random() < 0.2),
+            "parity_err": int(rng.random() < 0.2),
         }
-        bench.at(cycle, **vectors)
+        bench.at(cycle, parity_slot=bench.random_slot(), **vectors)
         for table in range(cm.NUM_TABLES):
             totals[cm.LOOKUP_CNT + 16 * table] += vectors["lookup"] >> table & 1
             totals[cm.HIT_CNT + 16 * table] += vectors["hit"] >> table & 1
@@ -222,6 +227,8 @@ async def counters(dut):
         totals[cm.CMD_ERR_CNT] += vectors["cmd_error"]
         totals[cm.SHADOW_ERR_CNT] += vectors["shadow_err"]
         totals[cm.REFRESH_DROP_CNT] += vectors["refresh_drop"]
+        totals[cm.SCRUB_PASSES] += vectors["bank_pass"]
+        totals[cm.PARITY_ERR_CNT] += vectors["parity_err"]
     await bench.edges(90)
     for addr, total in totals.items():
         await expect_read(bench, addr, total)
@@ -233,15 +240,33 @@ async def counters(dut):
         totals[addr] += 2
         await expect_read(bench, addr, totals[addr], f"0x{addr:04x} after both errors in one cycle")
 
-    # CLEARING WRITES
-    for addr in totals:
-        entry = await bench.write(addr, 0, strb=0x3)
-        expect(f"partial write to 0x{addr:04x}", entry["resp"], cm.SLVERR)
-        await expect_read(bench, addr, totals[addr], f"0x{addr:04x} after a partial write")
+    # WRITES TO OTHER REGISTERS
+    for addr in (cm.SCRUB_CTRL, cm.PARITY_ERR_SLOT, cm.AD_ERR_SLOT, cm.SHADOW_ERR_SLOT, cm.IRQ_STATUS, cm.ID):
         await bench.write(addr, rng.getrandbits(32))
-        totals[addr] = 0
+    await bench.write(cm.SCRUB_CTRL, 0x3)
     for addr, total in totals.items():
-        await expect_read(bench, addr, total, f"0x{addr:04x} after clearing")
+        await expect_read(bench, addr, total, f"0x{addr:04x} after writes to other registers")
+
+    # CLEARING WRITES
+    # Every counter is loaded before each pass and read just before its own
+    # clear, so a clear that also hits a later counter shows. The second pass
+    # runs in reverse to catch one that hits an earlier counter.
+    load = {}
+    for addr, field, value, amount in events:
+        load[field] = load.get(field, 0) | value
+    order = list(totals)
+    for sequence in (order, order[::-1]):
+        await bench.apply(load)
+        for addr, field, value, amount in events:
+            totals[addr] += amount
+        for addr in sequence:
+            entry = await bench.write(addr, 0, strb=0x3)
+            expect(f"partial write to 0x{addr:04x}", entry["resp"], cm.SLVERR)
+            await expect_read(bench, addr, totals[addr], f"0x{addr:04x} after a partial write")
+            await bench.write(addr, rng.getrandbits(32))
+            totals[addr] = 0
+        for addr, total in totals.items():
+            await expect_read(bench, addr, total, f"0x{addr:04x} after clearing")
 
     # AN EVENT IN THE CYCLE OF THE CLEARING WRITE
     for addr, field, value, amount in events:
@@ -274,7 +299,10 @@ async def counters(dut):
     slot = bench.random_slot()
     await bench.apply({"shadow_err": 1, "shadow_err_slot": slot}, {"shadow_err_slot": bench.random_slot()})
     await expect_read(bench, cm.SHADOW_ERR_SLOT, (1 << 31) | (slot.bank << 8) | slot.row)
-    for addr in (cm.AD_ERR_SLOT, cm.SHADOW_ERR_SLOT):
+    slot = bench.random_slot()
+    await bench.apply({"parity_err": 1, "parity_slot": slot}, {"parity_slot": bench.random_slot()})
+    await expect_read(bench, cm.PARITY_ERR_SLOT, (1 << 31) | (slot.bank << 8) | slot.row)
+    for addr in (cm.AD_ERR_SLOT, cm.SHADOW_ERR_SLOT, cm.PARITY_ERR_SLOT):
         before, _ = await bench.read(addr)
         entry = await bench.write(addr, 0)
         expect(f"write to read-only 0x{addr:04x}", entry["resp"], cm.OKAY)
@@ -403,6 +431,108 @@ async def err_inject(dut):
     await bench.check_all()
 
 
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def scrub_registers(dut):
+    """SCRUB_CTRL and the two enables, the scrub counters and PARITY_ERR_SLOT."""
+    bench = CsrBench(dut, seed=18)
+    await bench.start()
+    rng = bench.rng
+    size = bench.size
+
+    def enables():
+        return (int(dut.csr_scrub_bank_en.value), int(dut.csr_scrub_shadow_en.value))
+
+    def slot_word(slot):
+        return (1 << 31) | (slot.bank << 8) | slot.row
+
+    def far_slot(slot):
+        return Slot(size.banks - 1 - slot.bank, size.rows - 1 - slot.row)
+
+    # SCRUB_CTRL AND THE ENABLES
+    await expect_read(bench, cm.SCRUB_CTRL, 0x3, "SCRUB_CTRL after reset")
+    expect("enables after reset", enables(), (1, 1))
+    for value in (0, 1, 3, 2, 0, 3, 1, 2, 3):
+        await bench.write(cm.SCRUB_CTRL, value | (rng.getrandbits(30) << 2))
+        await expect_read(bench, cm.SCRUB_CTRL, value, "SCRUB_CTRL read back")
+        expect(f"enables (bank, shadow) for SCRUB_CTRL 0x{value:x}", enables(), (value & 1, value >> 1))
+
+    # OTHER WRITES AND EVENTS
+    neighbours = [cm.TABLE_MODES, cm.SCRUB_PASSES, cm.PARITY_ERR_CNT, cm.PARITY_ERR_SLOT, cm.IRQ_ENABLE,
+                  cm.ERR_INJECT, cm.BANK_MAP]
+    neighbours += [cm.SCRUB_CTRL + 0x100, cm.SCRUB_CTRL + 0x200]  # one address bit away
+    for value in (0x1, 0x2):
+        await bench.write(cm.SCRUB_CTRL, value)
+        for addr in neighbours:
+            await bench.write(addr, value ^ 0x3)
+        for strb in (0x1, 0x7, 0xE):
+            entry = await bench.write(cm.SCRUB_CTRL, value ^ 0x3, strb=strb)
+            expect(f"SCRUB_CTRL write with strobe 0x{strb:x}", entry["resp"], cm.SLVERR)
+        await bench.apply({"bank_pass": 1, "parity_err": 1, "shadow_fixed": 1, "inject_used": 0b111},
+                          {"shadow_err": 1, "cmd_error": 1})
+        await expect_read(bench, cm.SCRUB_CTRL, value, "SCRUB_CTRL after other writes and events")
+        expect(f"enables for SCRUB_CTRL 0x{value:x} after other writes", enables(), (value & 1, value >> 1))
+    await bench.write(cm.SCRUB_CTRL, 0x3)
+    await bench.write(cm.IRQ_STATUS, cm.IRQ_MASK)
+    await bench.write(cm.SCRUB_PASSES, 0)
+    await bench.write(cm.PARITY_ERR_CNT, 0)
+
+    # PASSES AND PARITY ERRORS
+    passes = [{"bank_pass": 1}] * 3 + [{}, {"bank_pass": 1}, {}]
+    await bench.apply(*passes)
+    await expect_read(bench, cm.SCRUB_PASSES, 4, "SCRUB_PASSES after four passes")
+    await expect_read(bench, cm.PARITY_ERR_CNT, 0, "PARITY_ERR_CNT after passes only")
+    await expect_read(bench, cm.IRQ_STATUS, 0, "IRQ_STATUS after passes only")
+    found = [bench.random_slot() for _ in range(5)]
+    errors = [{"parity_err": 1, "parity_slot": slot} for slot in found[:3]]
+    errors += [{"parity_slot": far_slot(found[2])}, {"parity_err": 1, "parity_slot": found[3]}, {},
+               {"parity_err": 1, "parity_slot": found[4]}, {"parity_slot": far_slot(found[4])}]
+    await bench.apply(*errors)
+    await expect_read(bench, cm.PARITY_ERR_CNT, 5, "PARITY_ERR_CNT after five errors")
+    await expect_read(bench, cm.SCRUB_PASSES, 4, "SCRUB_PASSES after parity errors")
+    await expect_read(bench, cm.PARITY_ERR_SLOT, slot_word(found[4]), "PARITY_ERR_SLOT after five errors")
+    await expect_read(bench, cm.IRQ_STATUS, 1 << 4, "IRQ_STATUS after parity errors")
+    await bench.write(cm.PARITY_ERR_CNT, rng.getrandbits(32))
+    await expect_read(bench, cm.PARITY_ERR_CNT, 0, "PARITY_ERR_CNT after its clear")
+    await expect_read(bench, cm.SCRUB_PASSES, 4, "SCRUB_PASSES after the PARITY_ERR_CNT clear")
+    await expect_read(bench, cm.PARITY_ERR_SLOT, slot_word(found[4]), "PARITY_ERR_SLOT after the count clear")
+    await bench.apply({"parity_err": 1, "parity_slot": found[0]})
+    await bench.write(cm.SCRUB_PASSES, rng.getrandbits(32))
+    await expect_read(bench, cm.SCRUB_PASSES, 0, "SCRUB_PASSES after its clear")
+    await expect_read(bench, cm.PARITY_ERR_CNT, 1, "PARITY_ERR_CNT after the SCRUB_PASSES clear")
+
+    # PARITY_ERR_SLOT FIELDS
+    walk = [Slot(1 << bit, 0) for bit in range(size.bank_bits) if 1 << bit < size.banks]
+    walk += [Slot(0, 1 << bit) for bit in range(size.row_bits)]
+    walk += [Slot(size.banks - 1, size.rows - 1), Slot(0, 0)]
+    for slot in walk:
+        await bench.apply({"parity_err": 1, "parity_slot": slot}, {"parity_slot": far_slot(slot)})
+        await expect_read(bench, cm.PARITY_ERR_SLOT, slot_word(slot), f"PARITY_ERR_SLOT for {slot}")
+
+    # OTHER ERROR SLOTS KEPT APART
+    parity, shadow, ad = Slot(size.banks - 1, 9), Slot(0, 17), Slot(size.banks // 2, 33)
+    await bench.apply({"parity_err": 1, "parity_slot": parity})
+    await bench.apply({"shadow_err": 1, "shadow_err_slot": shadow, "ad_uncorrectable": 1, "ad_err_slot": ad,
+                       "parity_slot": far_slot(parity)})
+    await expect_read(bench, cm.PARITY_ERR_SLOT, slot_word(parity), "PARITY_ERR_SLOT after other errors")
+    await bench.apply({"parity_err": 1, "parity_slot": far_slot(parity), "shadow_err_slot": far_slot(shadow),
+                       "ad_err_slot": far_slot(ad)})
+    await expect_read(bench, cm.SHADOW_ERR_SLOT, slot_word(shadow), "SHADOW_ERR_SLOT after a parity error")
+    await expect_read(bench, cm.AD_ERR_SLOT, slot_word(ad), "AD_ERR_SLOT after a parity error")
+    await expect_read(bench, cm.PARITY_ERR_SLOT, slot_word(far_slot(parity)), "PARITY_ERR_SLOT")
+
+    # RESET VALUES
+    await bench.apply({"bank_pass": 1, "parity_err": 1, "parity_slot": parity})
+    await bench.write(cm.SCRUB_CTRL, 0)
+    expect("enables before reset", enables(), (0, 0))
+    await bench.reset()
+    expect("enables after reset", enables(), (1, 1))
+    await expect_read(bench, cm.SCRUB_CTRL, 0x3, "SCRUB_CTRL after reset")
+    for addr in (cm.SCRUB_PASSES, cm.PARITY_ERR_CNT, cm.PARITY_ERR_SLOT):
+        await expect_read(bench, addr, 0, f"0x{addr:04x} after reset")
+    await bench.quiet()
+    await bench.check_all()
+
+
 @cocotb.test(timeout_time=2000, timeout_unit="us")
 async def access_rules(dut):
     """Strobes, unmapped and unaligned addresses, read-only and write-only registers, access order."""
@@ -418,17 +548,20 @@ async def access_rules(dut):
     await bench.write(cm.IRQ_TEST, 0b010101)
     await bench.write(cm.IRQ_ENABLE, 0b101010)
     await bench.write(cm.ERR_INJECT, 0x0B)
+    await bench.write(cm.SCRUB_CTRL, 0x2)
     await bench.write(cm.RANGE + 4 * 5, 0x1234_5678)
     for word in range(14):
         await bench.write(cm.PROFILE + 64 * 3 + 4 * word, rng.getrandbits(32))
     hit_slot = Slot(size.banks - 1, 7)
     await bench.apply(route(hit_slot), {"cmd_error": 1, "lookup": 0b0100, "ad_err_slot": hit_slot,
-                                        "ad_corrected": 1})
+                                        "ad_corrected": 1, "parity_err": 1, "parity_slot": hit_slot,
+                                        "bank_pass": 1})
     hit_word = cm.HIT + 4 * (flat_row(bench, hit_slot) // 32)
     await bench.edges(4)
 
-    targets = [cm.IRQ_STATUS, cm.IRQ_ENABLE, cm.IRQ_TEST, cm.ERR_INJECT, cm.RANGE + 4 * 5,
-               cm.PROFILE + 64 * 3, cm.PROFILE + 64 * 3 + 12, hit_word, cm.CMD_ERR_CNT, cm.LOOKUP_CNT + 32]
+    targets = [cm.IRQ_STATUS, cm.IRQ_ENABLE, cm.IRQ_TEST, cm.ERR_INJECT, cm.SCRUB_CTRL, cm.RANGE + 4 * 5,
+               cm.PROFILE + 64 * 3, cm.PROFILE + 64 * 3 + 12, hit_word, cm.CMD_ERR_CNT, cm.LOOKUP_CNT + 32,
+               cm.SCRUB_PASSES, cm.PARITY_ERR_CNT]
     before = {}
     for addr in targets:
         before[addr], _ = await bench.read(addr)
@@ -471,7 +604,8 @@ async def access_rules(dut):
     await expect_read(bench, cm.STATUS, 0b11, "STATUS")
     await expect_read(bench, cm.SEQ, 0x89AB_CDEF, "SEQ")
     await expect_read(bench, cm.TABLE_MODES, 0b1010, "TABLE_MODES")
-    read_only = [cm.ID, cm.CONFIG, cm.STATUS, cm.SEQ, cm.TABLE_MODES, cm.AD_ERR_SLOT, cm.SHADOW_ERR_SLOT]
+    read_only = [cm.ID, cm.CONFIG, cm.STATUS, cm.SEQ, cm.TABLE_MODES, cm.AD_ERR_SLOT, cm.SHADOW_ERR_SLOT,
+                 cm.PARITY_ERR_SLOT]
     read_only += [cm.BANK_MAP + 4 * k for k in range(size.bank_map_words)]
     read_only += [cm.VALID_COUNT + 4 * bank for bank in range(size.banks)]
     for addr in read_only:
@@ -492,6 +626,8 @@ async def access_rules(dut):
             await expect_read(bench, addr, PROFILE_NAMED_BITS[word], f"profile {profile} word {word}")
     await bench.write(cm.ERR_INJECT, cm.WORD_MASK)
     await expect_read(bench, cm.ERR_INJECT, 0x1F, "ERR_INJECT named bits")
+    await bench.write(cm.SCRUB_CTRL, cm.WORD_MASK)
+    await expect_read(bench, cm.SCRUB_CTRL, 0x3, "SCRUB_CTRL named bits")
     await bench.write(cm.RANGE + 4 * 31, cm.WORD_MASK)
     await expect_read(bench, cm.RANGE + 4 * 31, cm.WORD_MASK, "RANGE[31]")
 
@@ -676,6 +812,8 @@ async def random_traffic(dut):
             shadow_err_slot=bench.random_slot(),
             shadow_fixed=int(draw() < 0.02),
             parity_err=int(draw() < 0.02),
+            parity_slot=bench.random_slot(),
+            bank_pass=int(draw() < 0.02),
             route_win=Winner(int(draw() < 0.3), rng.choice(pool)),
             acl_win=Winner(int(draw() < 0.3), rng.choice(pool)),
             inject_used=rng.getrandbits(3) if draw() < 0.05 else 0,
@@ -695,7 +833,7 @@ async def random_traffic(dut):
                       for _ in range(size.banks)],
             valid_count=[rng.randrange(size.rows + 1) for _ in range(size.banks)])
 
-    writable = [cm.IRQ_STATUS, cm.IRQ_ENABLE, cm.IRQ_TEST, cm.ERR_INJECT]
+    writable = [cm.IRQ_STATUS, cm.IRQ_ENABLE, cm.IRQ_TEST, cm.ERR_INJECT, cm.SCRUB_CTRL]
     writable += [addr for addr, *_ in counter_events()]
     mapped = bench.mapped_addresses()
     hit_words = [cm.HIT + 4 * (flat_row(bench, slot) // 32) for slot in pool]
