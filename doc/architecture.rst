@@ -176,7 +176,8 @@ Slot operations
    * - HIT_QUERY
      - hit bit read and optionally cleared at the operation's boundary
    * - SHADOW_FIX
-     - one shadow word read, corrected and written back without a gap
+     - the shadow words of an aligned quad read and checked, the quad written back when a
+       word was corrected, nothing written when a word is uncorrectable
 
 An operation that retires the old copy of a moved entry carries the copy's
 slot, and its hit-bit operation ORs the retired bit into the copy.
@@ -187,8 +188,13 @@ is one access. Flat row ``f = bank * BANK_ROWS + row`` lives in RAM ``f mod
 owner, under SECDED.
 
 The writer serves the initialization first. After it, the engine port and
-the refresh and shadow-fix ports take turns, so a refresh waits at most one
-engine operation.
+the refresh and shadow-fix ports take turns. While the engine streams
+operations (one taken within the last eight cycles), a repair waits until
+eight engine operations have passed since the last one and then goes first,
+so a command meets at most one repair in eight operations. The writer is a
+pipe of four stages (shadow read, RAM word, decode, commit). A read of shadow
+words that an older operation in the pipe can still write waits for its
+commit, and an operation answers in the cycle of its bank write.
 
 Commands
 --------
@@ -286,12 +292,12 @@ into a free or already copied position, and rules of one class are
 unordered, so every answer is unchanged until the commit.
 
 Budget. The worst insert walks 31 classes, checks and moves 31 sources and
-writes once. The writer takes about four cycles per CHECK and per move, and
-while an engine command runs it grants at most one repair (refresh or shadow
-fix) per eight engine operations. The worst insert then commits in about
-31 + 31 x 4 + 31 x 4 + 4 + 8 x 4, about 320 cycles, against the 384-cycle
-target. A delete is about the same, because its checks and its commit come
-before its moves.
+writes once. The writer takes a CHECK every cycle and a move about every two
+cycles, and while an engine command runs it grants at most one repair per
+eight engine operations. With a repair request on every port in every cycle
+the worst insert commits 124 cycles after the engine takes it and the worst
+delete 58, and the command unit adds 4 cycles, against the 384-cycle
+target.
 
 Engine interface. ``sol_cmd`` hands a format-checked command to the engine
 of its table and waits for its result: status, detail, commit sequence, move

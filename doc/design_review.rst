@@ -214,7 +214,8 @@ Specification changes
    * - D10
      - minor
      - The refresh wait bound left out the shadow-fix turn.
-     - A refresh waits at most one command operation and one shadow fix.
+     - A refresh waits at most eight command operations while a command
+       runs.
      - ``writer: arbiter_bound_under_stream``
 
 Ordering model
@@ -283,8 +284,8 @@ ACL engine
        near 535 cycles against 384.
      - While an engine command runs the writer grants at most one repair per
        eight engine operations.
-     - Known issue until the writer change lands; latency measured by the
-       managed ACL top-level test
+     - ``plo_writer: test_latency_with_writer``,
+       ``writer: arbiter_bound_under_stream``, ``top_acl_fill``
    * - E3
      - serious
      - A full managed ACL table cannot gain a bank without deleting its

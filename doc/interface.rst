@@ -823,8 +823,8 @@ Meeting points
      - executed in order by the single writer; the refresh writes the
        entry's contents at the time it executes
    * - a refresh request and a long command
-     - the writer alternates between the command's operations and waiting
-       refreshes, so the refresh at the head of its queue waits at most one
-       command operation and one shadow fix
+     - the writer takes one repair after every eight command operations, so
+       the repair at the head of its queue waits at most eight command
+       operations (24 when all three repair ports wait)
    * - two commands
      - strictly in arrival order

@@ -3,8 +3,8 @@ Ordering model
 
 The slot writer is the only unit that writes the banks, the associated-data
 RAMs, the shadow store and the hit bits. It takes slot operations from the
-active engine and from the scrub, runs them one at a time in issue order, and
-stamps each bank write with the sequence number of the first lookup that
+active engine and from the scrub, runs them in issue order, each reading the
+shadow store only after every older write to the same words, and stamps each bank write with the sequence number of the first lookup that
 searches after it. The lookup pipe reads the same state at three points (the
 bank in the search stage, the associated-data word and the hit bit three
 cycles later), so the writer delays its associated-data write and its hit

@@ -258,3 +258,16 @@ plo_layout_F = dv/plo/tb.f
 plo_layout_MOD = test_plo
 plo_layout_PYDIR = dv/plo
 plo_layout_DEFS = +define+SOL_CFG_LAYOUT
+
+TESTS += plo_writer
+plo_writer_TOP = sol_plo_writer_tb
+plo_writer_F = dv/plo/tb_writer.f
+plo_writer_MOD = test_plo_writer
+plo_writer_PYDIR = dv/plo
+
+TESTS += plo_writer_layout
+plo_writer_layout_TOP = sol_plo_writer_tb
+plo_writer_layout_F = dv/plo/tb_writer.f
+plo_writer_layout_MOD = test_plo_writer
+plo_writer_layout_PYDIR = dv/plo
+plo_writer_layout_DEFS = +define+SOL_CFG_LAYOUT

@@ -50,7 +50,7 @@ module sol_cmd_chk
   logic op_open_q;
   logic move_open_q;
   logic engine_open_q;
-  logic [1:0] engine_ops_q;  // engine operations awaiting a response
+  logic [3:0] engine_ops_q;  // engine operations awaiting a response, at most 8
   logic move_done_q;
   logic seq_seen_q;
   seq_t last_commit_seq_q;
@@ -107,7 +107,7 @@ module sol_cmd_chk
       engine_ops_q <= '0;
       move_done_q  <= 1'b0;
     end else begin
-      engine_ops_q <= engine_ops_q + 2'(engine_op_accept) - 2'(cmd_plo_resp_valid);
+      engine_ops_q <= engine_ops_q + 4'(engine_op_accept) - 4'(cmd_plo_resp_valid);
       move_done_q  <= bankmap_cmd_move_done;
     end
   end
@@ -196,7 +196,7 @@ module sol_cmd_chk
   assert property (cmd_plo_resp_valid |-> engine_ops_q != '0);
 
   a_engine_ops_bound :
-  assert property (engine_op_accept |-> engine_ops_q != '1);
+  assert property (engine_op_accept |-> engine_ops_q < 4'd8);
 
   a_engine_owns_writer :
   assert property (engine_open_q |-> cmd_writer_op_valid == plo_cmd_op_valid

@@ -243,7 +243,7 @@ package sol_pkg;
     SOP_REFRESH    = 4'd4,
     SOP_CHECK      = 4'd5,  // read and check a move source, writing back a corrected word
     SOP_HIT_QUERY  = 4'd6,
-    SOP_SHADOW_FIX = 4'd7   // read, correct and write back one shadow word
+    SOP_SHADOW_FIX = 4'd7   // read, correct and write back one shadow quad
   } slot_op_e;
 
   typedef struct packed {

@@ -33,6 +33,8 @@ module sol_plo
   localparam int LIST_COUNT_W = LIST_IDX_W + 1;
   localparam int BANK_COUNT_W = $clog2(NUM_BANKS + 1);
   localparam logic [31:0] REASON_OTHER_CLASS = 32'd14;
+  localparam int MAX_IN_FLIGHT = 8;  // operations issued and not yet answered
+  localparam int IN_FLIGHT_W = $clog2(MAX_IN_FLIGHT + 1);
 
   typedef logic [POSITION_W-1:0] position_t;
   typedef position_t [NUM_BOUNDS-1:0] bounds_t;
@@ -478,42 +480,53 @@ module sol_plo
   end
 
   // OPERATION ISSUE
-  // One operation is outstanding at a time. The next one is registered in
-  // the cycle its predecessor's response arrives.
-  logic                         op_valid_q;
-  logic                         op_wait_q;
-  op_control_t                  op_q;
-  op_control_t                  issue_op;
-  logic                         issue;
-  logic                         op_accept;
-  logic                         resp_fire;
-  logic                         port_free;
-  logic                         check_failed;
-  logic                         checks_done;
-  list_count_t                  list_index_q;
-  list_count_t                  move_total_q;
-  logic                         move_first;
-  slot_t                        list_source_slot;
-  slot_t                        last_source_slot_q;
-  slot_t                        last_dest_slot_q;
-  position_t                    last_source_position_q;
-  logic                         sent_check_q;
-  logic                         sent_move_q;
-  logic                         sent_commit_q;
-  logic        [LIST_IDX_W-1:0] sent_index_q;
-  rule_id_t                     move_id_q;
-  class_t                       move_class_q;
-  position_t                    move_position_q;
-  logic                         any_op_q;
-  seq_t                         commit_seq_q;
-  logic                         hit_q;
-  logic        [ MAX_GROUP-1:0] write_valid;
+  // Operations go out back to back, each as soon as the writer takes the one
+  // before. A tag per operation in flight says what its answer carries, and
+  // the writer answers in issue order.
+  typedef struct packed {
+    logic check;
+    logic commit;
+  } op_tag_t;
+
+  logic                          op_valid_q;
+  op_control_t                   op_q;
+  op_control_t                   issue_op;
+  op_tag_t                       issue_tag;
+  op_tag_t                       resp_tag;
+  logic                          issue;
+  logic                          op_accept;
+  logic                          op_free;
+  logic                          tag_room;
+  logic                          tag_valid;
+  logic        [IN_FLIGHT_W-1:0] in_flight;
+  logic                          resp_fire;
+  logic                          drained;
+  logic                          check_failed;
+  logic                          failed_q;
+  logic                          checks_clean;
+  logic                          checks_left;
+  list_count_t                   list_index_q;
+  list_count_t                   check_answer_q;
+  list_count_t                   move_total_q;
+  logic                          move_first;
+  slot_t                         list_source_slot;
+  slot_t                         last_source_slot_q;
+  slot_t                         last_dest_slot_q;
+  position_t                     last_source_position_q;
+  logic                          any_op_q;
+  seq_t                          commit_seq_q;
+  logic                          hit_q;
+  logic        [  MAX_GROUP-1:0] write_valid;
 
   assign op_accept = op_valid_q && cmd_plo_op_ready;
-  assign resp_fire = cmd_plo_resp_valid && op_wait_q;
-  assign port_free = !op_valid_q && (!op_wait_q || resp_fire);
-  assign check_failed = resp_fire && sent_check_q && cmd_plo_resp.status == SOP_SHADOW_ERR;
-  assign checks_done = walk_finished && list_index_q == list_count_q;
+  assign op_free = !op_valid_q || op_accept;
+  assign resp_fire = cmd_plo_resp_valid && tag_valid;
+  assign drained = in_flight == '0 || (in_flight == IN_FLIGHT_W'(1) && resp_fire);
+  assign check_failed = resp_fire && resp_tag.check && cmd_plo_resp.status == SOP_SHADOW_ERR
+      && !failed_q;
+  assign checks_clean = walk_finished && list_index_q == list_count_q && drained && !failed_q
+      && !check_failed;
+  assign checks_left = list_index_q < list_count_q;
   assign move_first = list_index_q == '0;
   assign list_source_slot = list_slot_q[LIST_IDX_W'(list_index_q)];
 
@@ -572,46 +585,49 @@ module sol_plo
     endcase
   end
 
+  assign issue_tag.check = state_q == ST_CHECK;
+  assign issue_tag.commit = state_q == ST_COMMIT || state_q == ST_SINGLE
+      || (state_q == ST_FINAL && kind_q == KIND_INSERT);
+
+  // No CHECK goes out after one has failed, and the ones in flight drain.
   always_comb begin
     case (state_q)
-      ST_CHECK: issue = port_free && !check_failed && list_index_q < list_count_q;
-      ST_COMMIT, ST_MOVE, ST_FINAL, ST_SINGLE: issue = port_free;
+      ST_CHECK: issue = op_free && tag_room && !failed_q && !check_failed && checks_left;
+      ST_COMMIT, ST_MOVE, ST_FINAL, ST_SINGLE: issue = op_free && tag_room;
       default: issue = 1'b0;
     endcase
   end
 
+  sol_fifo #(
+      .DEPTH(MAX_IN_FLIGHT),
+      .WIDTH($bits(op_tag_t))
+  ) u_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue),
+      .in_ready (tag_room),
+      .in_data  (issue_tag),
+      .out_valid(tag_valid),
+      .out_ready(resp_fire),
+      .out_data (resp_tag),
+      .count    (in_flight)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_valid_q <= 1'b0;
-      op_wait_q  <= 1'b0;
-    end else begin
-      if (issue) begin
-        op_valid_q <= 1'b1;
-      end else if (op_accept) begin
-        op_valid_q <= 1'b0;
-      end
-      if (op_accept) begin
-        op_wait_q <= 1'b1;
-      end else if (resp_fire) begin
-        op_wait_q <= 1'b0;
-      end
+    end else if (issue) begin
+      op_valid_q <= 1'b1;
+    end else if (op_accept) begin
+      op_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_q <= '0;
-      sent_check_q <= 1'b0;
-      sent_move_q <= 1'b0;
-      sent_commit_q <= 1'b0;
-      sent_index_q <= '0;
     end else if (issue) begin
       op_q <= issue_op;
-      sent_check_q <= state_q == ST_CHECK;
-      sent_move_q <= state_q == ST_MOVE;
-      sent_commit_q <= state_q == ST_COMMIT || state_q == ST_SINGLE
-          || (state_q == ST_FINAL && kind_q == KIND_INSERT);
-      sent_index_q <= LIST_IDX_W'(list_index_q);
     end
   end
 
@@ -641,7 +657,7 @@ module sol_plo
     end else if (state_q == ST_SETUP) begin
       list_index_q <= '0;
       move_total_q <= '0;
-    end else if (state_q == ST_CHECK && port_free && !check_failed && checks_done) begin
+    end else if (state_q == ST_CHECK && checks_clean) begin
       list_index_q <= '0;
       move_total_q <= list_count_q;
     end else if (issue && (state_q == ST_CHECK || state_q == ST_MOVE)) begin
@@ -650,22 +666,16 @@ module sol_plo
   end
 
   // A move overwrites the source of the move before it, and the last
-  // source is retired by the commit WRITE or the final INVALIDATE.
+  // source is retired by the commit WRITE or the final INVALIDATE. The map
+  // takes a moved rule's place when its move goes out.
   always_ff @(posedge clk) begin
     if (issue && state_q == ST_MOVE) begin
       last_source_slot_q <= issue_op.src;
       last_dest_slot_q <= issue_op.dst;
       last_source_position_q <= list_position_q[LIST_IDX_W'(list_index_q)];
-      move_id_q <= list_owner_q[LIST_IDX_W'(list_index_q)];
-      move_class_q <= list_class_q[LIST_IDX_W'(list_index_q)];
-      move_position_q <= move_first ? first_dst_position_q : last_source_position_q;
-    end
-  end
-
-  // RESPONSES
-  always_ff @(posedge clk) begin
-    if (resp_fire && sent_check_q) begin
-      list_owner_q[sent_index_q] <= RULE_ID_W'(cmd_plo_resp.owner);
+      update_id_q <= list_owner_q[LIST_IDX_W'(list_index_q)];
+      update_class_q <= list_class_q[LIST_IDX_W'(list_index_q)];
+      update_position_q <= move_first ? first_dst_position_q : last_source_position_q;
     end
   end
 
@@ -673,15 +683,31 @@ module sol_plo
     if (!rst_n) begin
       update_valid_q <= 1'b0;
     end else begin
-      update_valid_q <= resp_fire && sent_move_q;
+      update_valid_q <= issue && state_q == ST_MOVE;
+    end
+  end
+
+  // RESPONSES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_answer_q <= '0;
+      failed_q <= 1'b0;
+    end else if (state_q == ST_SETUP) begin
+      check_answer_q <= '0;
+      failed_q <= 1'b0;
+    end else begin
+      if (resp_fire && resp_tag.check) begin
+        check_answer_q <= check_answer_q + 1'b1;
+      end
+      if (check_failed) begin
+        failed_q <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (resp_fire && sent_move_q) begin
-      update_id_q <= move_id_q;
-      update_class_q <= move_class_q;
-      update_position_q <= move_position_q;
+    if (resp_fire && resp_tag.check) begin
+      list_owner_q[LIST_IDX_W'(check_answer_q)] <= RULE_ID_W'(cmd_plo_resp.owner);
     end
   end
 
@@ -700,13 +726,13 @@ module sol_plo
       hit_q <= 1'b0;
     end else if (state_q == ST_SETUP) begin
       hit_q <= 1'b0;
-    end else if (resp_fire && sent_commit_q) begin
+    end else if (resp_fire && resp_tag.commit) begin
       hit_q <= cmd_plo_resp.hit && kind_q == KIND_QUERY;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (resp_fire && (sent_commit_q || check_failed)) begin
+    if ((resp_fire && resp_tag.commit) || check_failed) begin
       commit_seq_q <= cmd_plo_resp.stamp;
     end
   end
@@ -725,6 +751,8 @@ module sol_plo
   end
 
   // STATE
+  // A failed CHECK ends the command once every operation in flight is
+  // answered.
   always_comb begin
     state_next = state_q;
     case (state_q)
@@ -736,9 +764,9 @@ module sol_plo
         state_next = (kind_q == KIND_INSERT || kind_q == KIND_DELETE) ? ST_CHECK : ST_SINGLE;
       end
       ST_CHECK: begin
-        if (check_failed) begin
-          state_next = ST_FINISH;
-        end else if (port_free && checks_done) begin
+        if (failed_q || check_failed) begin
+          state_next = ST_DRAIN;
+        end else if (checks_clean) begin
           if (kind_q == KIND_DELETE) begin
             state_next = ST_COMMIT;
           end else begin
@@ -749,7 +777,7 @@ module sol_plo
       ST_COMMIT: if (issue) state_next = (move_total_q != '0) ? ST_MOVE : ST_DRAIN;
       ST_MOVE: if (issue && list_index_q == move_total_q - 1'b1) state_next = ST_FINAL;
       ST_FINAL, ST_SINGLE: if (issue) state_next = ST_DRAIN;
-      ST_DRAIN: if (resp_fire) state_next = ST_FINISH;
+      ST_DRAIN: if (drained) state_next = ST_FINISH;
       default: state_next = ST_IDLE;
     endcase
   end
@@ -764,7 +792,7 @@ module sol_plo
     end else begin
       state_q <= state_next;
       ready_q <= state_next == ST_IDLE;
-      update_q <= state_q == ST_DRAIN && resp_fire
+      update_q <= state_q == ST_DRAIN && drained && !failed_q
           && (kind_q == KIND_INSERT || kind_q == KIND_DELETE);
     end
   end

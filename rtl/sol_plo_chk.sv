@@ -34,15 +34,18 @@ module sol_plo_chk
   localparam int POOL_END = POOL_START + 1;
   localparam logic [MOVE_CNT_W-1:0] MAX_INSERT_MOVES = MOVE_CNT_W'(NUM_CLASSES / 2 - 1);
   localparam logic [MOVE_CNT_W-1:0] MAX_DELETE_MOVES = MOVE_CNT_W'(NUM_CLASSES / 2);
+  localparam int MAX_IN_FLIGHT = 8;
 
   logic out_of_reset_q;
   logic request_accept;
   logic op_accept;
   logic request_open_q;
-  logic op_open_q;
+  logic [3:0] ops_open_q;  // accepted and not yet answered
+  logic [3:0] checks_open_q;
+  logic op_held_q;  // the operation on the port was there and waiting a cycle ago
+  logic op_is_write;
   logic op_seen_q;
   logic check_failed_q;
-  logic sent_check_q;
   opcode_e request_opcode_q;
   table_e request_table_q;
   logic move_seen_q;
@@ -57,6 +60,7 @@ module sol_plo_chk
 
   assign request_accept = cmd_plo_req_valid && plo_cmd_req_ready;
   assign op_accept = plo_cmd_op_valid && cmd_plo_op_ready;
+  assign op_is_write = plo_cmd_op.op inside {SOP_WRITE, SOP_MOVE, SOP_INVALIDATE};
 
   // The assertions are disabled by this flop rather than by rst_n, so that
   // rst_n is never used as data next to its use as an asynchronous reset.
@@ -72,10 +76,11 @@ module sol_plo_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_open_q <= 1'b0;
-      op_open_q <= 1'b0;
+      ops_open_q <= '0;
+      checks_open_q <= '0;
+      op_held_q <= 1'b0;
       op_seen_q <= 1'b0;
       check_failed_q <= 1'b0;
-      sent_check_q <= 1'b0;
       move_seen_q <= 1'b0;
       request_opcode_q <= OP_ACL_INSERT;
       request_table_q <= TBL_A4;
@@ -92,19 +97,21 @@ module sol_plo_chk
       end else if (plo_cmd_done) begin
         request_open_q <= 1'b0;
       end
+      // Answers come in issue order and every CHECK goes before any write,
+      // so an answer while CHECKs are open is a CHECK's.
+      ops_open_q <= ops_open_q + 4'(op_accept) - 4'(cmd_plo_resp_valid);
+      checks_open_q <= checks_open_q + 4'(op_accept && plo_cmd_op.op == SOP_CHECK)
+          - 4'(cmd_plo_resp_valid && checks_open_q != '0);
+      op_held_q <= plo_cmd_op_valid && !cmd_plo_op_ready;
+      if (cmd_plo_resp_valid && checks_open_q != '0 && cmd_plo_resp.status == SOP_SHADOW_ERR) begin
+        check_failed_q <= 1'b1;
+      end
       if (op_accept) begin
-        op_open_q <= 1'b1;
         op_seen_q <= 1'b1;
-        sent_check_q <= plo_cmd_op.op == SOP_CHECK;
         if (plo_cmd_op.op == SOP_MOVE) begin
           move_seen_q <= 1'b1;
           last_move_src_q <= plo_cmd_op.src;
           last_move_dst_q <= plo_cmd_op.dst;
-        end
-      end else if (cmd_plo_resp_valid) begin
-        op_open_q <= 1'b0;
-        if (sent_check_q && cmd_plo_resp.status == SOP_SHADOW_ERR) begin
-          check_failed_q <= 1'b1;
         end
       end
     end
@@ -205,8 +212,11 @@ module sol_plo_chk
       ? MAX_INSERT_MOVES : MAX_DELETE_MOVES));
 
   // SLOT OPERATIONS
-  a_op_single :
-  assert property (plo_cmd_op_valid |-> !op_open_q && request_open_q);
+  a_op_in_request :
+  assert property (plo_cmd_op_valid |-> request_open_q);
+
+  a_ops_bound :
+  assert property (ops_open_q <= 4'(MAX_IN_FLIGHT));
 
   a_op_stable :
   assert property (plo_cmd_op_valid && !cmd_plo_op_ready |=> plo_cmd_op_valid && $stable(
@@ -214,10 +224,17 @@ module sol_plo_chk
   ));
 
   a_resp_expected :
-  assert property (cmd_plo_resp_valid |-> op_open_q);
+  assert property (cmd_plo_resp_valid |-> ops_open_q != '0);
 
+  // A CHECK already on the port when another one fails may still go.
   a_op_after_failure :
-  assert property (plo_cmd_op_valid |-> !check_failed_q);
+  assert property (plo_cmd_op_valid && !op_held_q |-> !check_failed_q);
+
+  a_write_after_checks :
+  assert property (op_accept && op_is_write |-> checks_open_q == '0 && !check_failed_q);
+
+  a_done_answered :
+  assert property (plo_cmd_done |-> ops_open_q == '0 && !plo_cmd_op_valid);
 
   a_op_known :
   assert property (plo_cmd_op_valid |-> !$isunknown(plo_cmd_op));

@@ -46,20 +46,20 @@ module sol_slot_writer
   localparam logic [QUAD_W-1:0] LAST_QUAD = QUAD_W'(NUM_QUADS - 1);
   localparam int COUNT_W = ROW_IDX_W + 1;
 
-  // Repair ports
+  // Repair ports and pacing
+  localparam int PACE_OPS = 8;  // engine operations between two repairs in a command
+  localparam int PACE_WINDOW = 8;  // cycles after an engine operation that count as a command
+  localparam int PACE_COUNT_W = $clog2(PACE_OPS + 1);
+  localparam int PACE_WINDOW_W = $clog2(PACE_WINDOW + 1);
   localparam int NUM_REPAIR = 3;
   localparam int REPAIR_ADRAM = 0;
   localparam int REPAIR_SCRUB_REFRESH = 1;
   localparam int REPAIR_SCRUB_FIX = 2;
 
-  typedef enum logic [2:0] {
-    PHASE_IDLE,
-    PHASE_READ,
-    PHASE_DATA,
-    PHASE_DECODE,
-    PHASE_COMMIT,
-    PHASE_QUERY
-  } phase_e;
+  typedef struct packed {
+    logic     engine;  // issued by the engine port, so it is answered
+    slot_op_t op;
+  } stage_op_t;
 
   function automatic logic [MAX_GROUP-1:0] group_mask(logic [1:0] width_log2);
     case (width_log2)
@@ -81,6 +81,11 @@ module sol_slot_writer
     return QUAD_W'({slot.bank, slot.row[ROW_IDX_W-1:LANE_W]});
   endfunction
 
+  function automatic logic [MAX_GROUP-1:0] lanes_of(logic [LANE_W-1:0] lane,
+                                                    logic [1:0] width_log2);
+    return group_mask(width_log2) << lane;
+  endfunction
+
   function automatic logic [2:0] ones(logic [MAX_GROUP-1:0] bits);
     logic [2:0] total;
     total = '0;
@@ -88,6 +93,31 @@ module sol_slot_writer
       total = total + 3'(bits[lane]);
     end
     return total;
+  endfunction
+
+  function automatic logic reads_shadow(slot_op_e op);
+    return op inside {SOP_MOVE, SOP_REFRESH, SOP_CHECK, SOP_AD_WRITE, SOP_SHADOW_FIX};
+  endfunction
+
+  function automatic logic writes_bank(slot_op_e op);
+    return op inside {SOP_WRITE, SOP_MOVE, SOP_INVALIDATE, SOP_REFRESH};
+  endfunction
+
+  function automatic slot_t shadow_source(slot_op_e op, slot_t dst, slot_t src);
+    return (op == SOP_AD_WRITE) ? dst : src;
+  endfunction
+
+  // Every operation but HIT_QUERY can write the shadow words of its
+  // destination group when it commits.
+  function automatic logic write_pending(logic valid, slot_op_e op, slot_t dst,
+                                         logic [1:0] width_log2, slot_t slot,
+                                         logic [MAX_GROUP-1:0] lanes);
+    return valid && op != SOP_HIT_QUERY && quad_of(dst) == quad_of(slot) &&
+        (lanes_of(dst.row[LANE_W-1:0], width_log2) & lanes) != '0;
+  endfunction
+
+  function automatic logic [NUM_REPAIR-1:0] first_port(logic [NUM_REPAIR-1:0] ports);
+    return ports & (~ports + 1'b1);
   endfunction
 
   // INITIALIZATION
@@ -118,45 +148,54 @@ module sol_slot_writer
   end
 
   // ARBITER
-  // Each repair port is served at most once between two engine
-  // operations, so a refresh never waits behind more than one of them.
-  phase_e phase_q;
-  slot_op_t op_q;
-  logic op_from_engine_q;
-  logic query_done;
+  // Outside a command the repair ports and the engine take turns, each port
+  // served at most once between two engine operations. While the engine
+  // streams operations, a repair waits for PACE_OPS engine operations since
+  // the last one and then goes first, so a long command is slowed by at most
+  // one repair in PACE_OPS operations.
   logic capture_ok;
   logic engine_grant;
   logic op_capture;
+  logic paced;
+  logic repair_due;
+  logic [PACE_WINDOW_W-1:0] pace_window_q;
+  logic [PACE_COUNT_W-1:0] pace_count_q;  // engine operations since the last repair
   logic [NUM_REPAIR-1:0] repair_valid;
   logic [NUM_REPAIR-1:0] repair_open;
+  logic [NUM_REPAIR-1:0] repair_pick;
   logic [NUM_REPAIR-1:0] repair_grant;
   logic [NUM_REPAIR-1:0] repair_served_q;
-  slot_t refresh_slot;
-  logic [1:0] refresh_width_log2;
-  slot_op_t repair_op;
-  slot_op_t engine_op;
+  logic read_valid_q;
+  logic read_advance;
+  logic query_wait_q;
+  logic query_done;
 
   assign repair_valid = {
     scrub_writer_fix_valid, scrub_writer_refresh_valid, adram_writer_refresh_valid
   };
   assign repair_open = repair_valid & ~repair_served_q;
-  assign capture_ok = writer_init_done && (phase_q == PHASE_IDLE ||
-      (phase_q == PHASE_COMMIT && op_q.op != SOP_HIT_QUERY) || query_done);
+  assign capture_ok = writer_init_done && (!query_wait_q || query_done) &&
+      (!read_valid_q || read_advance);
+  assign paced = pace_window_q != '0;
+  assign repair_due = pace_count_q == PACE_COUNT_W'(PACE_OPS);
 
+  // A due repair goes first even once the stream has paused, so it is never
+  // passed a ninth time. Paced repairs go round the ports.
   always_comb begin
-    repair_grant = '0;
+    repair_pick  = '0;
     engine_grant = 1'b0;
     if (capture_ok) begin
-      if (repair_open[REPAIR_ADRAM]) repair_grant[REPAIR_ADRAM] = 1'b1;
-      else if (repair_open[REPAIR_SCRUB_REFRESH]) repair_grant[REPAIR_SCRUB_REFRESH] = 1'b1;
-      else if (repair_open[REPAIR_SCRUB_FIX]) repair_grant[REPAIR_SCRUB_FIX] = 1'b1;
-      else if (cmd_writer_op_valid) engine_grant = 1'b1;
-      else if (repair_valid[REPAIR_ADRAM]) repair_grant[REPAIR_ADRAM] = 1'b1;
-      else if (repair_valid[REPAIR_SCRUB_REFRESH]) repair_grant[REPAIR_SCRUB_REFRESH] = 1'b1;
-      else if (repair_valid[REPAIR_SCRUB_FIX]) repair_grant[REPAIR_SCRUB_FIX] = 1'b1;
+      if (repair_valid != '0 && (repair_due || (!paced && repair_open != '0))) begin
+        repair_pick = (repair_open != '0) ? repair_open : repair_valid;
+      end else if (cmd_writer_op_valid) begin
+        engine_grant = 1'b1;
+      end else if (!paced) begin
+        repair_pick = repair_valid;
+      end
     end
   end
 
+  assign repair_grant = first_port(repair_pick);
   assign op_capture = engine_grant || (repair_grant != '0);
   assign writer_cmd_op_ready = engine_grant;
   assign writer_adram_refresh_ready = repair_grant[REPAIR_ADRAM];
@@ -166,16 +205,40 @@ module sol_slot_writer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       repair_served_q <= '0;
-    end else if (engine_grant) begin
+    end else if (engine_grant && !paced) begin
       repair_served_q <= '0;
+    end else if (repair_grant != '0) begin
+      repair_served_q <= ((paced && repair_open == '0) ? '0 : repair_served_q) | repair_grant;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pace_window_q <= '0;
+      pace_count_q  <= PACE_COUNT_W'(PACE_OPS);
     end else begin
-      repair_served_q <= repair_served_q | repair_grant;
+      if (engine_grant) begin
+        pace_window_q <= PACE_WINDOW_W'(PACE_WINDOW);
+      end else if (paced) begin
+        pace_window_q <= pace_window_q - 1'b1;
+      end
+      if (repair_grant != '0) begin
+        pace_count_q <= '0;
+      end else if (engine_grant && !repair_due) begin
+        pace_count_q <= pace_count_q + 1'b1;
+      end
     end
   end
 
   // OPERATION CAPTURE
   // A refresh covers the whole aligned group of its row, at the width of
-  // the bank's table.
+  // the bank's table, and a shadow fix covers the quad.
+  slot_t refresh_slot;
+  logic [1:0] refresh_width_log2;
+  slot_op_t repair_op;
+  slot_op_t engine_op;
+  stage_op_t capture_op;
+
   assign refresh_slot = repair_grant[REPAIR_ADRAM] ? adram_writer_refresh_slot :
                                                    scrub_writer_refresh_slot;
   assign refresh_width_log2 = table_width_log2(bankmap_writer_map[refresh_slot.bank].table_id);
@@ -183,9 +246,10 @@ module sol_slot_writer
   always_comb begin
     repair_op = '0;
     if (repair_grant[REPAIR_SCRUB_FIX]) begin
-      repair_op.op  = SOP_SHADOW_FIX;
-      repair_op.dst = scrub_writer_fix_slot;
-      repair_op.src = scrub_writer_fix_slot;
+      repair_op.op = SOP_SHADOW_FIX;
+      repair_op.dst = group_base(scrub_writer_fix_slot, 2'd2);
+      repair_op.src = group_base(scrub_writer_fix_slot, 2'd2);
+      repair_op.width_log2 = 2'd2;
     end else begin
       repair_op.op = SOP_REFRESH;
       repair_op.dst = group_base(refresh_slot, refresh_width_log2);
@@ -202,21 +266,96 @@ module sol_slot_writer
     if (cmd_writer_op.op == SOP_CHECK) engine_op.dst = engine_op.src;
   end
 
-  always_ff @(posedge clk) begin
-    if (op_capture) begin
-      op_q <= engine_grant ? engine_op : repair_op;
-    end
-  end
+  assign capture_op.engine = engine_grant;
+  assign capture_op.op = engine_grant ? engine_op : repair_op;
+
+  // PIPE
+  // Read (shadow RAM), data (RAM word), decode (SECDED) and commit. Only the
+  // read stage holds, so the shadow store's own registers keep step with
+  // the stages behind it. A HIT_QUERY is the last operation taken until its
+  // hit bit returns, so answers stay in order.
+  logic data_valid_q;
+  logic decode_valid_q;
+  logic commit_valid_q;
+  stage_op_t read_q;
+  stage_op_t data_q;
+  stage_op_t decode_q;
+  stage_op_t commit_q;
+  slot_t read_slot;
+  logic [MAX_GROUP-1:0] read_lanes;
+  logic read_uses_shadow;
+  logic data_pending;
+  logic decode_pending;
+  logic read_hold;
+  logic shadow_read_en;
+  logic do_shadow;
+
+  // A read waits while an older operation can still write its words, and
+  // while the commit stage holds the one-port shadow RAMs.
+  assign read_slot = shadow_source(read_q.op.op, read_q.op.dst, read_q.op.src);
+  assign read_lanes = lanes_of(read_slot.row[LANE_W-1:0], read_q.op.width_log2);
+  assign read_uses_shadow = reads_shadow(read_q.op.op);
+  assign data_pending = write_pending(
+      data_valid_q, data_q.op.op, data_q.op.dst, data_q.op.width_log2, read_slot, read_lanes
+  );
+  assign decode_pending = write_pending(
+      decode_valid_q, decode_q.op.op, decode_q.op.dst, decode_q.op.width_log2, read_slot, read_lanes
+  );
+  assign read_hold = read_uses_shadow && (do_shadow || data_pending || decode_pending);
+  assign read_advance = read_valid_q && !read_hold;
+  assign shadow_read_en = read_advance && read_uses_shadow;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_from_engine_q <= 1'b0;
-    end else if (op_capture) begin
-      op_from_engine_q <= engine_grant;
+      read_valid_q   <= 1'b0;
+      data_valid_q   <= 1'b0;
+      decode_valid_q <= 1'b0;
+      commit_valid_q <= 1'b0;
+      query_wait_q   <= 1'b0;
+    end else begin
+      if (op_capture) begin
+        read_valid_q <= 1'b1;
+      end else if (read_advance) begin
+        read_valid_q <= 1'b0;
+      end
+      data_valid_q   <= read_advance;
+      decode_valid_q <= data_valid_q;
+      commit_valid_q <= decode_valid_q;
+      if (engine_grant && cmd_writer_op.op == SOP_HIT_QUERY) begin
+        query_wait_q <= 1'b1;
+      end else if (query_done) begin
+        query_wait_q <= 1'b0;
+      end
     end
   end
 
-  // PHASES
+  always_ff @(posedge clk) begin
+    if (op_capture) begin
+      read_q <= capture_op;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_advance) begin
+      data_q <= read_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_valid_q) begin
+      decode_q <= data_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decode_valid_q) begin
+      commit_q <= decode_q;
+    end
+  end
+
+  // COMMIT STAGE
+  slot_op_t commit_op;
+  logic commit;
   logic op_is_write;
   logic op_is_move;
   logic op_is_invalidate;
@@ -226,48 +365,26 @@ module sol_slot_writer
   logic op_is_query;
   logic op_is_fix;
   logic op_reads_shadow;
-  logic op_writes_bank;
-
-  assign op_is_write = op_q.op == SOP_WRITE;
-  assign op_is_move = op_q.op == SOP_MOVE;
-  assign op_is_invalidate = op_q.op == SOP_INVALIDATE;
-  assign op_is_ad_write = op_q.op == SOP_AD_WRITE;
-  assign op_is_refresh = op_q.op == SOP_REFRESH;
-  assign op_is_check = op_q.op == SOP_CHECK;
-  assign op_is_query = op_q.op == SOP_HIT_QUERY;
-  assign op_is_fix = op_q.op == SOP_SHADOW_FIX;
-  assign op_reads_shadow = op_is_move || op_is_refresh || op_is_check || op_is_ad_write || op_is_fix;
-  assign op_writes_bank = op_is_write || op_is_move || op_is_invalidate || op_is_refresh;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase_q <= PHASE_IDLE;
-    end else if (op_capture) begin
-      phase_q <= PHASE_READ;
-    end else begin
-      case (phase_q)
-        PHASE_READ:   phase_q <= PHASE_DATA;
-        PHASE_DATA:   phase_q <= op_reads_shadow ? PHASE_DECODE : PHASE_COMMIT;
-        PHASE_DECODE: phase_q <= PHASE_COMMIT;
-        PHASE_COMMIT: phase_q <= op_is_query ? PHASE_QUERY : PHASE_IDLE;
-        PHASE_QUERY:  phase_q <= query_done ? PHASE_IDLE : PHASE_QUERY;
-        default:      phase_q <= PHASE_IDLE;
-      endcase
-    end
-  end
-
-  // SHADOW READ
-  slot_t read_slot;
+  slot_t commit_source;
   slot_t error_slot;
-  logic shadow_read_en;
   shadow_row_t [MAX_GROUP-1:0] shadow_rows;
   logic [MAX_GROUP-1:0] shadow_single;
   logic [MAX_GROUP-1:0] shadow_double;
   logic read_failed;
   logic [LANE_W-1:0] first_failed_row;
 
-  assign read_slot = op_is_ad_write ? op_q.dst : op_q.src;
-  assign shadow_read_en = phase_q == PHASE_READ && op_reads_shadow;
+  assign commit_op = commit_q.op;
+  assign commit = commit_valid_q;
+  assign op_is_write = commit_op.op == SOP_WRITE;
+  assign op_is_move = commit_op.op == SOP_MOVE;
+  assign op_is_invalidate = commit_op.op == SOP_INVALIDATE;
+  assign op_is_ad_write = commit_op.op == SOP_AD_WRITE;
+  assign op_is_refresh = commit_op.op == SOP_REFRESH;
+  assign op_is_check = commit_op.op == SOP_CHECK;
+  assign op_is_query = commit_op.op == SOP_HIT_QUERY;
+  assign op_is_fix = commit_op.op == SOP_SHADOW_FIX;
+  assign op_reads_shadow = reads_shadow(commit_op.op);
+  assign commit_source = shadow_source(commit_op.op, commit_op.dst, commit_op.src);
   assign read_failed = shadow_double != '0;
 
   always_comb begin
@@ -275,42 +392,26 @@ module sol_slot_writer
     for (int row = MAX_GROUP - 1; row >= 0; row--) begin
       if (shadow_double[row]) first_failed_row = LANE_W'(row);
     end
-    error_slot = read_slot;
-    error_slot.row[LANE_W-1:0] = read_slot.row[LANE_W-1:0] | first_failed_row;
+    error_slot = commit_source;
+    error_slot.row[LANE_W-1:0] = commit_source.row[LANE_W-1:0] | first_failed_row;
   end
 
   // VALID MIRROR
   // The valid bits of every quad are kept beside the shadow store, so the
-  // valid counts need no second shadow read of the destination.
+  // valid counts need no second shadow read of the destination. The decode
+  // stage reads its quad, and the RAM hands it the word that the commit
+  // stage writes in the same cycle.
   logic mirror_read_en;
   logic mirror_write_en;
-  logic mirror_data_en_q;
-  logic [MAX_GROUP-1:0] mirror_rdata;
-  logic [MAX_GROUP-1:0] mirror_valid_q;
+  logic [MAX_GROUP-1:0] mirror_valid;  // destination quad before the commit
   logic [MAX_GROUP-1:0] mirror_wdata;
   logic [MAX_GROUP-1:0] merged_valid;
   logic [MAX_GROUP-1:0] dst_lanes;
 
-  assign mirror_read_en = phase_q == PHASE_READ && op_writes_bank;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mirror_data_en_q <= 1'b0;
-    end else begin
-      mirror_data_en_q <= mirror_read_en;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mirror_data_en_q) begin
-      mirror_valid_q <= mirror_rdata;
-    end
-  end
+  assign mirror_read_en = decode_valid_q && writes_bank(decode_q.op.op);
 
   // COMMIT
-  logic commit;
   logic do_bank;
-  logic do_shadow;
   logic do_ad;
   logic do_hit;
   logic do_error;
@@ -324,17 +425,16 @@ module sol_slot_writer
   ad_write_t ad_next;
   hit_op_t hit_next;
 
-  assign commit = phase_q == PHASE_COMMIT;
-  assign dst_base = op_q.dst;
-  assign op_group = group_mask(op_q.width_log2);
+  assign dst_base = commit_op.dst;
+  assign op_group = group_mask(commit_op.width_log2);
 
   assign do_bank = commit && (op_is_write || op_is_invalidate ||
       ((op_is_move || op_is_refresh) && !read_failed));
   // A CHECK that corrects its source writes it back in its own commit.
   // Otherwise a second upset before the move would make the word
   // uncorrectable after the command has passed its checks.
-  assign do_write_back = commit && !read_failed &&
-      ((op_is_fix && shadow_single[0]) || (op_is_check && shadow_single != '0));
+  assign do_write_back = commit && !read_failed && (op_is_fix || op_is_check) &&
+      shadow_single != '0;
   assign do_shadow = do_write_back || (commit && (op_is_write || op_is_invalidate ||
       ((op_is_move || op_is_refresh || op_is_ad_write) && !read_failed)));
   assign do_ad = commit && (op_is_write ||
@@ -345,19 +445,33 @@ module sol_slot_writer
   assign do_fixed = do_write_back || (commit && !read_failed && op_is_refresh &&
       shadow_single != '0);
 
+  // The row selects are decoded a stage early, so that their wide fan-out
+  // starts at flops on the way to the shadow encoders.
+  logic rows_from_op_q;
+  logic rows_clear_q;
+  logic ad_from_op_q;
+
+  always_ff @(posedge clk) begin
+    if (decode_valid_q) begin
+      rows_from_op_q <= decode_q.op.op == SOP_WRITE;
+      rows_clear_q   <= decode_q.op.op == SOP_INVALIDATE;
+      ad_from_op_q   <= decode_q.op.op == SOP_AD_WRITE;
+    end
+  end
+
   always_comb begin
     for (int row = 0; row < MAX_GROUP; row++) begin
-      if (op_is_write) begin
-        write_rows[row].owner = op_q.owner;
-        write_rows[row].ad = op_q.ad;
-        write_rows[row].valid = op_q.valid[row];
-        write_rows[row].x = op_q.x[row];
-        write_rows[row].y = op_q.y[row];
-      end else if (op_is_invalidate) begin
+      if (rows_from_op_q) begin
+        write_rows[row].owner = commit_op.owner;
+        write_rows[row].ad = commit_op.ad;
+        write_rows[row].valid = commit_op.valid[row];
+        write_rows[row].x = commit_op.x[row];
+        write_rows[row].y = commit_op.y[row];
+      end else if (rows_clear_q) begin
         write_rows[row] = '0;
       end else begin
         write_rows[row] = shadow_rows[row];
-        if (op_is_ad_write) write_rows[row].ad = op_q.ad;
+        if (ad_from_op_q) write_rows[row].ad = commit_op.ad;
       end
     end
   end
@@ -366,7 +480,7 @@ module sol_slot_writer
     bank_next = '0;
     bank_next.en = 1'b1;
     bank_next.slot = dst_base;
-    bank_next.width_log2 = op_q.width_log2;
+    bank_next.width_log2 = commit_op.width_log2;
     for (int row = 0; row < MAX_GROUP; row++) begin
       if (op_group[row]) begin
         bank_next.valid[row] = write_rows[row].valid;
@@ -387,7 +501,7 @@ module sol_slot_writer
   always_comb begin
     ad_next.en = do_ad;
     ad_next.slot = dst_base;
-    ad_next.data = (op_is_write || op_is_ad_write) ? op_q.ad : shadow_rows[0].ad;
+    ad_next.data = (op_is_write || op_is_ad_write) ? commit_op.ad : shadow_rows[0].ad;
     ad_next.inject_flips = csr_writer_inject_ad;
   end
 
@@ -396,15 +510,15 @@ module sol_slot_writer
     if (do_hit) begin
       if (op_is_query) begin
         hit_next.op = HIT_QUERY;
-        hit_next.clear = op_q.hit_clear;
-        hit_next.dst = op_q.dst;
-      end else if (op_q.retire_moved) begin
+        hit_next.clear = commit_op.hit_clear;
+        hit_next.dst = commit_op.dst;
+      end else if (commit_op.retire_moved) begin
         hit_next.op  = HIT_MERGE;
-        hit_next.dst = op_q.moved_to;
-        hit_next.src = op_q.dst;
+        hit_next.dst = commit_op.moved_to;
+        hit_next.src = commit_op.dst;
       end else begin
         hit_next.op  = HIT_CLEAR;
-        hit_next.dst = op_q.dst;
+        hit_next.dst = commit_op.dst;
       end
     end
   end
@@ -415,10 +529,10 @@ module sol_slot_writer
   assign writer_csr_inject_used[2] = do_bank && csr_writer_inject_parity;
 
   // Quad valid bits after the write, in lane order
-  assign dst_lanes = op_group << dst_base.row[LANE_W-1:0];
+  assign dst_lanes = lanes_of(dst_base.row[LANE_W-1:0], commit_op.width_log2);
 
   always_comb begin
-    merged_valid = mirror_valid_q;
+    merged_valid = mirror_valid;
     for (int lane = 0; lane < MAX_GROUP; lane++) begin
       if (dst_lanes[lane]) begin
         merged_valid[lane] = write_rows[LANE_W'(lane)-dst_base.row[LANE_W-1:0]].valid;
@@ -432,10 +546,10 @@ module sol_slot_writer
       .rst_n                         (rst_n),
       .writer_shadow_read_en         (shadow_read_en),
       .writer_shadow_read_slot       (read_slot),
-      .writer_shadow_read_width_log2 (op_q.width_log2),
+      .writer_shadow_read_width_log2 (read_q.op.width_log2),
       .writer_shadow_write_en        (init_active_q || do_shadow),
       .writer_shadow_write_slot      (init_active_q ? init_slot : dst_base),
-      .writer_shadow_write_width_log2(init_active_q ? 2'd2 : op_q.width_log2),
+      .writer_shadow_write_width_log2(init_active_q ? 2'd2 : commit_op.width_log2),
       .writer_shadow_write_rows      (init_active_q ? '0 : write_rows),
       .writer_shadow_write_flips     (init_active_q ? 2'd0 : csr_writer_inject_shadow),
       .shadow_writer_rows_q          (shadow_rows),
@@ -446,16 +560,17 @@ module sol_slot_writer
   assign mirror_write_en = init_active_q || do_bank;
   assign mirror_wdata = init_active_q ? '0 : merged_valid;
 
-  sol_ram_1p #(
+  sol_ram_1r1w #(
       .DEPTH(NUM_QUADS),
       .WIDTH(MAX_GROUP)
   ) u_mirror (
-      .clk  (clk),
-      .en   (mirror_write_en || mirror_read_en),
-      .we   (mirror_write_en),
-      .addr (init_active_q ? init_quad_q : quad_of(dst_base)),
-      .wdata(mirror_wdata),
-      .rdata(mirror_rdata)
+      .clk    (clk),
+      .rd_en  (mirror_read_en),
+      .rd_addr(quad_of(decode_q.op.dst)),
+      .rd_data(mirror_valid),
+      .wr_en  (mirror_write_en),
+      .wr_addr(init_active_q ? init_quad_q : quad_of(dst_base)),
+      .wr_data(mirror_wdata)
   );
 
   // BANK WRITE
@@ -505,74 +620,84 @@ module sol_slot_writer
     end
   end
 
-  assign query_done = phase_q == PHASE_QUERY && writer_csr_hit_op.op == HIT_QUERY;
+  assign query_done = query_wait_q && writer_csr_hit_op.op == HIT_QUERY;
 
   // SEARCH COUNT AND STAMP
   // The stamp counts the searches up to and including the cycle of the
-  // bank write, because a search in that cycle still sees the old rows.
+  // bank write, because a search in that cycle still sees the old rows. The
+  // count one above is kept in a register, so the stamp of that cycle is a
+  // select rather than an add.
+  seq_t search_seq_plus_q;
   seq_t search_seq_next;
-  logic effect_q;
-  logic effect_respond_q;
-  slot_status_e effect_status_q;
-  slot_t effect_err_slot_q;
-  owner_t effect_owner_q;
+  logic effect_query_q;
   seq_t query_stamp_q;
 
-  assign search_seq_next = writer_cmd_search_seq + seq_t'(keybld_writer_search_valid_q5);
+  assign search_seq_next = keybld_writer_search_valid_q5 ? search_seq_plus_q :
+                                                          writer_cmd_search_seq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       writer_cmd_search_seq <= '0;
+      search_seq_plus_q <= seq_t'(1);
     end else if (keybld_writer_search_valid_q5) begin
-      writer_cmd_search_seq <= search_seq_next;
+      writer_cmd_search_seq <= search_seq_plus_q;
+      search_seq_plus_q <= search_seq_plus_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      effect_q <= 1'b0;
-      effect_respond_q <= 1'b0;
+      effect_query_q <= 1'b0;
     end else begin
-      effect_q <= commit;
-      effect_respond_q <= commit && op_from_engine_q && !op_is_query;
+      effect_query_q <= commit && op_is_query;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (commit) begin
-      effect_status_q   <= (op_reads_shadow && read_failed) ? SOP_SHADOW_ERR : SOP_OK;
-      effect_err_slot_q <= (op_reads_shadow && read_failed) ? error_slot : '0;
-      effect_owner_q    <= (op_is_check && !read_failed) ? shadow_rows[0].owner : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (effect_q) begin
+    if (effect_query_q) begin
       query_stamp_q <= search_seq_next;
     end
   end
 
   // RESPONSE
+  // An operation answers in the cycle of its bank write, and a HIT_QUERY
+  // once its hit bit has come back.
+  logic resp_query_q;
+  slot_status_e resp_status_q;
+  logic resp_hit_q;
+  slot_t resp_err_slot_q;
+  owner_t resp_owner_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       writer_cmd_resp_valid <= 1'b0;
-      writer_cmd_resp <= '0;
+      resp_query_q <= 1'b0;
     end else begin
-      writer_cmd_resp_valid <= effect_respond_q || (query_done && op_from_engine_q);
-      if (effect_respond_q) begin
-        writer_cmd_resp.status <= effect_status_q;
-        writer_cmd_resp.stamp <= search_seq_next;
-        writer_cmd_resp.hit <= 1'b0;
-        writer_cmd_resp.err_slot <= effect_err_slot_q;
-        writer_cmd_resp.owner <= effect_owner_q;
-      end else if (query_done) begin
-        writer_cmd_resp.status <= SOP_OK;
-        writer_cmd_resp.stamp <= query_stamp_q;
-        writer_cmd_resp.hit <= csr_writer_hit_bit;
-        writer_cmd_resp.err_slot <= '0;
-        writer_cmd_resp.owner <= '0;
-      end
+      writer_cmd_resp_valid <= (commit && commit_q.engine && !op_is_query) || query_done;
+      resp_query_q <= query_done;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (query_done) begin
+      resp_status_q   <= SOP_OK;
+      resp_hit_q      <= csr_writer_hit_bit;
+      resp_err_slot_q <= '0;
+      resp_owner_q    <= '0;
+    end else if (commit) begin
+      resp_status_q   <= (op_reads_shadow && read_failed) ? SOP_SHADOW_ERR : SOP_OK;
+      resp_hit_q      <= 1'b0;
+      resp_err_slot_q <= (op_reads_shadow && read_failed) ? error_slot : '0;
+      resp_owner_q    <= (op_is_check && !read_failed) ? shadow_rows[0].owner : '0;
+    end
+  end
+
+  always_comb begin
+    writer_cmd_resp.status = resp_status_q;
+    writer_cmd_resp.stamp = resp_query_q ? query_stamp_q : search_seq_next;
+    writer_cmd_resp.hit = resp_hit_q;
+    writer_cmd_resp.err_slot = resp_err_slot_q;
+    writer_cmd_resp.owner = resp_owner_q;
   end
 
   // SHADOW ERROR REPORTS
@@ -607,7 +732,7 @@ module sol_slot_writer
   always_ff @(posedge clk) begin
     if (do_bank) begin
       count_bank_q <= dst_base.bank;
-      count_old_q  <= mirror_valid_q;
+      count_old_q  <= mirror_valid;
       count_new_q  <= merged_valid;
     end
   end

@@ -1,5 +1,5 @@
 import random
-from collections import Counter
+from collections import Counter, deque
 from dataclasses import dataclass, field
 
 import cocotb
@@ -10,6 +10,7 @@ import plo_model as pm
 
 CLOCK_NS = 2.5
 COMMAND_TIMEOUT_NS = 20_000
+MAX_IN_FLIGHT = 8  # operations the engine may have issued and not had answered
 
 
 @dataclass
@@ -32,10 +33,12 @@ class Record:
     checked: set = field(default_factory=set)
     writes: int = 0
     failed_check: int = None
+    failed_stamp: int = None
+    failure_seen: int = None  # cycle in which the failing answer reached the engine
+    checks_answered: int = 0
     last_move: tuple = None  # source, destination, rule id
     commit_index: int = None
     commit_cycle: int = None
-    last_stamp: int = None
     commit_stamp: int = None
     reported_hit: int = 0
     result: dict = None
@@ -78,6 +81,7 @@ class PloBench:
         self.worst = {}
         self.worst_done = {}
         self.stats = Counter()
+        self.most_in_flight = 0
         self.loop = None
 
     # SET-UP
@@ -252,9 +256,9 @@ class PloBench:
             assert result["status"] == pm.ST_SHADOW_ERROR, f"{where}: status {result}"
             assert result["detail"] == (bank << 8) | row, f"{where}: detail {result['detail']:#x}"
             assert record.writes == 0
-            assert stamped == 1 and result["commit_seq"] == record.last_stamp, \
+            assert stamped == 1 and result["commit_seq"] == record.failed_stamp, \
                 f"{where}: commit_seq {result['commit_seq']} after a failed check at " \
-                f"{record.last_stamp}"
+                f"{record.failed_stamp}"
             assert result["moves"] == 0 and result["hit"] == 0
             self.stats["shadow_error"] += 1
             return
@@ -308,8 +312,10 @@ class PloBench:
     async def run(self):
         dut = self.dut
         rng = self.rng
-        resp_at = None
-        resp_word = 0
+        pending = deque()  # answers in issue order: cycle, word, kind, failed
+        last_answer = 0
+        op_since = None  # cycle the operation on the port first appeared
+        held = False
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
@@ -327,33 +333,45 @@ class PloBench:
                     self.request_state = "accepted"
 
                 # Response
-                if resp_at == self.cycle:
-                    dut.cmd_plo_resp.value = resp_word
+                if pending and pending[0][0] == self.cycle:
+                    _, word, kind, failed = pending.popleft()
+                    dut.cmd_plo_resp.value = word
                     dut.cmd_plo_resp_valid.value = 1
-                    resp_at = None
+                    if kind == pm.SOP_CHECK:
+                        self.record.checks_answered += 1
+                        if failed and self.record.failure_seen is None:
+                            self.record.failure_seen = self.cycle
                 else:
                     dut.cmd_plo_resp_valid.value = 0
 
                 # Operation
+                valid = int(dut.plo_cmd_op_valid.value)
+                if valid and not held:
+                    op_since = self.cycle
                 ready = int(rng.random() < self.ready_rate)
                 dut.cmd_plo_op_ready.value = ready
-                if ready and int(dut.plo_cmd_op_valid.value):
-                    assert resp_at is None, "operation issued before the last response"
+                held = bool(valid and not ready)
+                if ready and valid:
+                    assert len(pending) < MAX_IN_FLIGHT, f"{len(pending) + 1} operations in flight"
+                    self.most_in_flight = max(self.most_in_flight, len(pending) + 1)
                     op = self.layout.unpack(self.layout.op_fields, int(dut.plo_cmd_op.value))
-                    response = self.apply_op(op)
-                    resp_at = self.cycle + rng.randint(*self.resp_delay)
-                    self.record.last_stamp = response["stamp"]
+                    response = self.apply_op(op, op_since)
+                    last_answer = max(self.cycle + rng.randint(*self.resp_delay), last_answer + 1)
                     if self.record.commit_cycle is None and self.record.commit_index is not None:
-                        self.record.commit_cycle = resp_at
+                        self.record.commit_cycle = last_answer
                         self.record.commit_stamp = response["stamp"]
-                    resp_word = self.layout.pack(self.layout.resp_fields, response)
+                    failed = response["status"] == pm.SOP_SHADOW_ERR
+                    if failed and self.record.failed_stamp is None:
+                        self.record.failed_stamp = response["stamp"]
+                    pending.append((last_answer, self.layout.pack(self.layout.resp_fields, response),
+                                    op["op"], failed))
 
                 # Completion
                 if int(dut.plo_cmd_done.value):
                     assert self.record is not None and self.record.accept_cycle is not None, \
                         "done with no request"
                     assert self.record.result is None, "second done for one request"
-                    assert resp_at is None, "done with an operation outstanding"
+                    assert not pending, f"done with {len(pending)} operations unanswered"
                     self.finish(int(dut.plo_cmd_result.value),
                                 int(dut.plo_cmd_result_stamped.value))
                     self.check_used()
@@ -381,7 +399,7 @@ class PloBench:
             self.array[slot] = entry
             self.where.setdefault(entry.owner, set()).add(slot)
 
-    def apply_op(self, op):
+    def apply_op(self, op, op_since):
         record = self.record
         assert record is not None and record.accept_cycle is not None, "operation with no request"
         command = record.command
@@ -394,7 +412,17 @@ class PloBench:
         assert name is not None, f"{where}: unexpected code {kind}"
         where += f" ({name})"
         assert record.outcome.status == pm.ST_OK, f"{where}: the command should issue nothing"
-        assert record.failed_check is None, f"{where}: issued after a failed CHECK"
+        # A CHECK already on the port when another fails may still go, but
+        # nothing new may follow the failure and no write may follow a CHECK
+        # whose answer is still out.
+        if record.failure_seen is not None:
+            assert op_since <= record.failure_seen, \
+                f"{where}: issued in cycle {op_since}, after the failed CHECK in {record.failure_seen}"
+        if kind != pm.SOP_CHECK:
+            assert record.failed_check is None, f"{where}: write after a failed CHECK"
+            checks = record.ops.count(pm.SOP_CHECK)
+            assert record.checks_answered == checks, \
+                f"{where}: write with {checks - record.checks_answered} CHECKs unanswered"
         assert op["width_log2"] == pm.WIDTH_LOG2[table], f"{where}: width {op['width_log2']}"
 
         def position(slot, what):
@@ -414,7 +442,8 @@ class PloBench:
             record.checked.add(src)
             if src in self.poisoned:
                 response.update(status=pm.SOP_SHADOW_ERR, err_slot=src)
-                record.failed_check = src
+                if record.failed_check is None:
+                    record.failed_check = src
             else:
                 response["owner"] = entry.owner
             return response

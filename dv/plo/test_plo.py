@@ -196,7 +196,7 @@ async def test_shadow_error(dut):
     bank, row = bench.layout.slot_parts(slot)
     record = await bench.execute(bench.insert(A4, 0))
     expect(record, pm.ST_SHADOW_ERROR, (bank << 8) | row)
-    assert record.ops == [pm.SOP_CHECK] * 3, f"operations {record.ops}"
+    assert len(record.ops) >= 3 and set(record.ops) == {pm.SOP_CHECK}, f"operations {record.ops}"
     assert bench.model.live_count(A4) == 8
 
     # Delete ripple through the same source
@@ -213,7 +213,7 @@ async def test_shadow_error(dut):
     record = await bench.execute(bench.insert(A4, 63))
     bank, row = bench.layout.slot_parts(lower_slot)
     expect(record, pm.ST_SHADOW_ERROR, (bank << 8) | row)
-    assert record.ops == [pm.SOP_CHECK]
+    assert set(record.ops) == {pm.SOP_CHECK}, f"operations {record.ops}"
 
     # A replace checks nothing
     rule = bench.model.rules[victim]
@@ -284,7 +284,7 @@ async def test_two_tables(dut):
 
     for _ in range(40):
         table = bench.rng.choice([A4, A6])
-        rules = list(bench.model.table_rules(table))
+        rules = [rule for rule in bench.model.table_rules(table) if rule != shared]
         if rules and bench.rng.random() < 0.3:
             await bench.execute(bench.delete(table, bench.rng.choice(rules)))
         else:
@@ -344,6 +344,8 @@ async def test_worst_case_latency(dut):
         assert cycles <= LATENCY_TARGET, f"{kind} took {cycles} cycles"
     for kind, cycles in sorted(bench.worst_done.items()):
         dut._log.info("worst %s: %d cycles from request to done", kind, cycles)
+    dut._log.info("at most %d operations in flight", bench.most_in_flight)
+    assert bench.most_in_flight >= OP_CYCLES, "operations were not issued back to back"
 
 
 @cocotb.test()

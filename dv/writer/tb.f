@@ -1,5 +1,6 @@
 ../../rtl/sol_pkg.sv
 ../../rtl/sol_ram_1p.sv
+../../rtl/sol_ram_1r1w.sv
 ../../rtl/sol_secded_enc.sv
 ../../rtl/sol_secded_dec.sv
 ../../rtl/sol_shadow.sv

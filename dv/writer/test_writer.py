@@ -1,5 +1,5 @@
 import cocotb
-from writer_bench import WriterBench
+from writer_bench import PACE_OPS, PACE_WINDOW, PORTS, WriterBench
 from writer_model import (
     INJECT_BITS,
     MAX_GROUP,
@@ -8,14 +8,18 @@ from writer_model import (
     SOP_HIT_QUERY,
     SOP_INVALIDATE,
     SOP_MOVE,
+    OP_NAMES,
     SOP_OK,
+    SOP_REFRESH,
     SOP_SHADOW_ERR,
+    SOP_SHADOW_FIX,
     SOP_WRITE,
     Inject,
     Op,
 )
 
 RANDOM_OPS = 1000
+ISOLATED = 8  # engine gap after which the last operation has committed
 
 
 def at(cfg, bank, row):
@@ -254,12 +258,64 @@ async def shadow_fix_racing_move(dut):
     assert fixes > 0
 
 
+@cocotb.test()
+async def shadow_fix_whole_quad(dut):
+    """A shadow fix corrects every word of its quad, and an uncorrectable word stops the write-back."""
+    bench = WriterBench(dut, seed=21)
+    cfg = bench.cfg
+    rng = bench.rng
+    set_tables(bench, [0] * cfg.num_banks)
+    first = at(cfg, 8, 56)
+    second = at(cfg, 8, 60)
+    bench.send(*[entry(bench, first + row, 0) for row in range(MAX_GROUP)],
+               *[entry(bench, second + row, 0) for row in range(MAX_GROUP)])
+    await bench.start()
+    await bench.drain()
+
+    # Upsets of one word land in separate cycles, so each sees the last.
+    async def flip(slot, count=1):
+        for bit in rng.sample(range(INJECT_BITS, cfg.shadow_code_w), count):
+            bench.upset(slot, bit)
+            await bench.run(1)
+
+    # One flip in three words, fixed by one request
+    for row in (1, 2, 3):
+        await flip(first + row)
+    await bench.run(2)
+    bench.request("scrub_fix", first)
+    await bench.drain()
+    assert len(bench.shadow_fixes) == 1, f"{len(bench.shadow_fixes)} fixed pulses for one quad"
+
+    # Each word takes one more flip and still checks clean
+    for row in (1, 2, 3):
+        await flip(first + row)
+    await bench.run(2)
+    bench.send(*[Op(SOP_CHECK, src=first + row) for row in range(MAX_GROUP)])
+    await bench.drain()
+    assert [event.value["status"] for event in bench.responses[-MAX_GROUP:]] == [SOP_OK] * MAX_GROUP
+
+    # A correctable and an uncorrectable word in one quad: nothing is written
+    await flip(second)
+    await flip(second + 2, 2)
+    await bench.run(2)
+    before = [bench.shadow_code(second + row) for row in range(MAX_GROUP)]
+    fixes = len(bench.shadow_fixes)
+    bench.request("scrub_fix", second + 3)
+    await bench.drain()
+    assert [bench.shadow_code(second + row) for row in range(MAX_GROUP)] == before, \
+        "a fix with an uncorrectable word wrote the shadow store"
+    assert len(bench.shadow_fixes) == fixes
+    assert bench.shadow_errors[-1].value["slot"] == second + 2
+    bench.check()
+
+
 # ERROR INJECTION
 @cocotb.test()
 async def injected_shadow_errors(dut):
     """Single and double flips on a move source, a check, a refresh and an AD write."""
     bench = WriterBench(dut, seed=16)
     cfg = bench.cfg
+    bench.engine_gap = ISOLATED  # each planned injection meets its own operation
     set_tables(bench, [2] * cfg.num_banks)
     single = at(cfg, 9, 20)
     double = at(cfg, 9, 24)
@@ -317,6 +373,7 @@ async def check_writes_back_corrected_source(dut):
     """A CHECK writes back a corrected source, so a second upset before the MOVE is still correctable."""
     bench = WriterBench(dut, seed=20)
     cfg = bench.cfg
+    bench.engine_gap = ISOLATED
     rng = bench.rng
     checked = at(cfg, 12, 40)
     unchecked = at(cfg, 12, 44)
@@ -372,10 +429,221 @@ async def check_writes_back_corrected_source(dut):
     bench.check()
 
 
+# PIPELINE
+SHADOW_WRITERS = [SOP_WRITE, SOP_MOVE, SOP_INVALIDATE, SOP_AD_WRITE, SOP_REFRESH, SOP_CHECK, SOP_SHADOW_FIX]
+SHADOW_READERS = [SOP_MOVE, SOP_AD_WRITE, SOP_REFRESH, SOP_CHECK, SOP_SHADOW_FIX]
+
+
+def shadow_reads(cfg, op):
+    """Flat rows whose shadow words an operation reads."""
+    if op.kind == SOP_SHADOW_FIX:
+        base, width = cfg.base(op.dst, 2), 2
+    elif op.kind in (SOP_MOVE, SOP_CHECK):
+        base, width = cfg.base(op.src, op.width_log2), op.width_log2
+    elif op.kind in (SOP_AD_WRITE, SOP_REFRESH):
+        base, width = cfg.base(op.dst, op.width_log2), op.width_log2
+    else:
+        return set()
+    return {cfg.flat(base) + row for row in range(1 << width)}
+
+
+def hazards_met(bench):
+    """Kinds of every older write and younger read of the same shadow word
+    in which the read was taken before the write had committed."""
+    cfg = bench.cfg
+    pairs = set()
+    for index, (_, op, commit, effects) in enumerate(bench.timeline):
+        if effects.stored is None or commit is None:
+            continue
+        base, width = effects.stored
+        written = {cfg.flat(base) + row for row in range(1 << width)}
+        for later, later_op, _, _ in bench.timeline[index + 1:]:
+            if later.cycle >= commit:
+                break
+            if shadow_reads(cfg, later_op) & written:
+                pairs.add((op.kind, later_op.kind))
+    return pairs
+
+
+def chain(bench, sources, first_dst, width_log2):
+    """The moves of an insert ripple and its commit, as the ACL engine issues them."""
+    ops = []
+    dst = first_dst
+    moved_to = None
+    for src in sources:
+        ops.append(move(src, dst, width_log2, retire_to=moved_to))
+        moved_to = dst
+        dst = src
+    ops.append(entry(bench, dst, width_log2, retire_to=moved_to))
+    return ops
+
+
+@cocotb.test()
+async def checks_back_to_back(dut):
+    """CHECKs of distinct sources are taken in consecutive cycles and answered in order."""
+    bench = WriterBench(dut, seed=22)
+    cfg = bench.cfg
+    rng = bench.rng
+    set_tables(bench, [2] * cfg.num_banks)
+    sources = [at(cfg, 3, 2 * index) for index in range(31)]
+    bench.send(*[entry(bench, slot, 1) for slot in sources])
+    await bench.start()
+    await bench.drain()
+
+    first = len(bench.accepts)
+    bench.send(*[Op(SOP_CHECK, src=slot, width_log2=1) for slot in sources])
+    await bench.drain()
+    cycles = [accept.cycle for accept in bench.accepts[first:]]
+    assert {later - earlier for earlier, later in zip(cycles, cycles[1:])} == {1}, f"CHECKs taken in cycles {cycles}"
+    answered = bench.responses[-1].cycle
+    dut._log.info(f"31 CHECKs answered {answered - cycles[0]} cycles after the first was taken")
+
+    # A corrected source holds the reads behind it for its write-back
+    for slot in rng.sample(sources, 3):
+        bench.upset(slot + 1, rng.randrange(INJECT_BITS, cfg.shadow_code_w))
+        await bench.run(1)
+    first = len(bench.accepts)
+    fixes = len(bench.shadow_fixes)
+    bench.send(*[Op(SOP_CHECK, src=slot, width_log2=1) for slot in sources])
+    await bench.drain()
+    cycles = [accept.cycle for accept in bench.accepts[first:]]
+    assert len(bench.shadow_fixes) == fixes + 3
+    assert cycles[-1] - cycles[0] <= 30 + 3, f"three write-backs held CHECKs taken in cycles {cycles}"
+    assert [event.value["status"] for event in bench.responses[-31:]] == [SOP_OK] * 31
+    bench.check()
+
+
+@cocotb.test()
+async def move_chain_throughput(dut):
+    """The longest ACL insert as its engine issues it, pair and quad wide."""
+    bench = WriterBench(dut, seed=24)
+    cfg = bench.cfg
+    set_tables(bench, [2, 3] * cfg.num_banks)
+    await bench.start()
+    report = []
+    for bank, width_log2, count in ((0, 1, 31), (1, 2, 15)):
+        step = 1 << width_log2
+        positions = [at(cfg, bank, step * index) for index in range(count + 1)]
+        bench.send(*[entry(bench, slot, width_log2) for slot in positions[:count]])
+        await bench.drain()
+
+        # Checks, every answer, then the moves and the commit
+        sources = list(reversed(positions[:count]))
+        first = len(bench.accepts)
+        bench.send(*[Op(SOP_CHECK, src=slot, width_log2=width_log2) for slot in sources])
+        while len(bench.responses) < first + count:
+            await bench.step()
+        await bench.run(1)
+        moves_from = len(bench.accepts)
+        bench.send(*chain(bench, sources, positions[count], width_log2))
+        await bench.drain()
+        bench.check()
+        commit = bench.timeline[-1][2]
+        start = bench.accepts[first].cycle
+        move_start = bench.accepts[moves_from].cycle
+        report.append(f"{count} moves of width {step}: commit {commit + 1 - start} cycles after the first "
+                      f"CHECK and {commit + 1 - move_start} after the first move")
+        assert commit - move_start <= 2 * (count + 1) + 2, report[-1]
+    for line in report:
+        dut._log.info(line)
+    latency = {}
+    for kind, cycles in bench.latencies:
+        latency[OP_NAMES[kind]] = max(latency.get(OP_NAMES[kind], 0), cycles + 1)
+    dut._log.info(f"longest accept to answer by operation: {latency}")
+
+
+@cocotb.test()
+async def read_after_write_every_mix(dut):
+    """Back-to-back operations on two quads, so that reads meet every kind of write still in the pipe."""
+    bench = WriterBench(dut, seed=23)
+    cfg = bench.cfg
+    rng = bench.rng
+    set_tables(bench, [rng.randrange(4) for _ in range(cfg.num_banks)])
+    quads = [at(cfg, 2, 20), at(cfg, 2, 24)]
+
+    def random_slot(width_log2):
+        return cfg.base(rng.choice(quads) + rng.randrange(MAX_GROUP), width_log2)
+
+    def random_op():
+        width = rng.randrange(3)
+        kind = rng.choices([SOP_WRITE, SOP_MOVE, SOP_INVALIDATE, SOP_AD_WRITE, SOP_CHECK, SOP_HIT_QUERY],
+                           weights=[25, 25, 8, 12, 25, 5])[0]
+        if kind == SOP_WRITE:
+            return entry(bench, random_slot(width), width)
+        if kind == SOP_MOVE:
+            return move(random_slot(width), random_slot(width), width)
+        if kind == SOP_CHECK:
+            return Op(SOP_CHECK, src=random_slot(width), width_log2=width)
+        if kind == SOP_HIT_QUERY:
+            return Op(SOP_HIT_QUERY, dst=random_slot(width), width_log2=width)
+        return Op(kind, dst=random_slot(width), width_log2=width, ad=rng.getrandbits(24))
+
+    # Single flips often, so that checks, moves, refreshes and fixes write back
+    def random_inject(accept):
+        roll = rng.random()
+        if roll < 0.3:
+            return Inject(shadow=1)
+        if roll < 0.32:
+            return Inject(shadow=2)
+        return None
+
+    def maintenance(accept):
+        if accept.source == "engine" and rng.random() < 0.5:
+            for port in rng.sample(PORTS, rng.randrange(1, 3)):
+                bench.request(port, random_slot(0), accept.cycle + rng.randrange(4))
+
+    bench.inject_after_accept = random_inject
+    bench.accept_hooks.append(maintenance)
+    bench.search = lambda cycle: rng.random() < 0.5
+    await bench.start()
+
+    # Bursts with pauses, so that repairs also run back to back between them
+    for _ in range(120):
+        bench.send(*[random_op() for _ in range(rng.randrange(1, 16))])
+        while bench.engine_queue:
+            await bench.step()
+        await bench.run(rng.randrange(PACE_WINDOW + 6))
+    await bench.drain()
+    bench.inject_after_accept = None
+    bench.inject = Inject()
+    bench.accept_hooks.remove(maintenance)
+
+    # Clean quads with one flip in every word, for repairs and a CHECK that
+    # each write back
+    async def flip_all():
+        bench.send(*[entry(bench, quad, 2) for quad in quads])
+        await bench.drain()
+        for quad in quads:
+            for row in range(MAX_GROUP):
+                bench.upset(quad + row, rng.randrange(INJECT_BITS, cfg.shadow_code_w))
+                await bench.run(1)
+
+    await flip_all()
+    bench.request("scrub_fix", quads[0])
+    bench.request("scrub_fix", quads[0] + 1)
+    await bench.drain()
+    await flip_all()
+    bench.request("scrub_fix", quads[1], bench.cycle + 1)
+    bench.request("scrub_refresh", quads[1], bench.cycle + 2)
+    await bench.drain()
+    await flip_all()
+    bench.send(*[Op(SOP_CHECK, src=at(cfg, 3, 4 * index)) for index in range(PACE_OPS)],
+               Op(SOP_CHECK, src=quads[0], width_log2=2))
+    raise_on_accept(bench, lambda accept: accept.op.src == quads[0],
+                    lambda accept: [(0, "scrub_fix", quads[0])])
+    await bench.drain()
+    bench.check()
+    met = hazards_met(bench)
+    missing = [(OP_NAMES[older], OP_NAMES[younger]) for older in SHADOW_WRITERS for younger in SHADOW_READERS
+               if (older, younger) not in met]
+    dut._log.info(f"{len(met)} write and read pairs met in the pipe; missing {missing}")
+    assert not missing, f"pairs never met: {missing}"
+
+
 # ARBITER
 @cocotb.test()
 async def arbiter_bound_under_stream(dut):
-    """Continuous engine operations with every maintenance port busy."""
+    """Repairs paced under a stream of engine operations and taking turns with a slow one."""
     bench = WriterBench(dut, seed=17)
     cfg = bench.cfg
     ops = []
@@ -391,6 +659,10 @@ async def arbiter_bound_under_stream(dut):
     await bench.start()
     await bench.drain()
     bench.check()
+    spacing = sorted(set(bench.paced_spacing))
+    dut._log.info(f"engine operations between paced repairs: {spacing}, "
+                  f"most passed while waiting: {bench.most_passed}")
+    assert spacing and spacing[0] == PACE_OPS, f"paced repairs {spacing} engine operations apart"
 
     # Only the adram port and the engine
     for index in range(60):
@@ -398,8 +670,29 @@ async def arbiter_bound_under_stream(dut):
         bench.request("adram", at(cfg, 6, (index * 7) % 64))
     await bench.drain()
     bench.check()
-    dut._log.info(f"most operations passed while waiting: {bench.most_passed}")
-    assert bench.most_passed["maintenance"] == 1, "the refreshes never met an engine operation"
+
+    # Engine operations further apart than the pacing window take turns
+    bench.engine_gap = PACE_WINDOW + 4
+    start = len(bench.accepts)
+    for index in range(30):
+        bench.send(entry(bench, at(cfg, 7, 2 * index % 64), 1))
+    for index in range(40):
+        bench.request("adram", at(cfg, 7, index % 64))
+        bench.request("scrub_refresh", at(cfg, 6, 4 * index % 64))
+        bench.request("scrub_fix", at(cfg, 5, 4 * index % 64))
+    await bench.drain()
+    bench.check()
+    later = bench.accepts[start:]
+    engine_at = [index for index, accept in enumerate(later) if accept.source == "engine"]
+    served = []
+    for first, second in zip(engine_at, engine_at[1:]):
+        between = {accept.source for accept in later[first + 1:second]}
+        waiting = {accept.source for accept in later[second:] if accept.source != "engine"}
+        served.append(len(between))
+        assert waiting <= between, \
+            f"cycle {later[second].cycle}: slow engine operation ahead of waiting {sorted(waiting - between)}"
+    dut._log.info(f"ports served between slow engine operations: {sorted(set(served))}")
+    assert len(PORTS) in served
 
 
 # RESET

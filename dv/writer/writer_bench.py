@@ -34,6 +34,12 @@ PORT_SIGNALS = {
 INJECT_KINDS = ["ad", "shadow", "parity"]
 INIT_LIMIT = 4096
 
+# Repair pacing: while an engine operation was taken in the last PACE_WINDOW
+# cycles, repairs are at least PACE_OPS engine operations apart, and a
+# waiting repair passes at most PACE_OPS of them.
+PACE_OPS = 8
+PACE_WINDOW = 8
+
 
 @dataclass
 class Request:
@@ -75,6 +81,8 @@ class WriterBench:
         self.engine_queue = deque()
         self.engine_current = None
         self.engine_start = None
+        self.engine_gap = 0  # idle cycles between an engine accept and the next operation
+        self.engine_next = 0
         self.maint_queue = {port: [] for port in PORTS}
         self.maint_current = {port: None for port in PORTS}
         self.maint_start = {port: None for port in PORTS}
@@ -187,7 +195,7 @@ class WriterBench:
             self.upsets.append((cycle, slot))
         self.pending_upsets = []
 
-        if self.engine_current is None and self.engine_queue and not in_reset:
+        if self.engine_current is None and self.engine_queue and not in_reset and cycle >= self.engine_next:
             self.engine_current = self.engine_queue.popleft()
             self.engine_start = cycle
         dut.cmd_writer_op_valid.value = int(self.engine_current is not None)
@@ -256,6 +264,7 @@ class WriterBench:
             accepted = Accept(cycle, "engine", op=self.engine_current)
             self.waits.append(("engine", self.engine_start, cycle))
             self.engine_current = None
+            self.engine_next = cycle + 1 + self.engine_gap
         for port in PORTS:
             _, ready_name, _ = PORT_SIGNALS[port]
             ready = self.bit(getattr(dut, ready_name), ready_name)
@@ -386,16 +395,38 @@ class WriterBench:
                 return None
             return streams[name].popleft()
 
+        def head(name):
+            return streams[name][0].cycle if streams[name] else None
+
+        def commit_of(op, preview, engine):
+            """Commit cycle of an operation, from the first event it must make."""
+            marks = []
+            if preview.bank_write is not None:
+                marks.append(head("bank write"))
+            if engine and op.kind != SOP_HIT_QUERY:
+                marks.append(head("response"))
+            if preview.shadow_err is not None:
+                marks.append(head("shadow error"))
+            if preview.fixed:
+                marks.append(head("shadow fixed"))
+            cycle = next((mark - 1 for mark in marks if mark is not None), None)
+            if cycle is None and preview.ad_write is not None and head("AD write") is not None:
+                cycle = head("AD write") - 1 - delay
+            if cycle is None and preview.hit_op is not None and head("hit op") is not None:
+                cycle = head("hit op") - 1 - delay
+            return cycle
+
         last_stamp = None
+        last_commit = None
         self.effect_cycles = []
+        self.timeline = []  # accept, operation, commit cycle, effects
+        self.latencies = []
         upsets = deque(self.upsets)
         for index, accept in enumerate(self.accepts):
             if failures and len(failures) > 20:
                 break
             while upsets and upsets[0][0] <= accept.cycle:
                 model.upset(upsets.popleft()[1])
-            next_cycle = self.accepts[index + 1].cycle if index + 1 < len(self.accepts) else self.cycle
-            inject = self.inject_seen[accept.cycle]  # value driven in the cycle after the accept
             engine = accept.source == "engine"
             if engine:
                 op = accept.op
@@ -403,17 +434,35 @@ class WriterBench:
                 op = Op(SOP_SHADOW_FIX, dst=accept.slot, src=accept.slot)
             else:
                 op = model.refresh_op(accept.slot, accept.bank_map)
-            effects = model.execute(op, inject, engine)
             tag = f"op {index} {op.describe(cfg)} from {accept.source} accepted in cycle {accept.cycle}"
             if log is not None:
                 log(tag)
+
+            # Injection fields are read in the commit cycle. An operation with
+            # nothing to see writes nothing, so it uses none.
+            commit = commit_of(op, model.preview(op, engine), engine)
+            inject = self.inject_seen[commit - 1] if commit is not None else Inject()
+            effects = model.execute(op, inject, engine)
+            if commit is not None:
+                if commit <= accept.cycle:
+                    fail(f"{tag}: commits in cycle {commit}, not after its accept")
+                if last_commit is not None and commit <= last_commit:
+                    fail(f"{tag}: commits in cycle {commit}, not after the one before ({last_commit})")
+                last_commit = commit
+                self.latencies.append((op.kind, commit - accept.cycle))
+                tag += f", commit in cycle {commit}"
+            effect_cycle = commit + 1 if commit is not None else None
             bank_cycle = None
-            effect_cycle = None
+
+            def at(name, event, cycle):
+                if cycle is not None and event.cycle != cycle:
+                    fail(f"{tag}: {name} in cycle {event.cycle}, expected {cycle}")
 
             if effects.bank_write is not None:
                 event = take("bank write", tag)
                 if event is not None:
                     bank_cycle = event.cycle
+                    at("bank write", event, effect_cycle)
                     seen = event.value
                     expected = effects.bank_write
                     rows = 1 << expected["width_log2"]
@@ -423,14 +472,12 @@ class WriterBench:
                     for name in ["valid", "x", "y"]:
                         if seen[name][:rows] != expected[name]:
                             fail(f"{tag}: bank write {name} {seen[name][:rows]}, expected {expected[name]}")
-                    if not accept.cycle < bank_cycle <= next_cycle + 1:
-                        fail(f"{tag}: bank write in cycle {bank_cycle} outside its operation")
-                    effect_cycle = bank_cycle
 
             hit_event = None
             if effects.hit_op is not None:
                 hit_event = take("hit op", tag)
                 if hit_event is not None:
+                    at("hit op", hit_event, effect_cycle and effect_cycle + delay)
                     seen = hit_event.value
                     expected = effects.hit_op
                     names = ["op", "dst"] + (["src"] if expected["op"] == HIT_MERGE else []) + (
@@ -438,24 +485,14 @@ class WriterBench:
                     for name in names:
                         if seen[name] != expected[name]:
                             fail(f"{tag}: hit op {name} {seen[name]}, expected {expected[name]}")
-                    if bank_cycle is not None and hit_event.cycle != bank_cycle + delay:
-                        fail(f"{tag}: hit op in cycle {hit_event.cycle}, bank write in {bank_cycle}")
-                    if effect_cycle is None:
-                        effect_cycle = hit_event.cycle - delay
 
             if effects.ad_write is not None:
                 event = take("AD write", tag)
                 if event is not None:
+                    at("AD write", event, effect_cycle and effect_cycle + delay)
                     for name in ["slot", "data", "inject_flips"]:
                         if event.value[name] != effects.ad_write[name]:
                             fail(f"{tag}: AD write {name} {event.value[name]}, expected {effects.ad_write[name]}")
-                    if bank_cycle is not None and event.cycle != bank_cycle + delay:
-                        fail(f"{tag}: AD write in cycle {event.cycle}, bank write in {bank_cycle}")
-                    if effect_cycle is None:
-                        effect_cycle = event.cycle - delay
-
-            if effect_cycle is not None and effect_cycle <= accept.cycle:
-                fail(f"{tag}: takes effect in cycle {effect_cycle}, before it was accepted")
 
             if effects.respond:
                 event = take("response", tag)
@@ -468,23 +505,19 @@ class WriterBench:
                     if effects.status == SOP_SHADOW_ERR and seen["err_slot"] != effects.err_slot:
                         fail(f"{tag}: error slot {describe_slot(cfg, seen['err_slot'])}, "
                              f"expected {describe_slot(cfg, effects.err_slot)}")
-                    if op.kind == SOP_HIT_QUERY and hit_event is not None:
-                        if seen["hit"] != self.hit_bits[hit_event.cycle - 1]:
-                            fail(f"{tag}: hit {seen['hit']}, the hit bit was {self.hit_bits[hit_event.cycle - 1]}")
-                        if event.cycle <= hit_event.cycle:
-                            fail(f"{tag}: response in cycle {event.cycle} before its hit op")
+                    if op.kind == SOP_HIT_QUERY:
+                        if hit_event is not None:
+                            if seen["hit"] != self.hit_bits[hit_event.cycle - 1]:
+                                fail(f"{tag}: hit {seen['hit']}, the hit bit was {self.hit_bits[hit_event.cycle - 1]}")
+                            if event.cycle <= hit_event.cycle:
+                                fail(f"{tag}: response in cycle {event.cycle} before its hit op")
+                    else:
+                        at("response", event, effect_cycle)
                     stamp = seen["stamp"]
                     if effect_cycle is not None:
-                        expected_stamp = self.searches(effect_cycle)
+                        expected_stamp = self.searches(effect_cycle) % (1 << SEQ_W)
                         if stamp != expected_stamp:
                             fail(f"{tag}: stamp {stamp}, expected {expected_stamp} (searches through cycle {effect_cycle})")
-                        if event.cycle <= effect_cycle:
-                            fail(f"{tag}: response in cycle {event.cycle}, not after cycle {effect_cycle}")
-                    else:
-                        low = self.searches(accept.cycle + 1)
-                        high = self.searches(event.cycle - 1)
-                        if not low <= stamp <= high:
-                            fail(f"{tag}: stamp {stamp} outside {low}..{high}")
                     if last_stamp is not None and stamp < last_stamp:
                         fail(f"{tag}: stamp {stamp} below the previous {last_stamp}")
                     last_stamp = stamp
@@ -492,22 +525,21 @@ class WriterBench:
             if effects.shadow_err is not None:
                 event = take("shadow error", tag)
                 if event is not None:
+                    at("shadow error", event, effect_cycle)
                     if event.value["slot"] != effects.shadow_err:
                         fail(f"{tag}: shadow error slot {describe_slot(cfg, event.value['slot'])}, "
                              f"expected {describe_slot(cfg, effects.shadow_err)}")
-                    if not accept.cycle < event.cycle <= next_cycle + 1:
-                        fail(f"{tag}: shadow error in cycle {event.cycle} outside its operation")
 
             if effects.fixed:
                 event = take("shadow fixed", tag)
-                if event is not None and not accept.cycle < event.cycle <= next_cycle + 1:
-                    fail(f"{tag}: shadow fixed in cycle {event.cycle} outside its operation")
+                if event is not None:
+                    at("shadow fixed", event, effect_cycle)
 
             for kind in INJECT_KINDS:
                 if kind in effects.inject_used:
                     event = take(f"{kind} inject pulse", tag)
-                    if event is not None and not accept.cycle < event.cycle <= next_cycle:
-                        fail(f"{tag}: {kind} injection used in cycle {event.cycle} outside its operation")
+                    if event is not None:
+                        at(f"{kind} injection use", event, commit)
 
             if bank_cycle is not None and bank_cycle < len(self.counts):
                 seen = self.counts[bank_cycle]
@@ -515,6 +547,7 @@ class WriterBench:
                 if seen != expected:
                     fail(f"{tag}: valid counts {seen} after the bank write, expected {expected}")
             self.effect_cycles.append((op.kind, effect_cycle, bank_cycle))
+            self.timeline.append((accept, op, commit, effects))
 
         for name, stream in streams.items():
             if stream:
@@ -522,18 +555,63 @@ class WriterBench:
         if self.counts and self.counts[-1] is not None and self.counts[-1] != model.valid_counts():
             fail(f"final valid counts {self.counts[-1]}, expected {model.valid_counts()}")
 
-        # Arbiter bound
-        maintenance = [accept.cycle for accept in self.accepts if accept.source != "engine"]
-        engine = [accept.cycle for accept in self.accepts if accept.source == "engine"]
-        self.most_passed = {"engine": 0, "maintenance": 0}
-        for source, start, end in self.waits:
-            others = engine if source != "engine" else maintenance
-            passed = sum(1 for cycle in others if start <= cycle < end)
-            bound = 1 if source != "engine" else len(PORTS)
-            side = "engine" if source == "engine" else "maintenance"
-            self.most_passed[side] = max(self.most_passed[side], passed)
-            if passed > bound:
-                fail(f"{source} request raised in cycle {start} waited for {passed} other operations")
-
+        self.check_arbiter(fail)
         self.model = model
         assert not failures, "\n".join(failures[:20])
+
+    def check_arbiter(self, fail):
+        """Turns outside a command, one repair in PACE_OPS engine operations inside one."""
+        end = self.cycle + 1
+        engine_at = [0] * (end + 1)
+        repair_at = [0] * (end + 1)
+        for accept in self.accepts:
+            if accept.source == "engine":
+                engine_at[accept.cycle] = 1
+            else:
+                repair_at[accept.cycle] = 1
+
+        def paced(cycle):
+            return any(engine_at[max(0, cycle - PACE_WINDOW):cycle])
+
+        def count(marks, start, stop):
+            return sum(marks[start:stop])
+
+        self.most_passed = {"engine": 0, "maintenance": 0}
+        self.paced_spacing = []
+        waiting = [0] * (end + 1)
+        for source, start, stop in self.waits:
+            if source == "engine":
+                passed = count(repair_at, start, stop)
+                paced_passed = sum(1 for cycle in range(start, stop) if repair_at[cycle] and paced(cycle))
+                self.most_passed["engine"] = max(self.most_passed["engine"], passed)
+                if passed > len(PORTS) or paced_passed > 1:
+                    fail(f"engine request raised in cycle {start} waited for {passed} repairs, "
+                         f"{paced_passed} of them paced")
+                continue
+            passed = count(engine_at, start, stop)
+            others = count(repair_at, start, stop)
+            self.most_passed["maintenance"] = max(self.most_passed["maintenance"], passed)
+            if passed > PACE_OPS * (1 + others):
+                fail(f"{source} request raised in cycle {start} waited for {passed} engine operations "
+                     f"and {others} other repairs")
+            for cycle in range(start, stop + 1):
+                waiting[cycle] = 1
+
+        # Repair side as a whole, and the spacing of paced repairs
+        passed = 0
+        last_repair = None
+        for cycle in range(end + 1):
+            if repair_at[cycle]:
+                if paced(cycle) and last_repair is not None:
+                    spacing = count(engine_at, last_repair + 1, cycle)
+                    self.paced_spacing.append(spacing)
+                    if spacing < PACE_OPS:
+                        fail(f"cycle {cycle}: paced repair only {spacing} engine operations after the last")
+                last_repair = cycle
+                passed = 0
+            elif not waiting[cycle]:
+                passed = 0
+            elif engine_at[cycle]:
+                passed += 1
+                if passed > PACE_OPS:
+                    fail(f"cycle {cycle}: a repair has waited for {passed} engine operations")

@@ -178,6 +178,7 @@ class Effects:
     shadow_err: int = None
     fixed: bool = False
     inject_used: set = field(default_factory=set)
+    stored: tuple = None  # shadow group written, as base and width
 
 
 class WriterModel:
@@ -209,6 +210,7 @@ class WriterModel:
 
     def store(self, base, width_log2, words, inject, effects):
         rows = self.group(base, width_log2)
+        effects.stored = (base, width_log2)
         for index, flat in enumerate(rows):
             word = Word(words[index].valid, words[index].x, words[index].y, words[index].ad, words[index].owner, 0)
             if index == 0 and inject.shadow:
@@ -241,6 +243,13 @@ class WriterModel:
         effects.status = SOP_SHADOW_ERR
         effects.err_slot = slot
         effects.shadow_err = slot
+
+    def preview(self, op, engine=True):
+        """Effects of an operation with no injection, leaving the store as it was."""
+        words = list(self.words)
+        effects = self.execute(op, Inject(), engine)
+        self.words = words
+        return effects
 
     def execute(self, op, inject, engine=True):
         cfg = self.cfg
@@ -306,12 +315,13 @@ class WriterModel:
                 self.store(dst, width, words, inject, effects)
 
         elif op.kind == SOP_SHADOW_FIX:
-            words, failed = self.read(op.dst, 0)
+            quad = cfg.base(op.dst, 2)
+            words, failed = self.read(quad, 2)
             if failed is not None:
-                self.fail(op.dst, failed, effects)
-            elif words[0].flips == 1:
+                self.fail(quad, failed, effects)
+            elif any(word.flips == 1 for word in words):
                 effects.fixed = True
-                self.store(op.dst, 0, words, inject, effects)
+                self.store(quad, 2, words, inject, effects)
 
         else:
             raise ValueError(f"unknown operation {op.kind}")

@@ -1,0 +1,14 @@
+../../rtl/sol_pkg.sv
+../../rtl/sol_ram_1p.sv
+../../rtl/sol_ram_1r1w.sv
+../../rtl/sol_fifo.sv
+../../rtl/sol_fifo_chk.sv
+../../rtl/sol_secded_enc.sv
+../../rtl/sol_secded_dec.sv
+../../rtl/sol_shadow.sv
+../../rtl/sol_slot_writer.sv
+../../rtl/sol_slot_writer_chk.sv
+../../rtl/sol_plo_map.sv
+../../rtl/sol_plo.sv
+../../rtl/sol_plo_chk.sv
+sol_plo_writer_tb.sv
