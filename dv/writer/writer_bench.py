@@ -148,7 +148,7 @@ class WriterBench:
             or any(self.maint_current[port] is not None or self.maint_queue[port] for port in PORTS)
         )
 
-    async def drain(self, quiet=40, limit=200000):
+    async def drain(self, quiet=40, limit=20000):
         """Run until every request is served and the outputs have been quiet."""
         start = self.cycle
         while self.busy() or self.cycle - self.last_activity < quiet:
