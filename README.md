@@ -29,10 +29,14 @@ between two commands.
 - Four tables (IPv4 and IPv6 routes, IPv4 and IPv6 ACLs) with 1, 2 or 4 rows
   per entry, banks assigned to tables at run time by BANK_MOVE.
 - Ordered commands with a commit sequence number in every completion:
-  SLOT_WRITE, BANK_MOVE, TABLE_MODE and HIT_QUERY.
+  SLOT_WRITE, BANK_MOVE, TABLE_MODE, HIT_QUERY, ACL_INSERT and ACL_DELETE.
+- Hitless ACL placement over 64 priority classes with the free pool between
+  the upper and lower classes (PLO_OPT generalized to classes), rules named
+  by 12-bit rule ids.
 - Single slot writer with a SECDED shadow store of every row, associated
   data under SECDED with refresh on error, per-row hit bits, error
   injection, counters and one interrupt.
+- Background scrub of every bank row's parity and of every shadow word.
 
 The ports, registers and command formats are in doc/interface.rst. The units
 and the pipe are in doc/architecture.rst. The register header is
@@ -63,25 +67,31 @@ tools/README.rst.
 |---|---|---|
 | result latency | 16 cycles at one lookup per cycle, under commands | `make test` (top_latency) |
 | initialization clear | 1,024 cycles at the release size | `make test` (writer) |
-| tests | every test set passes | `make test` |
-| mutants | 20 killed, 2 waived of 22 drawn | `make mutants` |
+| worst ACL insert, 31 moves, repairs waiting | commits 124 cycles after the engine takes it (target 384 from the last beat) | `make test` (plo_writer) |
+| bank parity sweep | about 1,016 cycles per pass at the release size (limit 20,000) | `make test` (top_scrub) |
+| synthesis, release | about 1.57 million cells, +20 ps estimated slack at 400 MHz | `make synth` |
+| synthesis, layout build | 176,955 cells, 37,870 um2, +1 ps estimated slack at 400 MHz | `make synth` |
+| mutants | 28 killed, 2 waived of 30 drawn | `make mutants` |
 | ordering models | no error; every naive variant gives its counterexample | `make model` |
 
 ## Known issues
 
-- The placement engines are not built. ROUTE_INSERT, ROUTE_DELETE,
-  ACL_INSERT and ACL_DELETE complete MALFORMED (reason 10) and TABLE_MODE to
-  managed is refused (reason 15), so the update latency targets and the
-  placement invariants are not measured.
-- The route trie, the CAO_OPT engine, the ACL engine, the managed HIT_QUERY
-  forms, and BANK_MOVE into a managed table that holds entries are not built.
+- The route trie and the CAO_OPT engine are not built. ROUTE_INSERT and
+  ROUTE_DELETE complete MALFORMED (reason 10), TABLE_MODE to managed on a
+  route table is refused (reason 15), and the route update latency targets
+  and the route placement invariants are not measured. The HIT_QUERY form
+  that names a route is not built either.
 - Restoring the CAO_OPT distance bound after a delete can need far more moves
-  than the chain-length bound allows (doc/design_review.rst, S2). The two
-  requirements conflict and need a decision before the route engine.
-- The scrub is not wired in yet: parity errors in bank rows are found only
-  by its unit test, and interrupt causes 4 and 5 are never raised.
-- The writer takes 3 to 4 cycles per slot operation, and a refresh may take a
-  turn after each one. A 31-move ACL insert could then exceed the 384-cycle
-  target once the ACL engine exists.
-- The SymbiYosys proofs, the coverage target, the layout (make pnr) and the
-  netlist simulation are not run yet.
+  than the chain-length bound allows, and an insert of a new root over
+  several chains breaks the bound too (doc/design_review.rst, S2 and P1 to
+  P3). The two requirements conflict and need a decision before the route
+  engine. The placement model keeps these cases as expected failures.
+- A bank cannot join or leave a managed table that holds entries (reason 16),
+  because the splice and slide are not built.
+- A second shadow upset between a source's CHECK and its MOVE has no defined
+  outcome (doc/design_review.rst, E5).
+- The SymbiYosys proofs and the coverage target are not run in CI yet, and
+  the layout (make pnr), the equivalence check and the netlist simulation are
+  not run.
+- The shadow-store write path has little timing margin: the last synthesis
+  estimate met 400 MHz by 20 ps.
