@@ -130,7 +130,9 @@ module sol_cmd_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!out_of_reset_q);
+  // A design that starts from random values has not applied its reset
+  // before the first clock edge
+  default disable iff (!out_of_reset_q || !ticked_q);
 
   // COMMAND STREAM
   a_ready_after_init :

@@ -42,7 +42,9 @@ module sol_keybld_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!out_of_reset_q);
+  // A design that starts from random values has not applied its reset
+  // before the first clock edge
+  default disable iff (!out_of_reset_q || !ticked_q);
 
   // Checked in reset as well, from the second clock edge on: before the first
   // edge a design that starts from random values has not applied its reset.

@@ -159,10 +159,17 @@ module sol_plo_chk
     end
   end
 
+  // Set at the first clock edge; a checker variable, so a start value is fine
+  bit ticked_q;
+  initial ticked_q = 1'b0;
+  always @(posedge clk) ticked_q <= 1'b1;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!out_of_reset_q);
+  // A design that starts from random values has not applied its reset
+  // before the first clock edge
+  default disable iff (!out_of_reset_q || !ticked_q);
 
   // BOUNDS
   a_bounds_ordered :

@@ -170,7 +170,6 @@ class TcamEnv:
         # from random values see their asynchronous reset
         dut.rst_n.value = 1
         cocotb.start_soon(self._power_on_reset())
-        Clock(dut.clk, CLOCK_NS, unit="ns").start()
         for port in ("s_axis_req", "s_axis_cmd", "m_axis_cpl", "s_axil"):
             logging.getLogger(f"cocotb.{dut._name}.{port}").setLevel(logging.WARNING)
         warnings.filterwarnings("ignore", category=DeprecationWarning, module=r"cocotbext\..*")
@@ -547,8 +546,12 @@ class TcamEnv:
             raise TestbenchError(f"cycle {self.cycle}: {what} did not happen within {bound} cycles")
 
     async def _power_on_reset(self):
+        # The clock starts once reset is applied, so no clock edge ever sees
+        # a state that the reset has not cleared
         await Timer(100, "ps")
         self.dut.rst_n.value = 0
+        await Timer(100, "ps")
+        Clock(self.dut.clk, CLOCK_NS, unit="ns").start()
 
     async def reset(self, hold=4, assert_delay_ns=None, before_release=None):
         """Assert rst_n asynchronously, drop everything in flight, release after hold cycles."""
