@@ -9,8 +9,9 @@ include tools/sim.mk
 include tools/tools.mk
 include tools/synth.mk
 include dv/tests.mk
+include dv/coverage/coverage.mk
 
-.PHONY: ci lint elab test test-list test-run-pymodel model mutants clean
+.PHONY: ci lint elab test test-list test-run-pymodel model mutants coverage clean
 
 # CI
 # Tests run last so that their closing count is the last line.
@@ -18,6 +19,7 @@ ci:
 	@status=0; \
 	$(MAKE) -k lint elab || status=1; \
 	$(MAKE) mutants || status=1; \
+	$(MAKE) coverage || status=1; \
 	$(MAKE) test || status=1; \
 	exit $$status
 
