@@ -10,8 +10,9 @@ include tools/tools.mk
 include tools/synth.mk
 include dv/tests.mk
 include dv/coverage/coverage.mk
+include dv/formal/formal.mk
 
-.PHONY: ci lint elab test test-list test-run-pymodel model mutants coverage clean
+.PHONY: ci lint elab test test-list test-run-pymodel model mutants coverage formal clean
 
 # CI
 # Tests run last so that their closing count is the last line.
@@ -19,6 +20,7 @@ ci:
 	@status=0; \
 	$(MAKE) -k lint elab || status=1; \
 	$(MAKE) mutants || status=1; \
+	$(MAKE) formal || status=1; \
 	$(MAKE) coverage || status=1; \
 	$(MAKE) test || status=1; \
 	exit $$status

@@ -358,3 +358,32 @@ route engine. Each is an expected failure in ``dv/placement``.
      - The CHECK set of a delete covers 32 sources, and the bound is stated
        per command type.
      - ``plo`` unit tests
+
+Proofs
+------
+
+The proofs (``make formal``) found two faults in the writer's repair
+arbiter, both fixed in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 36 28 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - F1
+     - moderate
+     - With the engine streaming and every repair port asking again after
+       each grant, the shadow fix waited more than 24 engine operations.
+     - The repair ports go round robin among themselves.
+     - ``make formal`` (writer_repair_wait_ops)
+   * - F2
+     - serious
+     - With the engine idle, a scrub refresh that asks again after every
+       grant starved the shadow fix forever.
+     - Round robin among the repair ports, and a repair and an engine
+       operation take turns outside a command.
+     - ``make formal`` (writer_repair_wait_quiet), ``fv_writer``

@@ -271,3 +271,38 @@ plo_writer_layout_F = dv/plo/tb_writer.f
 plo_writer_layout_MOD = test_plo_writer
 plo_writer_layout_PYDIR = dv/plo
 plo_writer_layout_DEFS = +define+SOL_CFG_LAYOUT
+
+TESTS += fv_bank_prio
+fv_bank_prio_TOP = sol_fv_bank_prio
+fv_bank_prio_F = dv/formal/sim.f
+fv_bank_prio_MOD = test_harness
+fv_bank_prio_PYDIR = dv/formal
+fv_bank_prio_DEFS = +define+SOL_CFG_PROOF
+
+TESTS += fv_result
+fv_result_TOP = sol_fv_result
+fv_result_F = dv/formal/sim.f
+fv_result_MOD = test_harness
+fv_result_PYDIR = dv/formal
+fv_result_DEFS = +define+SOL_CFG_PROOF
+
+TESTS += fv_lookup
+fv_lookup_TOP = sol_fv_lookup
+fv_lookup_F = dv/formal/sim.f
+fv_lookup_MOD = test_harness
+fv_lookup_PYDIR = dv/formal
+fv_lookup_DEFS = +define+SOL_CFG_PROOF
+
+TESTS += fv_shadow
+fv_shadow_TOP = sol_fv_shadow
+fv_shadow_F = dv/formal/sim.f
+fv_shadow_MOD = test_harness
+fv_shadow_PYDIR = dv/formal
+fv_shadow_DEFS = +define+SOL_CFG_PROOF
+
+TESTS += fv_writer
+fv_writer_TOP = sol_fv_writer
+fv_writer_F = dv/formal/sim.f
+fv_writer_MOD = test_harness
+fv_writer_PYDIR = dv/formal
+fv_writer_DEFS = +define+SOL_CFG_PROOF

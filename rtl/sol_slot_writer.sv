@@ -148,11 +148,12 @@ module sol_slot_writer
   end
 
   // ARBITER
-  // Outside a command the repair ports and the engine take turns, each port
-  // served at most once between two engine operations. While the engine
-  // streams operations, a repair waits for PACE_OPS engine operations since
-  // the last one and then goes first, so a long command is slowed by at most
-  // one repair in PACE_OPS operations.
+  // The repair ports go round robin among themselves. Outside a command a
+  // repair and an engine operation take turns. While the engine streams
+  // operations, a repair waits for PACE_OPS engine operations since the last
+  // one and then goes first, so a long command is slowed by at most one
+  // repair in PACE_OPS operations and a waiting port is served within
+  // NUM_REPAIR turns.
   logic capture_ok;
   logic engine_grant;
   logic op_capture;
@@ -161,10 +162,12 @@ module sol_slot_writer
   logic [PACE_WINDOW_W-1:0] pace_window_q;
   logic [PACE_COUNT_W-1:0] pace_count_q;  // engine operations since the last repair
   logic [NUM_REPAIR-1:0] repair_valid;
-  logic [NUM_REPAIR-1:0] repair_open;
-  logic [NUM_REPAIR-1:0] repair_pick;
+  logic [NUM_REPAIR-1:0] repair_after;
+  logic [NUM_REPAIR-1:0] repair_next;
+  logic repair_turn;
   logic [NUM_REPAIR-1:0] repair_grant;
-  logic [NUM_REPAIR-1:0] repair_served_q;
+  logic [NUM_REPAIR-1:0] repair_after_q;  // ports after the last one served
+  logic repair_last_q;  // the last grant went to a repair
   logic read_valid_q;
   logic read_advance;
   logic query_wait_q;
@@ -173,29 +176,29 @@ module sol_slot_writer
   assign repair_valid = {
     scrub_writer_fix_valid, scrub_writer_refresh_valid, adram_writer_refresh_valid
   };
-  assign repair_open = repair_valid & ~repair_served_q;
+  assign repair_after = repair_valid & repair_after_q;
+  assign repair_next = first_port((repair_after != '0) ? repair_after : repair_valid);
   assign capture_ok = writer_init_done && (!query_wait_q || query_done) &&
       (!read_valid_q || read_advance);
   assign paced = pace_window_q != '0;
   assign repair_due = pace_count_q == PACE_COUNT_W'(PACE_OPS);
 
   // A due repair goes first even once the stream has paused, so it is never
-  // passed a ninth time. Paced repairs go round the ports.
+  // passed a ninth time.
   always_comb begin
-    repair_pick  = '0;
+    repair_turn  = 1'b0;
     engine_grant = 1'b0;
     if (capture_ok) begin
-      if (repair_valid != '0 && (repair_due || (!paced && repair_open != '0))) begin
-        repair_pick = (repair_open != '0) ? repair_open : repair_valid;
+      if (repair_valid != '0 &&
+          (repair_due || (!paced && (!cmd_writer_op_valid || !repair_last_q)))) begin
+        repair_turn = 1'b1;
       end else if (cmd_writer_op_valid) begin
         engine_grant = 1'b1;
-      end else if (!paced) begin
-        repair_pick = repair_valid;
       end
     end
   end
 
-  assign repair_grant = first_port(repair_pick);
+  assign repair_grant = repair_turn ? repair_next : '0;
   assign op_capture = engine_grant || (repair_grant != '0);
   assign writer_cmd_op_ready = engine_grant;
   assign writer_adram_refresh_ready = repair_grant[REPAIR_ADRAM];
@@ -204,11 +207,13 @@ module sol_slot_writer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      repair_served_q <= '0;
-    end else if (engine_grant && !paced) begin
-      repair_served_q <= '0;
+      repair_after_q <= '1;
+      repair_last_q  <= 1'b0;
     end else if (repair_grant != '0) begin
-      repair_served_q <= ((paced && repair_open == '0) ? '0 : repair_served_q) | repair_grant;
+      repair_after_q <= NUM_REPAIR'(~(({1'b0, repair_grant} << 1) - 1'b1));
+      repair_last_q  <= 1'b1;
+    end else if (engine_grant) begin
+      repair_last_q <= 1'b0;
     end
   end
 

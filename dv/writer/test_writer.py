@@ -632,6 +632,13 @@ async def read_after_write_every_mix(dut):
     raise_on_accept(bench, lambda accept: accept.op.src == quads[0],
                     lambda accept: [(0, "scrub_fix", quads[0])])
     await bench.drain()
+
+    # A due shadow fix right behind an INVALIDATE of the same quad
+    bench.send(*[Op(SOP_CHECK, src=at(cfg, 3, 4 * index)) for index in range(PACE_OPS)],
+               Op(SOP_INVALIDATE, dst=quads[1], width_log2=2))
+    raise_on_accept(bench, lambda accept: accept.op.kind == SOP_INVALIDATE and accept.op.dst == quads[1],
+                    lambda accept: [(0, "scrub_fix", quads[1])])
+    await bench.drain()
     bench.check()
     met = hazards_met(bench)
     missing = [(OP_NAMES[older], OP_NAMES[younger]) for older in SHADOW_WRITERS for younger in SHADOW_READERS

@@ -1,0 +1,157 @@
+// Behavior of the shadow store without its code, for the writer proof.
+module sol_fv_shadow_model
+  import sol_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        read_en,
+    input  slot_t                       read_slot,
+    input  logic        [          1:0] read_width_log2,
+    input  logic                        write_en,
+    input  slot_t                       write_slot,
+    input  logic        [          1:0] write_width_log2,
+    input  shadow_row_t [MAX_GROUP-1:0] write_rows,
+    input  logic        [          1:0] write_flips,
+    input  shadow_row_t [MAX_GROUP-1:0] filler_rows,
+    output shadow_row_t [MAX_GROUP-1:0] rows_q,
+    output logic        [MAX_GROUP-1:0] group_q,
+    output logic                        access_ok
+);
+  localparam int NUM_WORDS = NUM_ROWS;
+  localparam int LANE_W = $clog2(MAX_GROUP);
+  localparam int READ_LATENCY = 3;  // RAM, code register, decode register
+
+  function automatic int unsigned flat(slot_t slot, int offset);
+    return int'(slot.bank) * BANK_ROWS + int'(slot.row) + offset;
+  endfunction
+
+  function automatic logic [LANE_W-1:0] group_mask(logic [1:0] width_log2);
+    return LANE_W'((1 << width_log2) - 1);
+  endfunction
+
+  // WORDS
+  // A word read before any write since reset has no defined value, so it
+  // is reported through access_ok rather than modeled.
+  shadow_row_t [NUM_WORDS-1:0] word_q;
+  logic [NUM_WORDS-1:0] written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else if (write_en) begin
+      for (int row = 0; row < MAX_GROUP; row++) begin
+        if (LANE_W'(row) <= group_mask(write_width_log2)) begin
+          written_q[flat(write_slot, row)] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_en) begin
+      for (int row = 0; row < MAX_GROUP; row++) begin
+        if (LANE_W'(row) <= group_mask(write_width_log2)) begin
+          word_q[flat(write_slot, row)] <= write_rows[row];
+        end
+      end
+    end
+  end
+
+  // READ PIPE
+  // Rows outside the group take the caller's filler, which is free in the
+  // proof, so nothing downstream may depend on them.
+  logic [READ_LATENCY-1:0] read_valid_q;
+  shadow_row_t [READ_LATENCY-1:0][MAX_GROUP-1:0] read_rows_q;
+  logic [READ_LATENCY-1:0][MAX_GROUP-1:0] read_group_q;
+  shadow_row_t [MAX_GROUP-1:0] read_rows;
+  logic [MAX_GROUP-1:0] read_group;
+  logic read_defined;
+
+  always_comb begin
+    read_defined = 1'b1;
+    for (int row = 0; row < MAX_GROUP; row++) begin
+      read_group[row] = LANE_W'(row) <= group_mask(read_width_log2);
+      read_rows[row]  = read_group[row] ? word_q[flat(read_slot, row)] : filler_rows[row];
+      if (read_group[row]) read_defined = read_defined && written_q[flat(read_slot, row)];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= '0;
+    end else begin
+      read_valid_q <= {read_valid_q[READ_LATENCY-2:0], read_en};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_en) begin
+      read_rows_q[0]  <= read_rows;
+      read_group_q[0] <= read_group;
+    end
+    for (int stage = 1; stage < READ_LATENCY; stage++) begin
+      if (read_valid_q[stage-1]) begin
+        read_rows_q[stage]  <= read_rows_q[stage-1];
+        read_group_q[stage] <= read_group_q[stage-1];
+      end
+    end
+  end
+
+  assign rows_q = read_rows_q[READ_LATENCY-1];
+  assign group_q = read_group_q[READ_LATENCY-1];
+
+  // The one-port RAMs take one access a cycle, and injected flips would
+  // need the code that this model leaves out.
+  assign access_ok = !(read_en && write_en) && (!read_en || read_defined)
+      && (!write_en || write_flips == '0);
+
+endmodule
+
+`ifdef SOL_FV_SHADOW_MODEL
+// The writer proof reads this in place of the shadow store.
+module sol_shadow
+  import sol_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        writer_shadow_read_en,
+    input  slot_t                       writer_shadow_read_slot,
+    input  logic        [          1:0] writer_shadow_read_width_log2,
+    input  logic                        writer_shadow_write_en,
+    input  slot_t                       writer_shadow_write_slot,
+    input  logic        [          1:0] writer_shadow_write_width_log2,
+    input  shadow_row_t [MAX_GROUP-1:0] writer_shadow_write_rows,
+    input  logic        [          1:0] writer_shadow_write_flips,
+    output shadow_row_t [MAX_GROUP-1:0] shadow_writer_rows_q,
+    output logic        [MAX_GROUP-1:0] shadow_writer_single_error_q,
+    output logic        [MAX_GROUP-1:0] shadow_writer_double_error_q
+);
+  (* anyseq *) shadow_row_t [MAX_GROUP-1:0] filler_rows;
+  logic [MAX_GROUP-1:0] group_q;
+  logic access_ok;
+
+  sol_fv_shadow_model u_model (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .read_en         (writer_shadow_read_en),
+      .read_slot       (writer_shadow_read_slot),
+      .read_width_log2 (writer_shadow_read_width_log2),
+      .write_en        (writer_shadow_write_en),
+      .write_slot      (writer_shadow_write_slot),
+      .write_width_log2(writer_shadow_write_width_log2),
+      .write_rows      (writer_shadow_write_rows),
+      .write_flips     (writer_shadow_write_flips),
+      .filler_rows     (filler_rows),
+      .rows_q          (shadow_writer_rows_q),
+      .group_q         (group_q),
+      .access_ok       (access_ok)
+  );
+
+  assign shadow_writer_single_error_q = '0;
+  assign shadow_writer_double_error_q = '0;
+
+  shadow_access_ok :
+  assert property (@(posedge clk) !rst_n || access_ok);
+
+endmodule
+`endif

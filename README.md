@@ -51,8 +51,10 @@ make ci
 ```
 
 It runs `make lint` (Verilator -Wall and slang on both shipped builds),
-`make elab` (the synthesis tool's elaboration checks), `make mutants` and
-`make test`. Other targets: `make model` (the Murphi ordering models, outside
+`make elab` (the synthesis tool's elaboration checks), `make mutants`,
+`make formal` (SymbiYosys proofs at 1 bank of 8 rows of 4 bits),
+`make coverage` (every test set again on Verilator for line, branch and
+cover-point coverage) and `make test`. Other targets: `make model` (the Murphi ordering models, outside
 CI), `make test-NAME` for one test set. The tool commands and versions are in
 tools/README.rst.
 
@@ -71,7 +73,9 @@ tools/README.rst.
 | bank parity sweep | about 1,016 cycles per pass at the release size (limit 20,000) | `make test` (top_scrub) |
 | synthesis, release | about 1.57 million cells, +20 ps estimated slack at 400 MHz | `make synth` |
 | synthesis, layout build | 176,955 cells, 37,870 um2, +1 ps estimated slack at 400 MHz | `make synth` |
+| line and branch coverage of rtl/ | 100.0% lines, 99.5% branches, every cover point hit | `make coverage` |
 | mutants | 28 killed, 2 waived of 30 drawn | `make mutants` |
+| formal proofs | bank and merge, result latency and writer progress proved unbounded; writer ordering, lookup path and shadow store bounded at 10 to 32 cycles | `make formal` |
 | ordering models | no error; every naive variant gives its counterexample | `make model` |
 
 ## Known issues
@@ -90,8 +94,7 @@ tools/README.rst.
   because the splice and slide are not built.
 - A second shadow upset between a source's CHECK and its MOVE has no defined
   outcome (doc/design_review.rst, E5).
-- The SymbiYosys proofs and the coverage target are not run in CI yet, and
-  the layout (make pnr), the equivalence check and the netlist simulation are
+- The layout (make pnr), the equivalence check and the netlist simulation are
   not run.
 - The shadow-store write path has little timing margin: the last synthesis
   estimate met 400 MHz by 20 ps.
