@@ -26,8 +26,9 @@ Block diagram
    s_axil ----------+        |           bank writes, AD writes, hit ops|
                              |                                          |
    s_axis_cmd --> sol_cmd ---+--> sol_slot_writer (shadow store) -------+
-                     |
-   m_axis_cpl <------+
+                     |   ^                 ^
+   m_axis_cpl <------+   |                 | refresh and shadow-fix requests
+                      sol_plo          sol_scrub <-- bank read ports
 
 Units
 -----
@@ -60,6 +61,10 @@ Units
        bits; initialization clear; sequence stamps
    * - ``sol_bankmap``
      - bank map, BANK_MOVE at a sequence boundary, per-stage map copies
+   * - ``sol_plo``
+     - ACL placement over 64 priority classes, rule map
+   * - ``sol_scrub``
+     - bank row parity sweep and shadow-store sweep, repair requests
    * - ``sol_csr``
      - AXI4-Lite registers, profiles, comparators, hit bits, counters,
        interrupt
@@ -72,10 +77,10 @@ a FIFO. Each RAM wrapper has a behavioral model for simulation and maps to
 the PDK's macros for synthesis under ``SOL_MACROS``. Assertions sit in bound
 checker modules named after their unit with a ``_chk`` suffix.
 
-The trie, the route and ACL placement engines, and the scrub are not built
-yet. Their place is fixed: the engines issue slot operations through the same
-writer port as ``sol_cmd``, and the scrub drives the bank read ports and the
-writer's refresh and shadow-fix ports, which are tied off for now.
+The route trie and the route engine are not built yet. Their place is
+fixed: like ``sol_plo``, the route engine takes checked commands from
+``sol_cmd`` and issues slot operations through it to the writer. The
+algorithm it will run is in placement.rst.
 
 Lookup pipe
 -----------

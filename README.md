@@ -9,15 +9,16 @@ between two commands.
 
 ```
  s_axis_req ──► sol_keybld ──► sol_tcam_bank x16 ──► sol_prio ──► sol_adram ──► sol_result ──► m_axis_res
-   (256-bit       │  profiles,      X/Y rows, valid,     pair/quad,     SECDED        defaults,
-    headers)      │  ranges, keys   parity               bank merge     1R1W RAMs     16-cycle delay
-                  │        ▲                 ▲                              ▲   │ refresh
-                  ▼        │ bank map        │ bank writes                  │   ▼
-  s_axil ──► sol_csr   sol_bankmap ◄──┐  sol_slot_writer ──────────────────┘ (shadow store, SECDED,
-  irq   ◄──  (registers, hit bits,    │      ▲                                  init clear, stamps)
-            counters)                 │      │ slot operations
-  s_axis_cmd ──► sol_cmd ─────────────┴──────┘
-  m_axis_cpl ◄──  (checks, dispatch, completions)
+   (headers)      profiles,      X/Y rows, valid,  ▲    pair/quad,    SECDED,        defaults,
+                  ranges, keys   parity            │    bank merge    1R1W RAMs      16-cycle delay
+                     ▲      ▲          ▲           │                     ▲   │ refresh
+                     │      │ bank map │ writes    sol_scrub (parity and   │   ▼   requests
+  s_axil ──► sol_csr │  sol_bankmap    │           shadow sweeps) ──────►  sol_slot_writer
+  irq   ◄──  (registers, hit bits,     └────────────────────────────────── (shadow store, stamps,
+            counters, profiles)                                             init clear)
+                                                                                 ▲ slot operations
+  s_axis_cmd ──► sol_cmd ──────────────────────────────────────────────────────┤
+  m_axis_cpl ◄──  (checks, dispatch, completions) ◄──► sol_plo (ACL placement) ─┘
 ```
 
 ## Features
