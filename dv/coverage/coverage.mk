@@ -31,6 +31,11 @@ COV_COMPILE_PATTERNS := +define+% +incdir+% -D%
 COV_NOTHING :=
 COV_SPACE := $(COV_NOTHING) $(COV_NOTHING)
 
+# The proof harnesses' simulations (fv_*) stay out: Verilator rejects the
+# variable selects inside their cover statements, and every unit they hold is
+# covered by its own test sets.
+COV_TESTS := $(filter-out fv_%,$(TESTS))
+
 # MODELS
 # Test sets with the same toplevel, file list and defines share one model,
 # named by those three.
@@ -51,8 +56,8 @@ COV_DEFINES_$$(COV_MODEL_$(1)) := $$(COV_COMPILE_$(1))
 COV_OPT_$$(COV_MODEL_$(1)) := $$(if $$(call cov_big,$(1)),$$(COV_BIG_OPT),$$(COV_OPT))
 COV_JOBS_$$(COV_MODEL_$(1)) := $$(if $$(call cov_big,$(1)),$$(COV_BIG_JOBS),$$(COV_BUILD_JOBS))
 endef
-$(foreach name,$(TESTS),$(eval $(call cov_test,$(name))))
-COV_MODELS := $(sort $(foreach name,$(TESTS),$(COV_MODEL_$(name))))
+$(foreach name,$(COV_TESTS),$(eval $(call cov_test,$(name))))
+COV_MODELS := $(sort $(foreach name,$(COV_TESTS),$(COV_MODEL_$(name))))
 
 # A failed build removes its model, so that no run picks up an old one.
 define cov_build
@@ -91,13 +96,13 @@ coverage-run-$(1): coverage-build-$$(COV_MODEL_$(1))
 	    echo "no Verilator model, see $$(COV_DIR)/obj/$$(COV_MODEL_$(1)).log" > sim.log; \
 	  fi
 endef
-$(foreach name,$(TESTS),$(eval $(call cov_run,$(name))))
+$(foreach name,$(COV_TESTS),$(eval $(call cov_run,$(name))))
 
 # REPORT
-COV_FIRST := $(foreach name,$(TESTS),$(if $(call cov_big,$(name)),$(name)))
+COV_FIRST := $(foreach name,$(COV_TESTS),$(if $(call cov_big,$(name)),$(name)))
 
-.PHONY: coverage $(addprefix coverage-build-,$(COV_MODELS)) $(addprefix coverage-run-,$(TESTS))
-coverage: $(addprefix coverage-run-,$(COV_FIRST) $(filter-out $(COV_FIRST),$(TESTS)))
+.PHONY: coverage $(addprefix coverage-build-,$(COV_MODELS)) $(addprefix coverage-run-,$(COV_TESTS))
+coverage: $(addprefix coverage-run-,$(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_TESTS)))
 	@$(PYTHON) dv/coverage/report.py --out $(COV_DIR)/report --min $(COV_MIN) \
 	  --points-min $(COV_POINTS_MIN) --exclusions dv/coverage/exclusions.txt \
-	  $(addprefix $(COV_DIR)/,$(TESTS))
+	  $(addprefix $(COV_DIR)/,$(COV_TESTS))
