@@ -32,6 +32,7 @@ SYNTH_SCRIPT  ?= $(CURDIR)/tools/synth.tcl
 SYNTH_SDC     ?= $(CURDIR)/syn/sol_tcam.sdc
 SYNTH_THREADS ?= 8
 SYNTH_DIR     ?= $(BUILD_DIR)/synth
+SYNTH_RTL_DIR ?= $(CURDIR)/rtl
 
 # Buffer trees are built in full here, also for nets to 16 or more register
 # pins, rather than left to placement. Without them the path reports show
@@ -55,14 +56,14 @@ synth: $(addprefix synth-,$(RELEASE_BUILDS))
 # printed but not judged. FLOW-042 means that one path missed by over 15% and
 # the whole clock was aimed slower, which fails as well.
 synth-%:
-	@test -f rtl/$*.f || { echo "FAIL: synth $*: rtl/$*.f is missing"; exit 1; }
+	@test -f $(SYNTH_RTL_DIR)/$*.f || { echo "FAIL: synth $*: $(SYNTH_RTL_DIR)/$*.f is missing"; exit 1; }
 	@test -n "$(SYNTH_MACRO_LIBS)" || { echo "FAIL: synth $*: no macro libraries in $(ASAP7_LIB_DIR)"; exit 1; }
 	@rm -rf $(SYNTH_DIR)/$*
 	@mkdir -p $(SYNTH_DIR)/$*
 	@out=$(SYNTH_DIR)/$*; status=0; start=$$(date +%s); \
 	  gatesyn --run-record $$out/record.json $(SYNTH_SCRIPT) \
 	    top $(TOP_MODULE) \
-	    file_list $(CURDIR)/rtl/$*.f \
+	    file_list $(SYNTH_RTL_DIR)/$*.f \
 	    defines "$(SYNTH_DEFINES)" \
 	    cell_libs "$(SYNTH_CELL_LIBS)" \
 	    macro_libs "$(SYNTH_MACRO_LIBS)" \

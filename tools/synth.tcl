@@ -4,6 +4,7 @@ array set setting {
   defines    {}
   dont_use   {}
   figures    {}
+  hints      {}
   lefs       {}
   macro_libs {}
   rc_script  {}
@@ -102,7 +103,12 @@ set_design_rules -same_polarity
 read_sdc $setting(sdc)
 
 # BUILD
-synthesize
+# The inner stages guide the equivalence check of the netlist.
+if {$setting(hints) ne ""} {
+  synthesize -stages $setting(hints)
+} else {
+  synthesize
+}
 
 # REPORTS
 set out $setting(out)
