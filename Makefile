@@ -8,6 +8,7 @@ BUILD_DIR := $(CURDIR)/build
 include tools/sim.mk
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 include dv/tests.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk

@@ -1,0 +1,4 @@
+# Reset pins are not timed until the clock tree stage, because the reset nets
+# are unbuffered before placement and their slack would steer the floorplan
+# repairs. all_pins.tcl takes this exception back.
+set_false_path -to [all_registers -async_pins]
