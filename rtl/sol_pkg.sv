@@ -325,12 +325,16 @@ package sol_pkg;
   // A format-checked command handed from sol_cmd to the engine of its table.
   // The entry is already encoded: group row 0 holds the key's top bits.
   localparam int CLASS_W = $clog2(NUM_CLASSES);
+  localparam int PREFIX_LEN_W = 8;
+  localparam int ROUTE_TRIE_W = VRF_W + V6_ADDR_W;  // VRF, then the address left aligned
 
   typedef struct packed {
     opcode_e                         opcode;
     table_e                          table_id;
     logic [CLASS_W-1:0]              acl_class;
     logic [RULE_ID_W-1:0]            rule_id;
+    logic [PREFIX_LEN_W-1:0]         prefix_len;
+    logic [ROUTE_TRIE_W-1:0]         route_key;
     ad_t                             ad;
     logic                            hit_clear;
     logic [MAX_GROUP-1:0][ROW_W-1:0] x;
@@ -353,5 +357,93 @@ package sol_pkg;
   localparam int IRQ_PARITY = 4;
   localparam int IRQ_SHADOW_CORRECTED = 5;
   localparam int NUM_IRQ = 6;
+
+  // ROUTE ENGINE
+  // The trie node store keeps two nodes per row, enough for the 2n - 1
+  // nodes of n routes over both route tables.
+  localparam int NUM_NODES = 2 * NUM_ROWS;
+  localparam int NODE_W = $clog2(NUM_NODES);
+  localparam int ROUTE_POS_W = $clog2(NUM_ROWS + 1);
+  localparam int TRIE_LEN_W = $clog2(ROUTE_TRIE_W + 1);
+  localparam int CHAIN_W = $clog2(V6_ADDR_W + 2);  // prefixes on one chain
+  localparam int TRIE_DEPTH = ROUTE_TRIE_W + 1;  // nodes on one root path
+
+  typedef logic [NODE_W-1:0] node_id_t;
+  typedef logic [ROUTE_POS_W-1:0] route_pos_t;
+  typedef logic [CHAIN_W-1:0] chain_len_t;
+  typedef logic [ROUTE_TRIE_W-1:0] trie_key_t;
+  typedef logic [TRIE_LEN_W-1:0] trie_len_t;
+
+  // What a subtree shows its parent
+  typedef struct packed {
+    logic       valid;
+    node_id_t   node;
+    chain_len_t wt;
+    node_id_t   wt_ptr;
+    node_id_t   hcld_ptr;
+    route_pos_t hcld_pos;
+  } trie_summary_t;
+
+  // A free node keeps the free list link in child 0.
+  typedef struct packed {
+    trie_key_t           key;        // left aligned, zero past len
+    trie_len_t           len;
+    logic                is_prefix;
+    route_pos_t          pos;
+    trie_summary_t [1:0] child;
+  } trie_node_t;
+
+  typedef enum logic [1:0] {
+    TRIE_DESCEND = 2'd0,  // prefix ancestors, then the place of the key
+    TRIE_READ    = 2'd1,  // one node's own fields
+    TRIE_WALK    = 2'd2   // bookkeeping: descend, then rewrite the path upwards
+  } trie_op_e;
+
+  typedef enum logic [1:0] {
+    WALK_MOVES  = 2'd0,
+    WALK_INSERT = 2'd1,
+    WALK_DELETE = 2'd2
+  } trie_walk_e;
+
+  typedef struct packed {
+    trie_op_e   op;
+    trie_walk_e walk;
+    logic       table_r6;
+    logic       by_node;   // descend to the key of node, else to key
+    node_id_t   node;
+    trie_key_t  key;       // zero past len
+    trie_len_t  len;
+    route_pos_t pos;       // WALK_INSERT: position of the new route
+  } trie_cmd_t;
+
+  typedef enum logic [1:0] {
+    PLACE_EXACT = 2'd0,  // a node holds the key
+    PLACE_ABOVE = 2'd1,  // the key covers node, which becomes its child
+    PLACE_LEAF  = 2'd2   // a new leaf, under a new branch node when node diverges
+  } trie_place_e;
+
+  // Answer to DESCEND and READ. below is the node's own summary (READ, exact
+  // place) or what the covered node exports (above place).
+  typedef struct packed {
+    trie_place_e   place;
+    node_id_t      node;
+    logic          is_prefix;
+    route_pos_t    pos;
+    trie_summary_t below;
+    node_id_t      new_node;   // node the key takes when inserted
+  } trie_resp_t;
+
+  // Prefix ancestor passed by a descent, root first
+  typedef struct packed {
+    node_id_t   node;
+    route_pos_t pos;
+    chain_len_t wt;
+  } trie_visit_t;
+
+  // New position of a node on a walk's path, deepest node first
+  typedef struct packed {
+    node_id_t   node;
+    route_pos_t pos;
+  } trie_edit_t;
 
 endpackage

@@ -107,7 +107,10 @@ module sol_plo
   state_e            state_next;
   logic              ready_q;
   logic              request_accept;
+  // The route fields of the engine command stay unread here.
+  // verilator lint_off UNUSEDSIGNAL
   engine_cmd_t       request_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic              request_a6;
   logic        [1:0] request_width_log2;
 

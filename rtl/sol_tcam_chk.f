@@ -6,6 +6,8 @@ sol_adram_chk.sv
 sol_result_chk.sv
 sol_cmd_chk.sv
 sol_plo_chk.sv
+sol_trie_chk.sv
+sol_cao_chk.sv
 sol_bankmap_chk.sv
 sol_slot_writer_chk.sv
 sol_scrub_chk.sv

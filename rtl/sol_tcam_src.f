@@ -17,6 +17,11 @@ sol_result.sv
 sol_cmd.sv
 sol_plo_map.sv
 sol_plo.sv
+sol_trie.sv
+sol_cao_list.sv
+sol_cao_restore.sv
+sol_cao_ops.sv
+sol_cao.sv
 sol_bankmap.sv
 sol_shadow.sv
 sol_slot_writer.sv

@@ -1,0 +1,340 @@
+// Assertions of the route engine on its pools, operations and trie size.
+module sol_cao_chk
+  import sol_pkg::*;
+#(
+    parameter int ROUTE_COUNT_W = ROUTE_POS_W,
+    parameter int NODE_COUNT_W  = NODE_W + 1,
+    parameter int LIST_COUNT_W  = 8
+) (
+    // verilator lint_off UNUSEDSIGNAL
+    // Whole port structs are bound, and only some fields are checked.
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 cmd_cao_req_valid,
+    input logic                                                 cao_cmd_req_ready,
+    input engine_cmd_t                                          cmd_cao_req,
+    input logic                                                 cao_cmd_done,
+    input engine_result_t                                       cao_cmd_result,
+    input logic                                                 cao_cmd_result_stamped,
+    input logic                                                 cao_cmd_op_valid,
+    input logic                                                 cmd_cao_op_ready,
+    input slot_op_t                                             cao_cmd_op,
+    input logic                                                 cmd_cao_resp_valid,
+    input slot_resp_t                                           cmd_cao_resp,
+    input bank_map_t                                            bankmap_cao_map,
+    input logic           [             1:0]                    cmd_cao_table_reset,
+    input logic           [             1:0]                    cao_cmd_table_used,
+    input logic                                                 cao_cmd_idle,
+    input route_pos_t     [             1:0]                    pool_first_q,
+    input route_pos_t     [             1:0]                    pool_end_q,
+    input route_pos_t     [             1:0]                    entry_count,
+    input logic           [             1:0][ROUTE_COUNT_W-1:0] routes_q,
+    input logic           [             1:0][ NODE_COUNT_W-1:0] live_nodes_q,
+    input chain_len_t     [             1:0]                    root_wt,
+    input logic                                                 trie_cmd_valid,
+    input logic                                                 trie_cmd_ready,
+    input trie_cmd_t                                            trie_cmd,
+    input logic                                                 trie_resp_valid,
+    input logic                                                 edit_enable_q,
+    input logic           [LIST_COUNT_W-1:0]                    edit_left_q
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  localparam int MAX_IN_FLIGHT = 8;
+
+  logic             out_of_reset_q;
+  logic             walk_open_q;
+  logic             request_accept;
+  logic             op_accept;
+  logic             request_open_q;
+  logic       [3:0] ops_open_q;
+  logic       [3:0] checks_open_q;
+  logic             op_held_q;
+  logic             op_is_write;
+  logic             op_seen_q;
+  logic             check_failed_q;
+  table_e           request_table_q;
+  chain_len_t       longest_q;
+  logic             move_seen_q;
+  slot_t            last_move_src_q;
+  slot_t            last_move_dst_q;
+  table_e           op_table;
+  logic             op_has_src;
+  logic             op_has_dst;
+  logic             pools_ordered;
+  logic             pools_in_table;
+  logic             counts_match;
+  logic             nodes_bounded;
+  logic             slots_in_table;
+
+  assign request_accept = cmd_cao_req_valid && cao_cmd_req_ready;
+  assign op_accept = cao_cmd_op_valid && cmd_cao_op_ready;
+  assign op_is_write = cao_cmd_op.op inside {SOP_WRITE, SOP_MOVE, SOP_INVALIDATE};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  // OUTSTANDING WORK
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_open_q <= 1'b0;
+      ops_open_q <= '0;
+      checks_open_q <= '0;
+      op_held_q <= 1'b0;
+      op_seen_q <= 1'b0;
+      check_failed_q <= 1'b0;
+      move_seen_q <= 1'b0;
+      request_table_q <= TBL_R4;
+      longest_q <= '0;
+      last_move_src_q <= '0;
+      last_move_dst_q <= '0;
+    end else begin
+      if (request_accept) begin
+        request_open_q <= 1'b1;
+        request_table_q <= cmd_cao_req.table_id;
+        longest_q <= root_wt[cmd_cao_req.table_id[0]];
+        op_seen_q <= 1'b0;
+        check_failed_q <= 1'b0;
+        move_seen_q <= 1'b0;
+      end else if (cao_cmd_done) begin
+        request_open_q <= 1'b0;
+      end
+      // Answers come in issue order and every CHECK goes before any write,
+      // so an answer while CHECKs are open is a CHECK's.
+      ops_open_q <= ops_open_q + 4'(op_accept) - 4'(cmd_cao_resp_valid);
+      checks_open_q <= checks_open_q + 4'(op_accept && cao_cmd_op.op == SOP_CHECK)
+          - 4'(cmd_cao_resp_valid && checks_open_q != '0);
+      op_held_q <= cao_cmd_op_valid && !cmd_cao_op_ready;
+      if (cmd_cao_resp_valid && checks_open_q != '0 && cmd_cao_resp.status == SOP_SHADOW_ERR) begin
+        check_failed_q <= 1'b1;
+      end
+      if (op_accept) begin
+        op_seen_q <= 1'b1;
+        if (cao_cmd_op.op == SOP_MOVE) begin
+          move_seen_q <= 1'b1;
+          last_move_src_q <= cao_cmd_op.src;
+          last_move_dst_q <= cao_cmd_op.dst;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_open_q <= 1'b0;
+    end else if (trie_cmd_valid && trie_cmd_ready) begin
+      walk_open_q <= trie_cmd.op == TRIE_WALK;
+    end else if (trie_resp_valid) begin
+      walk_open_q <= 1'b0;
+    end
+  end
+
+  // TABLE STATE
+  always_comb begin
+    pools_ordered  = 1'b1;
+    pools_in_table = 1'b1;
+    counts_match   = 1'b1;
+    nodes_bounded  = 1'b1;
+    for (int index = 0; index < 2; index++) begin
+      if (pool_first_q[index] > pool_end_q[index]) begin
+        pools_ordered = 1'b0;
+      end
+      if (pool_end_q[index] > entry_count[index]) begin
+        pools_in_table = 1'b0;
+      end
+      if (int'(routes_q[index]) != int'(pool_first_q[index]) + int'(entry_count[index])
+          - int'(pool_end_q[index])) begin
+        counts_match = 1'b0;
+      end
+      if (int'(live_nodes_q[index]) > ((routes_q[index] == '0) ? 0
+          : 2 * int'(routes_q[index]) - 1)) begin
+        nodes_bounded = 1'b0;
+      end
+    end
+  end
+
+  // SLOT RANGE
+  assign op_table = (cao_cmd_op.width_log2 == 2'd1) ? TBL_R6 : TBL_R4;
+  assign op_has_src = cao_cmd_op.op inside {SOP_CHECK, SOP_MOVE};
+  assign op_has_dst = cao_cmd_op.op inside {SOP_WRITE, SOP_MOVE, SOP_INVALIDATE, SOP_AD_WRITE,
+      SOP_HIT_QUERY, SOP_CHECK};
+
+  always_comb begin
+    slots_in_table = 1'b1;
+    if (op_has_dst && !(bankmap_cao_map[cao_cmd_op.dst.bank].assigned
+        && bankmap_cao_map[cao_cmd_op.dst.bank].table_id == op_table)) begin
+      slots_in_table = 1'b0;
+    end
+    if (op_has_src && !(bankmap_cao_map[cao_cmd_op.src.bank].assigned
+        && bankmap_cao_map[cao_cmd_op.src.bank].table_id == op_table)) begin
+      slots_in_table = 1'b0;
+    end
+    if (cao_cmd_op.retire_moved && !(bankmap_cao_map[cao_cmd_op.moved_to.bank].assigned
+        && bankmap_cao_map[cao_cmd_op.moved_to.bank].table_id == op_table)) begin
+      slots_in_table = 1'b0;
+    end
+  end
+
+  // Set at the first clock edge; a checker variable, so a start value is fine
+  bit ticked_q;
+  initial ticked_q = 1'b0;
+  always @(posedge clk) ticked_q <= 1'b1;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!out_of_reset_q || !ticked_q);
+
+  // POOLS AND COUNTS
+  a_pools_ordered :
+  assert property (pools_ordered);
+
+  // The bank map of an empty table may change a cycle before its reset.
+  a_pools_in_table :
+  assert property (request_open_q |-> pools_in_table);
+
+  a_route_count :
+  assert property (request_open_q |-> counts_match);
+
+  a_used :
+  assert property (cao_cmd_table_used[0] == (routes_q[0] != '0)
+      && cao_cmd_table_used[1] == (routes_q[1] != '0));
+
+  // Between commands the trie holds at most 2n - 1 nodes for n routes.
+  a_node_bound :
+  assert property (cao_cmd_idle |-> nodes_bounded);
+
+  // REQUESTS
+  a_handshake_known :
+  assert property (!$isunknown(
+      {
+        cmd_cao_req_valid,
+        cao_cmd_req_ready,
+        cao_cmd_done,
+        cao_cmd_op_valid,
+        cmd_cao_op_ready,
+        cmd_cao_resp_valid,
+        cao_cmd_idle
+      }
+  ));
+
+  // Ready rises with done at the earliest, and only once the trie is idle.
+  a_ready_idle :
+  assert property (cao_cmd_req_ready |-> (!request_open_q || cao_cmd_done) && cao_cmd_idle);
+
+  a_done_requested :
+  assert property (cao_cmd_done |-> request_open_q);
+
+  a_done_pulse :
+  assert property (cao_cmd_done |=> !cao_cmd_done);
+
+  a_reset_idle :
+  assert property (cmd_cao_table_reset != '0 |-> cao_cmd_idle && !request_open_q);
+
+  a_result_stamped :
+  assert property (cao_cmd_done |-> cao_cmd_result_stamped == op_seen_q);
+
+  a_result_known :
+  assert property (cao_cmd_done |-> !$isunknown({cao_cmd_result, cao_cmd_result_stamped}));
+
+  // Every chain the command shifts lies in the trie before it, and the hop
+  // is made only within the cap, so the trie's longest chain at the start
+  // bounds the moves.
+  a_move_cap :
+  assert property (cao_cmd_done |-> cao_cmd_result.moves <= MOVE_CNT_W'(longest_q));
+
+  // SLOT OPERATIONS
+  a_op_in_request :
+  assert property (cao_cmd_op_valid |-> request_open_q);
+
+  a_no_op_when_idle :
+  assert property (cao_cmd_idle |-> !cao_cmd_op_valid && !trie_cmd_valid && ops_open_q == '0);
+
+  a_ops_bound :
+  assert property (ops_open_q <= 4'(MAX_IN_FLIGHT));
+
+  a_op_stable :
+  assert property (cao_cmd_op_valid && !cmd_cao_op_ready |=> cao_cmd_op_valid && $stable(
+      cao_cmd_op
+  ));
+
+  a_resp_expected :
+  assert property (cmd_cao_resp_valid |-> ops_open_q != '0);
+
+  // A CHECK already on the port when another one fails may still go. After
+  // the commit only the hop's CHECK may fail, and the command then stops.
+  a_op_after_failure :
+  assert property (cao_cmd_op_valid && !op_held_q |-> !check_failed_q);
+
+  a_write_after_checks :
+  assert property (op_accept && op_is_write |-> checks_open_q == '0 && !check_failed_q);
+
+  a_done_answered :
+  assert property (cao_cmd_done |-> ops_open_q == '0 && !cao_cmd_op_valid);
+
+  a_op_known :
+  assert property (cao_cmd_op_valid |-> !$isunknown(cao_cmd_op));
+
+  a_op_width :
+  assert property (cao_cmd_op_valid |-> cao_cmd_op.width_log2 == table_width_log2(
+      request_table_q
+  ) && request_table_q inside {TBL_R4, TBL_R6});
+
+  a_op_in_table :
+  assert property (cao_cmd_op_valid |-> slots_in_table);
+
+  a_write_valid :
+  assert property (cao_cmd_op_valid && cao_cmd_op.op == SOP_WRITE |->
+      cao_cmd_op.valid == ((request_table_q == TBL_R6) ? 4'b0011 : 4'b0001));
+
+  a_retire_chain :
+  assert property (cao_cmd_op_valid && cao_cmd_op.retire_moved |->
+      move_seen_q && cao_cmd_op.dst == last_move_src_q && cao_cmd_op.moved_to == last_move_dst_q);
+
+  // TRIE
+  // Every moved node lies on the walk's path, so the walk takes every edit.
+  a_edits_taken :
+  assert property (walk_open_q && trie_resp_valid && edit_enable_q |-> edit_left_q == '0);
+
+endmodule
+
+bind sol_cao sol_cao_chk #(
+    .ROUTE_COUNT_W(ROUTE_COUNT_W),
+    .NODE_COUNT_W (sol_pkg::NODE_W + 1),
+    .LIST_COUNT_W (LIST_COUNT_W)
+) u_cao_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .cmd_cao_req_valid     (cmd_cao_req_valid),
+    .cao_cmd_req_ready     (cao_cmd_req_ready),
+    .cmd_cao_req           (cmd_cao_req),
+    .cao_cmd_done          (cao_cmd_done),
+    .cao_cmd_result        (cao_cmd_result),
+    .cao_cmd_result_stamped(cao_cmd_result_stamped),
+    .cao_cmd_op_valid      (cao_cmd_op_valid),
+    .cmd_cao_op_ready      (cmd_cao_op_ready),
+    .cao_cmd_op            (cao_cmd_op),
+    .cmd_cao_resp_valid    (cmd_cao_resp_valid),
+    .cmd_cao_resp          (cmd_cao_resp),
+    .bankmap_cao_map       (bankmap_cao_map),
+    .cmd_cao_table_reset   (cmd_cao_table_reset),
+    .cao_cmd_table_used    (cao_cmd_table_used),
+    .cao_cmd_idle          (cao_cmd_idle),
+    .pool_first_q          (pool_first_q),
+    .pool_end_q            (pool_end_q),
+    .entry_count           (entry_count),
+    .routes_q              (routes_q),
+    .live_nodes_q          (u_trie.live_nodes_q),
+    .root_wt               (root_wt),
+    .trie_cmd_valid        (trie_cmd_valid),
+    .trie_cmd_ready        (trie_cmd_ready),
+    .trie_cmd              (trie_cmd),
+    .trie_resp_valid       (trie_resp_valid),
+    .edit_enable_q         (u_list.edit_enable_q),
+    .edit_left_q           (u_list.edit_left_q)
+);
