@@ -43,7 +43,21 @@ module sol_cmd
     output logic                                         cmd_plo_resp_valid,
     output slot_resp_t                                   cmd_plo_resp,
     output logic           [           1:0]              cmd_plo_table_reset,     // A4, A6
-    input  logic           [           1:0]              plo_cmd_table_used       // A4, A6
+    input  logic           [           1:0]              plo_cmd_table_used,      // A4, A6
+    output logic                                         cmd_cao_req_valid,
+    input  logic                                         cao_cmd_req_ready,
+    output engine_cmd_t                                  cmd_cao_req,
+    input  logic                                         cao_cmd_done,
+    input  engine_result_t                               cao_cmd_result,
+    input  logic                                         cao_cmd_result_stamped,
+    input  logic                                         cao_cmd_op_valid,
+    output logic                                         cmd_cao_op_ready,
+    input  slot_op_t                                     cao_cmd_op,
+    output logic                                         cmd_cao_resp_valid,
+    output slot_resp_t                                   cmd_cao_resp,
+    output logic           [           1:0]              cmd_cao_table_reset,     // R4, R6
+    input  logic           [           1:0]              cao_cmd_table_used,      // R4, R6
+    input  logic                                         cao_cmd_idle
 );
 
   localparam int BEAT_IDX_W = $clog2(MAX_CMD_BEATS + 1);
@@ -55,6 +69,8 @@ module sol_cmd
   localparam int V4_PREFIX_MAX = V4_ADDR_W;
   localparam int V6_PREFIX_MAX = V6_ADDR_W;
   localparam int CLASS_MAX = NUM_CLASSES - 1;
+  localparam int V4_PAD_W = V6_ADDR_W - V4_ADDR_W;
+  localparam int ROUTE_PAD_W = ROUTE_KEY_W - ROUTE_TRIE_W;  // key bits after the address
 
   // MALFORMED reason codes
   localparam logic [REASON_W-1:0] RSN_NONE = '0;
@@ -71,8 +87,7 @@ module sol_cmd
   localparam int RSN_OWNER = 11;
   localparam int RSN_BANK_BUSY = 12;
   localparam int RSN_TABLE_BANKS = 13;
-  localparam int RSN_MANAGED = 15;
-  localparam int RSN_TABLE_USED = 16;
+  localparam int RSN_TABLE_USED = 16;  // 15 is reserved
 
   // Beat 0 fields
   typedef struct packed {
@@ -82,6 +97,7 @@ module sol_cmd
     logic [3:0]           bank;
     logic [7:0]           row;
     logic [RULE_ID_W-1:0] rule_id;
+    logic [VRF_W-1:0]     vrf;
     logic                 flag;        // SLOT_WRITE valid, HIT_QUERY clear
     ad_t                  ad;
     logic [2:0]           dest;
@@ -120,7 +136,8 @@ module sol_cmd
   // Beats are taken only while the unit is idle, through a registered ready,
   // so no path runs from TLAST to TREADY. Beats past the seventh are dropped
   // while their count saturates, so an over-long command drains to its TLAST
-  // and fails on the count.
+  // and fails on the count. The route engine finishes its trie bookkeeping
+  // after its completion, so the next command also waits for its idle flag.
   logic        [MAX_CMD_BEATS-1:0][CMD_W-1:0] beat_buf_q;
   logic        [   BEAT_IDX_W-1:0]            beat_count_q;
   logic                                       beat_accept;
@@ -139,7 +156,7 @@ module sol_cmd
       cmd_ready_q <= 1'b0;
     end else begin
       cmd_ready_q <= writer_cmd_init_done && disp_state_next == DISP_IDLE && !last_accept &&
-                     cpl_room_next;
+                     cpl_room_next && cao_cmd_idle;
     end
   end
 
@@ -181,6 +198,7 @@ module sol_cmd
   logic op_route;
   logic op_acl;
   logic op_slot;  // addresses a slot: SLOT_WRITE and HIT_QUERY
+  logic prefix_len_over;
   logic known_opcode;
   logic bank_outside;
   logic slot_outside;
@@ -191,6 +209,10 @@ module sol_cmd
   logic [MAX_GROUP-1:0][ROW_W-1:0] mask_segments;
   logic [MAX_GROUP-1:0][ROW_W-1:0] row_value;
   logic [MAX_GROUP-1:0][ROW_W-1:0] row_mask;
+  logic [V6_ADDR_W-1:0] route_address;
+  logic [V6_ADDR_W-1:0] route_prefix_mask;
+  logic [ROUTE_KEY_W-1:0] route_value;
+  logic [ROUTE_KEY_W-1:0] route_mask;
 
   assign beat0 = beat_buf_q[0];
 
@@ -201,6 +223,7 @@ module sol_cmd
     fields.bank       = beat0[43:40];
     fields.row        = beat0[55:48];
     fields.rule_id    = beat0[59:48];
+    fields.vrf        = beat0[59:48];
     fields.flag       = beat0[63];
     fields.ad         = beat0[87:64];
     fields.dest       = beat0[50:48];
@@ -227,6 +250,8 @@ module sol_cmd
   end
 
   assign bank_outside = int'(fields.bank) >= NUM_BANKS;
+  assign prefix_len_over = fields.table_id[0] ? int'(fields.prefix_len) > V6_PREFIX_MAX
+      : int'(fields.prefix_len) > V4_PREFIX_MAX;
   assign slot_outside = bank_outside || int'(fields.row) >= BANK_ROWS
       || (fields.row & ((8'd1 << width_log2) - 8'd1)) != '0;
 
@@ -236,8 +261,7 @@ module sol_cmd
     format_fail[RSN_BEATS] = cmd_beats_q1 != expected_beats;
     format_fail[RSN_TABLE_KIND] = (op_route && fields.table_id[1])
         || (op_acl && !fields.table_id[1]);
-    format_fail[RSN_PREFIX_LEN] = op_route && (fields.table_id[0]
-        ? int'(fields.prefix_len) > V6_PREFIX_MAX : int'(fields.prefix_len) > V4_PREFIX_MAX);
+    format_fail[RSN_PREFIX_LEN] = op_route && prefix_len_over;
     format_fail[RSN_CLASS] = fields.opcode == OP_ACL_INSERT && int'(fields.prefix_len) > CLASS_MAX;
     format_fail[RSN_SLOT] = (fields.opcode == OP_SLOT_WRITE && slot_outside)
         || (fields.opcode == OP_BANK_MOVE && bank_outside);
@@ -280,7 +304,28 @@ module sol_cmd
         end
       end
     endcase
+    if (fields.opcode == OP_ROUTE_INSERT) begin
+      row_value    = '0;
+      row_mask     = '0;
+      row_value[0] = route_value[ROUTE_KEY_W-1:ROW_W];
+      row_mask[0]  = route_mask[ROUTE_KEY_W-1:ROW_W];
+      if (fields.table_id[0]) begin
+        row_value[1] = route_value[ROW_W-1:0];
+        row_mask[1]  = route_mask[ROW_W-1:0];
+      end
+    end
   end
+
+  // ROUTE ENTRY
+  // A route entry is laid out as the route key: the VRF, the address left
+  // aligned, then zeros. The mask covers the VRF and the first L address
+  // bits. An R4 address is left aligned here already, so the trie key and
+  // the prefix check see both tables alike.
+  assign route_address = fields.table_id[0] ? beat_buf_q[1]
+      : {beat_buf_q[1][V4_ADDR_W-1:0], V4_PAD_W'(0)};
+  assign route_prefix_mask = ~({V6_ADDR_W{1'b1}} >> fields.prefix_len);
+  assign route_value = {fields.vrf, route_address, ROUTE_PAD_W'(0)};
+  assign route_mask = {{VRF_W{1'b1}}, route_prefix_mask, ROUTE_PAD_W'(0)};
 
   cmd_fields_t fields_q2;
   logic [1:0] width_log2_q2;
@@ -289,7 +334,8 @@ module sol_cmd
   logic op_slot_q2;
   logic query_outside_q2;
   logic check_dont_care_q2;
-  logic [V6_ADDR_W-1:0] address_q2;
+  logic prefix_len_over_q2;
+  logic [V6_ADDR_W-1:0] route_address_q2;
   logic [MAX_GROUP-1:0][ROW_W-1:0] row_value_q2;
   logic [MAX_GROUP-1:0][ROW_W-1:0] row_mask_q2;
   logic cmd_valid_q2;
@@ -311,6 +357,7 @@ module sol_cmd
       op_slot_q2         <= 1'b0;
       query_outside_q2   <= 1'b0;
       check_dont_care_q2 <= 1'b0;
+      prefix_len_over_q2 <= 1'b0;
     end else if (cmd_valid_q1) begin
       fields_q2 <= fields;
       width_log2_q2 <= width_log2;
@@ -320,14 +367,15 @@ module sol_cmd
       query_outside_q2 <= fields.opcode == OP_HIT_QUERY && slot_outside;
       check_dont_care_q2 <= fields.opcode == OP_ACL_INSERT
           || (fields.opcode == OP_SLOT_WRITE && fields.flag);
+      prefix_len_over_q2 <= prefix_len_over;
     end
   end
 
   always_ff @(posedge clk) begin
     if (cmd_valid_q1) begin
-      address_q2   <= beat_buf_q[1];
-      row_value_q2 <= row_value;
-      row_mask_q2  <= row_mask;
+      route_address_q2 <= route_address;
+      row_value_q2     <= row_value;
+      row_mask_q2      <= row_mask;
     end
   end
 
@@ -336,6 +384,7 @@ module sol_cmd
   // drive the slot operation without a register of their own.
   logic [MAX_GROUP-1:0] row_dont_care_set;
   logic [V6_ADDR_W-1:0] address_low_bits;
+  logic prefix_bits_set;
   logic prefix_bits_fail;
   logic dont_care_fail;
   logic [MAX_GROUP-1:0][ROW_W-1:0] row_x;
@@ -349,55 +398,65 @@ module sol_cmd
 
   assign dont_care_fail = check_dont_care_q2 && |row_dont_care_set;
 
-  // Address bits below the prefix, from the least significant address bit
-  assign address_low_bits = fields_q2.table_id[0]
-      ? {V6_ADDR_W{1'b1}} >> fields_q2.prefix_len
-      : V6_ADDR_W'({V4_ADDR_W{1'b1}} >> fields_q2.prefix_len);
-  assign prefix_bits_fail = op_route_q2 && |(address_q2 & address_low_bits);
+  // Address bits past the prefix of the left-aligned address
+  assign address_low_bits = {V6_ADDR_W{1'b1}} >> fields_q2.prefix_len;
+  assign prefix_bits_set = |(route_address_q2 & address_low_bits);
+  assign prefix_bits_fail = op_route_q2 && prefix_bits_set;
 
   assign row_x = row_value_q2 & row_mask_q2;
   assign row_y = ~row_value_q2 & row_mask_q2;
 
   logic [REASON_W-1:0] format_reason_q3;
+  logic prefix_bits_set_q3;
   logic cmd_valid_q3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmd_valid_q3     <= 1'b0;
-      format_reason_q3 <= RSN_NONE;
+      cmd_valid_q3       <= 1'b0;
+      format_reason_q3   <= RSN_NONE;
+      prefix_bits_set_q3 <= 1'b0;
     end else begin
       cmd_valid_q3 <= cmd_valid_q2;
       if (cmd_valid_q2) begin
-        format_reason_q3 <= lowest_reason(format_fail_q2
+        prefix_bits_set_q3 <= prefix_bits_set;
+        format_reason_q3 <= lowest_reason(
+            format_fail_q2
             | (NUM_REASONS'(prefix_bits_fail) << (RSN_PREFIX_BITS - 1))
-            | (NUM_REASONS'(dont_care_fail) << (RSN_DONT_CARE - 1)));
+            | (NUM_REASONS'(dont_care_fail) << (RSN_DONT_CARE - 1))
+        );
       end
     end
   end
 
   // STAGE 3 STATE CHECKS
   // Every earlier command has completed, so the map, the valid counts, the
-  // modes and the engine's table state already hold what it left.
-  logic      [          1:0] acl_managed_q;  // A4, A6
-  bank_idx_t                 bank_index;
-  logic                      bank_owned;
-  logic                      table_owns_banks;
-  logic                      table_managed;
-  logic                      engine_query;
-  logic                      to_engine;
-  logic      [          1:0] move_left;
-  logic      [          1:0] move_joined;
-  logic      [          1:0] move_managed;
-  logic      [NUM_REASONS:1] state_fail;
-  logic      [ REASON_W-1:0] reason;
+  // modes and the engines' table state already hold what it left.
+  logic      [NUM_TABLES-1:0] table_managed_q;
+  bank_idx_t                  bank_index;
+  logic                       bank_owned;
+  logic                       table_owns_banks;
+  logic                       table_managed;
+  logic                       route_engine;  // the command's engine is the route engine
+  logic                       engine_query;
+  logic                       route_query;
+  logic                       to_engine;
+  logic      [NUM_TABLES-1:0] table_used;
+  logic      [NUM_TABLES-1:0] move_left;
+  logic      [NUM_TABLES-1:0] move_joined;
+  logic      [NUM_TABLES-1:0] move_managed;
+  logic      [ NUM_REASONS:1] state_fail;
+  logic      [  REASON_W-1:0] reason;
 
   assign bank_index = bank_idx_t'(fields_q2.bank);
   assign bank_owned = bankmap_cmd_map[bank_index].assigned
       && bankmap_cmd_map[bank_index].table_id == fields_q2.table_id;
-  assign table_managed = fields_q2.table_id[1] && acl_managed_q[fields_q2.table_id[0]];
+  assign table_managed = table_managed_q[fields_q2.table_id];
+  assign route_engine = !fields_q2.table_id[1];
   assign engine_query = fields_q2.opcode == OP_HIT_QUERY && table_managed;
-  assign to_engine = table_managed
-      && fields_q2.opcode inside {OP_ACL_INSERT, OP_ACL_DELETE, OP_HIT_QUERY};
+  assign route_query = engine_query && route_engine;
+  assign to_engine = table_managed && fields_q2.opcode inside
+      {OP_ROUTE_INSERT, OP_ROUTE_DELETE, OP_ACL_INSERT, OP_ACL_DELETE, OP_HIT_QUERY};
+  assign table_used = {plo_cmd_table_used, cao_cmd_table_used};
 
   always_comb begin
     table_owns_banks = 1'b0;
@@ -409,24 +468,26 @@ module sol_cmd
     end
   end
 
-  // ACL tables a bank move leaves and joins
+  // Tables a bank move leaves and joins
   always_comb begin
     move_left   = '0;
     move_joined = '0;
-    if (bankmap_cmd_map[bank_index].assigned && bankmap_cmd_map[bank_index].table_id[1]) begin
-      move_left[bankmap_cmd_map[bank_index].table_id[0]] = 1'b1;
+    if (bankmap_cmd_map[bank_index].assigned) begin
+      move_left[bankmap_cmd_map[bank_index].table_id] = 1'b1;
     end
-    if (fields_q2.dest < BANK_DEST_NONE && fields_q2.dest[1]) begin
-      move_joined[fields_q2.dest[0]] = 1'b1;
+    if (fields_q2.dest < BANK_DEST_NONE) begin
+      move_joined[fields_q2.dest[1:0]] = 1'b1;
     end
   end
 
-  assign move_managed = (move_left | move_joined) & acl_managed_q;
+  assign move_managed = (move_left | move_joined) & table_managed_q;
 
-  // Reason 8 of HIT_QUERY belongs to its raw form, because the managed form
-  // reuses the bank and row bits for the rule id.
+  // Reason 8 of HIT_QUERY belongs to its raw form, because the managed forms
+  // reuse the bank and row bits. Reasons 4 and 5 belong to the route form.
   always_comb begin
     state_fail = '0;
+    state_fail[RSN_PREFIX_LEN] = route_query && prefix_len_over_q2;
+    state_fail[RSN_PREFIX_BITS] = route_query && prefix_bits_set_q3;
     state_fail[RSN_SLOT] = query_outside_q2 && !table_managed;
     state_fail[RSN_MODE] = (fields_q2.opcode == OP_SLOT_WRITE && table_managed)
         || ((op_route_q2 || fields_q2.opcode inside {OP_ACL_INSERT, OP_ACL_DELETE})
@@ -435,20 +496,28 @@ module sol_cmd
     state_fail[RSN_BANK_BUSY] = fields_q2.opcode == OP_BANK_MOVE
         && writer_cmd_valid_count[bank_index] != '0;
     state_fail[RSN_TABLE_BANKS] = fields_q2.opcode == OP_TABLE_MODE && table_owns_banks;
-    state_fail[RSN_MANAGED] = fields_q2.opcode == OP_TABLE_MODE && fields_q2.managed
-        && !fields_q2.table_id[1];
     state_fail[RSN_TABLE_USED] = fields_q2.opcode == OP_BANK_MOVE
-        && (move_managed & plo_cmd_table_used) != '0;
+        && (move_managed & table_used) != '0;
   end
 
   assign reason = (format_reason_q3 != RSN_NONE) ? format_reason_q3 : lowest_reason(state_fail);
 
   // DISPATCH
-  status_e                  cpl_status_q;
-  logic    [          31:0] cpl_detail_q;
-  seq_t                     cpl_seq_q;
-  logic    [MOVE_CNT_W-1:0] cpl_moves_q;
-  logic                     cpl_hit_q;
+  status_e                         cpl_status_q;
+  logic           [          31:0] cpl_detail_q;
+  seq_t                            cpl_seq_q;
+  logic           [MOVE_CNT_W-1:0] cpl_moves_q;
+  logic                            cpl_hit_q;
+  logic                            engine_req_ready;
+  logic                            engine_done;
+  engine_result_t                  engine_result;
+  logic                            engine_result_stamped;
+
+  // The engine of the command's table answers it.
+  assign engine_req_ready = route_engine ? cao_cmd_req_ready : plo_cmd_req_ready;
+  assign engine_done = route_engine ? cao_cmd_done : plo_cmd_done;
+  assign engine_result = route_engine ? cao_cmd_result : plo_cmd_result;
+  assign engine_result_stamped = route_engine ? cao_cmd_result_stamped : plo_cmd_result_stamped;
 
   always_comb begin
     disp_state_next = disp_state_q;
@@ -494,12 +563,12 @@ module sol_cmd
         end
       end
       DISP_ENGINE: begin
-        if (plo_cmd_req_ready) begin
+        if (engine_req_ready) begin
           disp_state_next = DISP_ENGINE_WAIT;
         end
       end
       DISP_ENGINE_WAIT: begin
-        if (plo_cmd_done) begin
+        if (engine_done) begin
           disp_state_next = DISP_COMPLETE;
         end
       end
@@ -548,13 +617,13 @@ module sol_cmd
       end
     end else if (disp_state_q == DISP_MOVE_WAIT && bankmap_cmd_move_done) begin
       cpl_seq_q <= bankmap_cmd_move_stamp;
-    end else if (disp_state_q == DISP_ENGINE_WAIT && plo_cmd_done) begin
-      cpl_status_q <= plo_cmd_result.status;
-      cpl_detail_q <= plo_cmd_result.detail;
-      cpl_seq_q <= plo_cmd_result_stamped ? plo_cmd_result.commit_seq : writer_cmd_search_seq;
-      cpl_moves_q <= plo_cmd_result.moves;
-      cpl_hit_q <= fields_q2.opcode == OP_HIT_QUERY && plo_cmd_result.status == ST_OK
-          && plo_cmd_result.hit;
+    end else if (disp_state_q == DISP_ENGINE_WAIT && engine_done) begin
+      cpl_status_q <= engine_result.status;
+      cpl_detail_q <= engine_result.detail;
+      cpl_seq_q <= engine_result_stamped ? engine_result.commit_seq : writer_cmd_search_seq;
+      cpl_moves_q <= engine_result.moves;
+      cpl_hit_q <= fields_q2.opcode == OP_HIT_QUERY && engine_result.status == ST_OK
+          && engine_result.hit;
     end
   end
 
@@ -562,6 +631,8 @@ module sol_cmd
   slot_t    op_slot_addr;
   slot_op_t command_op;
   logic     engine_active;
+  logic     plo_active;
+  logic     cao_active;
 
   assign op_slot_addr.bank = bank_index;
   assign op_slot_addr.row  = row_idx_t'(fields_q2.row);
@@ -584,13 +655,20 @@ module sol_cmd
     end
   end
 
-  // The engine owns the writer port from its acceptance to its result.
+  // The engine of the command owns the writer port from its acceptance to
+  // its result, so the writer only ever sees one issuer.
   assign engine_active = disp_state_q == DISP_ENGINE_WAIT;
-  assign cmd_writer_op_valid = disp_state_q == DISP_OP || (engine_active && plo_cmd_op_valid);
-  assign cmd_writer_op = engine_active ? plo_cmd_op : command_op;
-  assign cmd_plo_op_ready = engine_active && writer_cmd_op_ready;
-  assign cmd_plo_resp_valid = engine_active && writer_cmd_resp_valid;
+  assign plo_active = engine_active && !route_engine;
+  assign cao_active = engine_active && route_engine;
+  assign cmd_writer_op_valid = disp_state_q == DISP_OP || (plo_active && plo_cmd_op_valid)
+      || (cao_active && cao_cmd_op_valid);
+  assign cmd_writer_op = cao_active ? cao_cmd_op : plo_active ? plo_cmd_op : command_op;
+  assign cmd_plo_op_ready = plo_active && writer_cmd_op_ready;
+  assign cmd_plo_resp_valid = plo_active && writer_cmd_resp_valid;
   assign cmd_plo_resp = writer_cmd_resp;
+  assign cmd_cao_op_ready = cao_active && writer_cmd_op_ready;
+  assign cmd_cao_resp_valid = cao_active && writer_cmd_resp_valid;
+  assign cmd_cao_resp = writer_cmd_resp;
 
   // ENGINE REQUEST
   // Fields the opcode does not name stay zero, so reserved bits never reach
@@ -611,12 +689,32 @@ module sol_cmd
     end
   end
 
-  assign cmd_plo_req_valid = disp_state_q == DISP_ENGINE;
+  assign cmd_plo_req_valid = disp_state_q == DISP_ENGINE && !route_engine;
+
+  // The route key and the encoded entry come straight from stage registers.
+  // The next hop is zero extended.
+  always_comb begin
+    cmd_cao_req            = '0;
+    cmd_cao_req.opcode     = fields_q2.opcode;
+    cmd_cao_req.table_id   = fields_q2.table_id;
+    cmd_cao_req.prefix_len = fields_q2.prefix_len;
+    cmd_cao_req.route_key  = {fields_q2.vrf, route_address_q2};
+    if (fields_q2.opcode == OP_ROUTE_INSERT) begin
+      cmd_cao_req.ad = AD_W'(fields_q2.ad[NEXT_HOP_W-1:0]);
+      cmd_cao_req.x  = row_x;
+      cmd_cao_req.y  = row_y;
+    end
+    if (fields_q2.opcode == OP_HIT_QUERY) begin
+      cmd_cao_req.hit_clear = fields_q2.flag;
+    end
+  end
+
+  assign cmd_cao_req_valid = disp_state_q == DISP_ENGINE && route_engine;
 
   // BANK MOVE
   // The rank field is wider than a bank index in small builds. Saturating it
   // keeps min(rank, n) exact because n is below NUM_BANKS.
-  logic [1:0] move_reset_q;
+  logic [NUM_TABLES-1:0] move_reset_q;
 
   assign cmd_bankmap_move_valid = disp_state_q == DISP_MOVE;
   assign cmd_bankmap_move_bank = bank_index;
@@ -633,14 +731,17 @@ module sol_cmd
     end
   end
 
-  // The engine resets a table in the cycle after the map has switched.
+  // The engines reset a table in the cycle after the map has switched.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_plo_table_reset <= '0;
+      cmd_cao_table_reset <= '0;
     end else if (disp_state_q == DISP_MOVE_WAIT && bankmap_cmd_move_done) begin
-      cmd_plo_table_reset <= move_reset_q;
+      cmd_plo_table_reset <= move_reset_q[TBL_A6:TBL_A4];
+      cmd_cao_table_reset <= move_reset_q[TBL_R6:TBL_R4];
     end else begin
       cmd_plo_table_reset <= '0;
+      cmd_cao_table_reset <= '0;
     end
   end
 
@@ -686,10 +787,9 @@ module sol_cmd
   // command in progress.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acl_managed_q <= '0;
-    end else if (cpl_push && cpl_status_q == ST_OK && fields_q2.opcode == OP_TABLE_MODE
-        && fields_q2.table_id[1]) begin
-      acl_managed_q[fields_q2.table_id[0]] <= fields_q2.managed;
+      table_managed_q <= '0;
+    end else if (cpl_push && cpl_status_q == ST_OK && fields_q2.opcode == OP_TABLE_MODE) begin
+      table_managed_q[fields_q2.table_id] <= fields_q2.managed;
     end
   end
 
@@ -702,13 +802,9 @@ module sol_cmd
     end
   end
 
-  always_comb begin
-    cmd_csr_table_managed = '0;
-    cmd_csr_table_managed[TBL_A4] = acl_managed_q[0];
-    cmd_csr_table_managed[TBL_A6] = acl_managed_q[1];
-  end
+  assign cmd_csr_table_managed = table_managed_q;
 
   assign cmd_csr_error = cpl_push && cpl_status_q != ST_OK;
-  assign cmd_csr_busy  = disp_state_q != DISP_IDLE;
+  assign cmd_csr_busy = disp_state_q != DISP_IDLE;
 
 endmodule

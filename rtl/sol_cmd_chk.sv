@@ -33,6 +33,17 @@ module sol_cmd_chk
     input slot_op_t                     plo_cmd_op,
     input logic                         cmd_plo_resp_valid,
     input logic        [           1:0] cmd_plo_table_reset,
+    input logic                         cmd_cao_req_valid,
+    input logic                         cao_cmd_req_ready,
+    input engine_cmd_t                  cmd_cao_req,
+    input logic                         cao_cmd_done,
+    input logic                         cao_cmd_op_valid,
+    input logic                         cmd_cao_op_ready,
+    input slot_op_t                     cao_cmd_op,
+    input logic                         cmd_cao_resp_valid,
+    input logic        [           1:0] cmd_cao_table_reset,
+    input logic        [           1:0] cao_cmd_table_used,
+    input logic                         cao_cmd_idle,
     input logic                         cpl_in_ready,
     input logic                         cpl_push,
     input opcode_e                      cpl_opcode,
@@ -46,20 +57,28 @@ module sol_cmd_chk
   logic move_accept;
   logic engine_accept;
   logic engine_op_accept;
+  logic cao_accept;
+  logic cao_op_accept;
   logic cmd_open_q;
   logic op_open_q;
   logic move_open_q;
   logic engine_open_q;
+  logic cao_open_q;
+  logic any_engine_open;
   logic [3:0] engine_ops_q;  // engine operations awaiting a response, at most 8
+  logic [3:0] cao_ops_q;
   logic move_done_q;
   logic seq_seen_q;
   seq_t last_commit_seq_q;
 
   assign last_accept = s_axis_cmd_tvalid && s_axis_cmd_tready && s_axis_cmd_tlast;
-  assign op_accept = cmd_writer_op_valid && writer_cmd_op_ready && !engine_open_q;
+  assign any_engine_open = engine_open_q || cao_open_q;
+  assign op_accept = cmd_writer_op_valid && writer_cmd_op_ready && !any_engine_open;
   assign move_accept = cmd_bankmap_move_valid && bankmap_cmd_move_ready;
   assign engine_accept = cmd_plo_req_valid && plo_cmd_req_ready;
   assign engine_op_accept = plo_cmd_op_valid && cmd_plo_op_ready;
+  assign cao_accept = cmd_cao_req_valid && cao_cmd_req_ready;
+  assign cao_op_accept = cao_cmd_op_valid && cmd_cao_op_ready;
 
   // The assertions are disabled by this flop rather than by rst_n, so that
   // rst_n is never used as data next to its use as an asynchronous reset.
@@ -78,6 +97,7 @@ module sol_cmd_chk
       op_open_q     <= 1'b0;
       move_open_q   <= 1'b0;
       engine_open_q <= 1'b0;
+      cao_open_q    <= 1'b0;
     end else begin
       if (last_accept) begin
         cmd_open_q <= 1'b1;
@@ -86,7 +106,7 @@ module sol_cmd_chk
       end
       if (op_accept) begin
         op_open_q <= 1'b1;
-      end else if (writer_cmd_resp_valid && !engine_open_q) begin
+      end else if (writer_cmd_resp_valid && !any_engine_open) begin
         op_open_q <= 1'b0;
       end
       if (move_accept) begin
@@ -99,15 +119,22 @@ module sol_cmd_chk
       end else if (plo_cmd_done) begin
         engine_open_q <= 1'b0;
       end
+      if (cao_accept) begin
+        cao_open_q <= 1'b1;
+      end else if (cao_cmd_done) begin
+        cao_open_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_ops_q <= '0;
+      cao_ops_q    <= '0;
       move_done_q  <= 1'b0;
     end else begin
       engine_ops_q <= engine_ops_q + 4'(engine_op_accept) - 4'(cmd_plo_resp_valid);
+      cao_ops_q    <= cao_ops_q + 4'(cao_op_accept) - 4'(cmd_cao_resp_valid);
       move_done_q  <= bankmap_cmd_move_done;
     end
   end
@@ -149,6 +176,9 @@ module sol_cmd_chk
   a_last_when_idle :
   assert property (last_accept |-> !cmd_open_q && cpl_in_ready);
 
+  a_last_after_bookkeeping :
+  assert property (s_axis_cmd_tready |-> $past(cao_cmd_idle));
+
   a_busy :
   assert property (cmd_csr_busy == cmd_open_q);
 
@@ -159,13 +189,13 @@ module sol_cmd_chk
   ));
 
   a_op_single :
-  assert property (cmd_writer_op_valid && !engine_open_q |-> !op_open_q && cmd_open_q);
+  assert property (cmd_writer_op_valid && !any_engine_open |-> !op_open_q && cmd_open_q);
 
   a_resp_expected :
-  assert property (writer_cmd_resp_valid |-> op_open_q || engine_ops_q != '0);
+  assert property (writer_cmd_resp_valid |-> op_open_q || engine_ops_q != '0 || cao_ops_q != '0);
 
   a_op_aligned :
-  assert property (cmd_writer_op_valid && !engine_open_q |->
+  assert property (cmd_writer_op_valid && !any_engine_open |->
       (cmd_writer_op.dst.row & ((row_idx_t'(1) << cmd_writer_op.width_log2) - 1'b1)) == '0);
 
   // ENGINE
@@ -175,7 +205,7 @@ module sol_cmd_chk
   ));
 
   a_req_single :
-  assert property (cmd_plo_req_valid |-> !engine_open_q && !op_open_q && cmd_open_q);
+  assert property (cmd_plo_req_valid |-> !any_engine_open && !op_open_q && cmd_open_q);
 
   a_req_managed :
   assert property (cmd_plo_req_valid |-> cmd_csr_table_managed[cmd_plo_req.table_id]);
@@ -214,6 +244,65 @@ module sol_cmd_chk
   assert property (cmd_plo_table_reset != '0 |->
       (cmd_plo_table_reset & ~{cmd_csr_table_managed[TBL_A6], cmd_csr_table_managed[TBL_A4]}) == '0);
 
+  // ROUTE ENGINE
+  a_cao_req_stable :
+  assert property (cmd_cao_req_valid && !cao_cmd_req_ready |=> cmd_cao_req_valid && $stable(
+      cmd_cao_req
+  ));
+
+  a_cao_req_single :
+  assert property (cmd_cao_req_valid |-> !any_engine_open && !op_open_q && cmd_open_q);
+
+  a_cao_req_managed :
+  assert property (cmd_cao_req_valid |-> cmd_csr_table_managed[cmd_cao_req.table_id]
+      && !cmd_cao_req.table_id[1]);
+
+  a_cao_req_after_bookkeeping :
+  assert property (cmd_cao_req_valid |-> cao_cmd_idle);
+
+  a_one_engine :
+  assert property (!(cmd_plo_req_valid && cmd_cao_req_valid) && !(engine_open_q && cao_open_q));
+
+  a_cao_done_expected :
+  assert property (cao_cmd_done |-> cao_open_q);
+
+  a_cao_done_drained :
+  assert property (cao_cmd_done |-> cao_ops_q == '0 && !cao_cmd_op_valid);
+
+  a_cao_op_in_command :
+  assert property (cao_cmd_op_valid |-> cao_open_q);
+
+  a_cao_op_stable :
+  assert property (cao_cmd_op_valid && !cmd_cao_op_ready |=> cao_cmd_op_valid && $stable(
+      cao_cmd_op
+  ));
+
+  a_cao_resp_expected :
+  assert property (cmd_cao_resp_valid |-> cao_ops_q != '0);
+
+  a_cao_ops_bound :
+  assert property (cao_op_accept |-> cao_ops_q < 4'd8);
+
+  a_cao_owns_writer :
+  assert property (cao_open_q |-> cmd_writer_op_valid == cao_cmd_op_valid
+      && cmd_cao_resp_valid == writer_cmd_resp_valid && !cmd_plo_op_ready && !cmd_plo_resp_valid);
+
+  a_plo_owns_writer :
+  assert property (engine_open_q |-> !cmd_cao_op_ready && !cmd_cao_resp_valid);
+
+  a_cao_idle_port :
+  assert property (!cao_open_q |-> !cmd_cao_op_ready && !cmd_cao_resp_valid);
+
+  a_cao_table_reset_after_move :
+  assert property (cmd_cao_table_reset != '0 |-> move_done_q);
+
+  a_cao_table_reset_managed :
+  assert property (cmd_cao_table_reset != '0 |->
+      (cmd_cao_table_reset & ~{cmd_csr_table_managed[TBL_R6], cmd_csr_table_managed[TBL_R4]}) == '0);
+
+  a_cao_table_reset_empty :
+  assert property (cmd_cao_table_reset != '0 |-> (cmd_cao_table_reset & cao_cmd_table_used) == '0);
+
   // BANK MOVES
   a_move_stable :
   assert property (cmd_bankmap_move_valid && !bankmap_cmd_move_ready |=>
@@ -232,14 +321,10 @@ module sol_cmd_chk
   assert property (cpl_push |-> cpl_in_ready && cmd_open_q);
 
   a_push_idle :
-  assert property (cpl_push |-> !op_open_q && !move_open_q && !engine_open_q);
+  assert property (cpl_push |-> !op_open_q && !move_open_q && !any_engine_open);
 
   a_commit_order :
   assert property (cpl_push && seq_seen_q |-> cpl_commit_seq >= last_commit_seq_q);
-
-  a_route_refused :
-  assert property (cpl_push && cpl_opcode inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE} |->
-      cpl_status == ST_MALFORMED);
 
   a_cpl_valid_known :
   assert property (!$isunknown(m_axis_cpl_tvalid));
@@ -251,9 +336,6 @@ module sol_cmd_chk
 
   a_cpl_known :
   assert property (m_axis_cpl_tvalid |-> !$isunknown(m_axis_cpl_tdata));
-
-  a_routes_raw :
-  assert property (!cmd_csr_table_managed[TBL_R4] && !cmd_csr_table_managed[TBL_R6]);
 
 endmodule
 
@@ -289,6 +371,17 @@ bind sol_cmd sol_cmd_chk u_cmd_chk (
     .plo_cmd_op            (plo_cmd_op),
     .cmd_plo_resp_valid    (cmd_plo_resp_valid),
     .cmd_plo_table_reset   (cmd_plo_table_reset),
+    .cmd_cao_req_valid     (cmd_cao_req_valid),
+    .cao_cmd_req_ready     (cao_cmd_req_ready),
+    .cmd_cao_req           (cmd_cao_req),
+    .cao_cmd_done          (cao_cmd_done),
+    .cao_cmd_op_valid      (cao_cmd_op_valid),
+    .cmd_cao_op_ready      (cmd_cao_op_ready),
+    .cao_cmd_op            (cao_cmd_op),
+    .cmd_cao_resp_valid    (cmd_cao_resp_valid),
+    .cmd_cao_table_reset   (cmd_cao_table_reset),
+    .cao_cmd_table_used    (cao_cmd_table_used),
+    .cao_cmd_idle          (cao_cmd_idle),
     .cpl_in_ready          (cpl_in_ready),
     .cpl_push              (cpl_push),
     .cpl_opcode            (cpl_entry.opcode),

@@ -149,6 +149,20 @@ module sol_tcam_top
   slot_resp_t                        cmd_plo_resp;
   logic [1:0]                        cmd_plo_table_reset;
   logic [1:0]                        plo_cmd_table_used;
+  logic                              cmd_cao_req_valid;
+  logic                              cao_cmd_req_ready;
+  engine_cmd_t                       cmd_cao_req;
+  logic                              cao_cmd_done;
+  engine_result_t                    cao_cmd_result;
+  logic                              cao_cmd_result_stamped;
+  logic                              cao_cmd_op_valid;
+  logic                              cmd_cao_op_ready;
+  slot_op_t                          cao_cmd_op;
+  logic                              cmd_cao_resp_valid;
+  slot_resp_t                        cmd_cao_resp;
+  logic [1:0]                        cmd_cao_table_reset;
+  logic [1:0]                        cao_cmd_table_used;
+  logic                              cao_cmd_idle;
   logic [NUM_TABLES-1:0]             cmd_csr_table_managed;
   logic [NUM_TABLES-1:0]             cmd_csr_update;
   logic                              cmd_csr_error;
@@ -279,6 +293,20 @@ module sol_tcam_top
     .cmd_plo_resp            (cmd_plo_resp),
     .cmd_plo_table_reset     (cmd_plo_table_reset),
     .plo_cmd_table_used      (plo_cmd_table_used),
+    .cmd_cao_req_valid       (cmd_cao_req_valid),
+    .cao_cmd_req_ready       (cao_cmd_req_ready),
+    .cmd_cao_req             (cmd_cao_req),
+    .cao_cmd_done            (cao_cmd_done),
+    .cao_cmd_result          (cao_cmd_result),
+    .cao_cmd_result_stamped  (cao_cmd_result_stamped),
+    .cao_cmd_op_valid        (cao_cmd_op_valid),
+    .cmd_cao_op_ready        (cmd_cao_op_ready),
+    .cao_cmd_op              (cao_cmd_op),
+    .cmd_cao_resp_valid      (cmd_cao_resp_valid),
+    .cmd_cao_resp            (cmd_cao_resp),
+    .cmd_cao_table_reset     (cmd_cao_table_reset),
+    .cao_cmd_table_used      (cao_cmd_table_used),
+    .cao_cmd_idle            (cao_cmd_idle),
     .cmd_csr_table_managed   (cmd_csr_table_managed),
     .cmd_csr_update          (cmd_csr_update),
     .cmd_csr_error           (cmd_csr_error),
@@ -303,6 +331,27 @@ module sol_tcam_top
     .bankmap_plo_map       (bankmap_cmd_map),
     .cmd_plo_table_reset   (cmd_plo_table_reset),
     .plo_cmd_table_used    (plo_cmd_table_used)
+  );
+
+  // ROUTE ENGINE
+  sol_cao u_cao (
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .cmd_cao_req_valid     (cmd_cao_req_valid),
+    .cao_cmd_req_ready     (cao_cmd_req_ready),
+    .cmd_cao_req           (cmd_cao_req),
+    .cao_cmd_done          (cao_cmd_done),
+    .cao_cmd_result        (cao_cmd_result),
+    .cao_cmd_result_stamped(cao_cmd_result_stamped),
+    .cao_cmd_op_valid      (cao_cmd_op_valid),
+    .cmd_cao_op_ready      (cmd_cao_op_ready),
+    .cao_cmd_op            (cao_cmd_op),
+    .cmd_cao_resp_valid    (cmd_cao_resp_valid),
+    .cmd_cao_resp          (cmd_cao_resp),
+    .bankmap_cao_map       (bankmap_cmd_map),
+    .cmd_cao_table_reset   (cmd_cao_table_reset),
+    .cao_cmd_table_used    (cao_cmd_table_used),
+    .cao_cmd_idle          (cao_cmd_idle)
   );
 
   // BANK MAP

@@ -16,11 +16,43 @@ CYCLE_LIMIT = 400_000
 CPL_DEPTH = 2
 SEQ_MASK = (1 << 32) - 1
 ENGINE_MAX_OPEN = 2  # engine operations awaiting a writer response
+ENGINES = ("plo", "cao")  # the ACL engine and the route engine
 
 
 def random_pause(rng, rate):
     while True:
         yield int(rng.random() < rate)
+
+
+def engine_of(table):
+    return "cao" if table in cm.ROUTE_TABLES else "plo"
+
+
+class EnginePort:
+    # The unit's signals toward one engine
+
+    def __init__(self, dut, name):
+        def signal(pattern):
+            return getattr(dut, pattern.format(name))
+
+        self.name = name
+        self.tables = cm.ROUTE_TABLES if name == "cao" else cm.ACL_TABLES
+        self.req_valid = signal("cmd_{}_req_valid")
+        self.req_ready = signal("{}_cmd_req_ready")
+        self.req = signal("cmd_{}_req")
+        self.done = signal("{}_cmd_done")
+        self.result = signal("{}_cmd_result")
+        self.stamped = signal("{}_cmd_result_stamped")
+        self.op_valid = signal("{}_cmd_op_valid")
+        self.op_ready = signal("cmd_{}_op_ready")
+        self.op = signal("{}_cmd_op")
+        self.resp_valid = signal("cmd_{}_resp_valid")
+        self.resp = signal("cmd_{}_resp")
+        self.table_reset = signal("cmd_{}_table_reset")
+        self.table_used = signal("{}_cmd_table_used")
+
+    def used_word(self, table_used):
+        return sum(int(table_used[table]) << index for index, table in enumerate(self.tables))
 
 
 @dataclass
@@ -41,6 +73,7 @@ class EngineScript:
     used_after: dict = field(default_factory=dict)
     pipelined: bool = True
     done_delay: tuple = (1, 6)
+    bookkeeping: tuple = (0, 8)  # route engine: cycles from its result to idle
 
     def __post_init__(self):
         if self.stamped is None:
@@ -72,6 +105,8 @@ class Command:
         self.engine_result = None
         self.done_seq = None
         self.done_cycle = None
+        self.idle_cycle = None  # route engine idle again
+        self.cpl_cycle = None
         self.cpl = None
 
     def __repr__(self):
@@ -89,7 +124,7 @@ class WriterJob:
 
 
 class CmdBench:
-    # The writer, the bank map and the ACL engine are Python responders, and
+    # The writer, the bank map and both engines are Python responders, and
     # every cycle is checked at the edge, on the values the design samples
     # there.
 
@@ -103,10 +138,12 @@ class CmdBench:
         self.layout = cm.PortLayout(self.num_banks, self.bank_rows)
         assert self.layout.op_width() == len(dut.cmd_writer_op), "slot_op_t layout differs"
         assert self.layout.resp_width() == len(dut.writer_cmd_resp), "slot_resp_t layout differs"
-        assert cm.layout_width(cm.ENGINE_CMD_FIELDS) == len(dut.cmd_plo_req), \
-            "engine_cmd_t layout differs"
-        assert cm.layout_width(cm.ENGINE_RESULT_FIELDS) == len(dut.plo_cmd_result), \
-            "engine_result_t layout differs"
+        self.ports = {name: EnginePort(dut, name) for name in ENGINES}
+        for port in self.ports.values():
+            assert cm.layout_width(cm.ENGINE_CMD_FIELDS) == len(port.req), \
+                "engine_cmd_t layout differs"
+            assert cm.layout_width(cm.ENGINE_RESULT_FIELDS) == len(port.result), \
+                "engine_result_t layout differs"
         self.model = cm.CmdModel(self.num_banks, self.bank_rows)
         self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_cmd"), dut.clk,
                                       dut.rst_n, reset_active_level=False, byte_size=cm.BEAT_W)
@@ -153,6 +190,7 @@ class CmdBench:
         self.init_at = None
         self.busy_due = False
         self.init_seen = False
+        self.idle_seen = True
         self.last_taken = False
         self.last_commit = None
         self.map = BankMapModel(self.num_banks)
@@ -165,8 +203,11 @@ class CmdBench:
         self.move_cmd = None
         self.move_req = None
         self.reset_due = 0
-        self.table_used = {cm.A4: False, cm.A6: False}
+        self.table_used = {table: False for table in range(4)}
         self.engine = None
+        self.engine_name = None
+        self.cao_idle = True
+        self.cao_idle_at = None
         self.engine_queue = []
         self.engine_driving = None
         self.engine_open = 0
@@ -182,8 +223,8 @@ class CmdBench:
         for bank, rows in enumerate(self.valid_rows):
             counts |= len(rows) << (bank * self.count_w)
         dut.writer_cmd_valid_count.value = counts
-        dut.plo_cmd_table_used.value = (int(self.table_used[cm.A4])
-                                        | int(self.table_used[cm.A6]) << 1)
+        for port in self.ports.values():
+            port.table_used.value = port.used_word(self.table_used)
 
     def drive_idle(self):
         dut = self.dut
@@ -194,12 +235,14 @@ class CmdBench:
         dut.bankmap_cmd_move_ready.value = 0
         dut.bankmap_cmd_move_done.value = 0
         dut.bankmap_cmd_move_stamp.value = 0
-        dut.plo_cmd_req_ready.value = 0
-        dut.plo_cmd_done.value = 0
-        dut.plo_cmd_result.value = 0
-        dut.plo_cmd_result_stamped.value = 0
-        dut.plo_cmd_op_valid.value = 0
-        dut.plo_cmd_op.value = 0
+        for port in self.ports.values():
+            port.req_ready.value = 0
+            port.done.value = 0
+            port.result.value = 0
+            port.stamped.value = 0
+            port.op_valid.value = 0
+            port.op.value = 0
+        dut.cao_cmd_idle.value = 1
         self.drive_state()
 
     async def start(self):
@@ -277,7 +320,9 @@ class CmdBench:
         if opcode == cm.OP_ACL_INSERT:
             choices = [cm.ST_TABLE_FULL, cm.ST_SHADOW_ERROR, cm.ST_MALFORMED]
             choices += [cm.ST_OK] * 4 if has_banks else []
-        elif opcode == cm.OP_ACL_DELETE:
+        elif opcode == cm.OP_ROUTE_INSERT:
+            choices = [cm.ST_TABLE_FULL, cm.ST_SHADOW_ERROR] + ([cm.ST_OK] * 4 if has_banks else [])
+        elif opcode in (cm.OP_ACL_DELETE, cm.OP_ROUTE_DELETE):
             choices = [cm.ST_KEY_MISSING, cm.ST_SHADOW_ERROR] + ([cm.ST_OK] * 3 if used else [])
         else:
             choices = [cm.ST_KEY_MISSING] + ([cm.ST_OK] * 3 if used else [])
@@ -288,7 +333,7 @@ class CmdBench:
             if opcode == cm.OP_HIT_QUERY:
                 script.moves = 0
                 script.hit_op = len(ops) - 1
-            elif opcode == cm.OP_ACL_INSERT:
+            elif opcode in (cm.OP_ACL_INSERT, cm.OP_ROUTE_INSERT):
                 script.used_after = {table: True}
             else:
                 script.used_after = {table: rng.random() < 0.7}
@@ -325,14 +370,17 @@ class CmdBench:
         self.busy_due = False
 
         # Acceptance rules of the command stream: a registered ready, high
-        # while idle after initialization with room in the completion queue,
-        # and low in the cycle after a last beat is taken
-        allowed = (self.init_seen and not busy and not self.last_taken
+        # while idle after initialization with room in the completion queue
+        # and the route engine idle, and low in the cycle after a last beat
+        # is taken
+        allowed = (self.init_seen and self.idle_seen and not busy and not self.last_taken
                    and self.accepted - self.popped < CPL_DEPTH)
         assert tready == allowed, (
             f"cycle {self.cycle}: ready {tready}, busy {busy}, "
-            f"queued {self.accepted - self.popped}, init {self.init_seen}")
+            f"queued {self.accepted - self.popped}, init {self.init_seen}, "
+            f"route engine idle {self.idle_seen}")
         self.init_seen = bool(init)
+        self.idle_seen = bool(int(dut.cao_cmd_idle.value))
         self.last_taken = bool(tvalid and tready and tlast)
 
         if tvalid and tready:
@@ -360,20 +408,25 @@ class CmdBench:
         self.check_engine_ports()
         if int(dut.cmd_writer_op_valid.value) and int(dut.writer_cmd_op_ready.value):
             self.take_op(int(dut.cmd_writer_op.value))
-        if int(dut.cmd_plo_req_valid.value) and int(dut.plo_cmd_req_ready.value):
-            self.take_engine_request(int(dut.cmd_plo_req.value))
-        if int(dut.plo_cmd_done.value):
-            self.take_engine_done()
+        for name, port in self.ports.items():
+            if int(port.req_valid.value) and int(port.req_ready.value):
+                self.take_engine_request(name, int(port.req.value))
+            if int(port.done.value):
+                self.take_engine_done(name)
 
-        # Bank map port and engine table resets
-        reset = int(dut.cmd_plo_table_reset.value)
+        # Bank map port and engine table resets, one bit for each table
+        reset = 0
+        for port in self.ports.values():
+            word = int(port.table_reset.value)
+            for index, table in enumerate(port.tables):
+                reset |= (word >> index & 1) << table
         assert reset == self.reset_due, (
-            f"cycle {self.cycle}: table reset {reset:#b}, expected {self.reset_due:#b}")
+            f"cycle {self.cycle}: table reset {reset:#06b}, expected {self.reset_due:#06b}")
         if reset:
             self.reset_pulses.append((reset, self.move_cmd))
-            for index, table in enumerate(cm.ACL_TABLES):
-                if reset >> index & 1:
-                    assert not self.table_used[table], f"reset of {table} while it holds rules"
+            for table in range(4):
+                if reset >> table & 1:
+                    assert not self.table_used[table], f"reset of {table} while it holds entries"
         self.reset_due = 0
         if int(dut.cmd_bankmap_move_valid.value) and int(dut.bankmap_cmd_move_ready.value):
             self.take_move(int(dut.cmd_bankmap_move_bank.value),
@@ -399,39 +452,42 @@ class CmdBench:
         assert modes in allowed, f"cycle {self.cycle}: modes {modes:#06b}, allowed {allowed}"
 
     def check_engine_ports(self):
-        # The engine owns the writer port from the edge that accepts its
-        # request up to and including the edge of its result.
+        # The engine of the command owns the writer port from the edge that
+        # accepts its request up to and including the edge of its result.
+        # The other engine sees no ready and no response.
         dut = self.dut
-        plo_valid = int(dut.plo_cmd_op_valid.value)
-        plo_ready = int(dut.cmd_plo_op_ready.value)
         writer_valid = int(dut.cmd_writer_op_valid.value)
         writer_ready = int(dut.writer_cmd_op_ready.value)
         resp_valid = int(dut.writer_cmd_resp_valid.value)
-        plo_resp_valid = int(dut.cmd_plo_resp_valid.value)
-        if self.engine is not None:
-            assert writer_valid == plo_valid, f"cycle {self.cycle}: op valid not passed"
-            if plo_valid:
-                assert int(dut.cmd_writer_op.value) == self.engine_driving, (
-                    f"cycle {self.cycle}: engine operation changed on its way to the writer")
-                assert plo_ready == writer_ready, f"cycle {self.cycle}: op ready not passed"
-        else:
-            assert not plo_valid
-            assert not plo_ready, f"cycle {self.cycle}: op ready to an idle engine"
         job = self.resp_driven
-        if resp_valid and job is not None and job.engine:
-            assert plo_resp_valid, f"cycle {self.cycle}: writer response kept from the engine"
-            word = int(dut.cmd_plo_resp.value)
-            assert word == job.packed_resp == int(dut.writer_cmd_resp.value), (
-                f"cycle {self.cycle}: response changed on its way to the engine")
-            self.engine_open -= 1
-            assert self.engine_open >= 0
-            job.command.engine_resps.append(self.layout.unpack_resp(word))
-        else:
-            assert not plo_resp_valid, f"cycle {self.cycle}: response to the engine unasked"
-        if plo_valid and plo_ready:
-            assert writer_valid and writer_ready
-            self.engine_driving = None
-            self.engine_open += 1
+        for name, port in self.ports.items():
+            valid = int(port.op_valid.value)
+            ready = int(port.op_ready.value)
+            port_resp_valid = int(port.resp_valid.value)
+            active = self.engine is not None and self.engine_name == name
+            if active:
+                assert writer_valid == valid, f"cycle {self.cycle}: {name} op valid not passed"
+                if valid:
+                    assert int(dut.cmd_writer_op.value) == self.engine_driving, (
+                        f"cycle {self.cycle}: {name} operation changed on its way to the writer")
+                    assert ready == writer_ready, f"cycle {self.cycle}: {name} op ready not passed"
+            else:
+                assert not valid
+                assert not ready, f"cycle {self.cycle}: op ready to the idle engine {name}"
+            if active and resp_valid and job is not None and job.engine:
+                assert port_resp_valid, f"cycle {self.cycle}: writer response kept from {name}"
+                word = int(port.resp.value)
+                assert word == job.packed_resp == int(dut.writer_cmd_resp.value), (
+                    f"cycle {self.cycle}: response changed on its way to {name}")
+                self.engine_open -= 1
+                assert self.engine_open >= 0
+                job.command.engine_resps.append(self.layout.unpack_resp(word))
+            else:
+                assert not port_resp_valid, f"cycle {self.cycle}: response to {name} unasked"
+            if active and valid and ready:
+                assert writer_valid and writer_ready
+                self.engine_driving = None
+                self.engine_open += 1
 
     def current(self):
         assert self.popped < self.accepted, "no command executing"
@@ -475,10 +531,13 @@ class CmdBench:
         command.op = op
         self.queue_job(command, False, word)
 
-    def take_engine_request(self, word):
+    def take_engine_request(self, name, word):
         command = self.current()
         assert command.expect.kind == "engine", f"{command}: unexpected engine request"
         assert self.engine is None and command.engine_req is None, f"{command}: second request"
+        table = command.expect.engine["table_id"]
+        assert name == engine_of(table), f"{command}: request to {name}"
+        assert self.cao_idle, f"{command}: request before the route engine's bookkeeping ended"
         want = cm.pack_fields(cm.ENGINE_CMD_FIELDS, command.expect.engine)
         if word != want:
             got = cm.unpack_fields(cm.ENGINE_CMD_FIELDS, word)
@@ -491,17 +550,25 @@ class CmdBench:
                                  f"bits {flipped[:16]}")
         command.engine_req = cm.unpack_fields(cm.ENGINE_CMD_FIELDS, word)
         self.engine = command
+        self.engine_name = name
         self.engine_queue = [self.layout.pack_op(op) for op in command.script.ops]
         self.engine_done_at = None
+        if name == "cao":
+            self.cao_idle = False
 
-    def take_engine_done(self):
+    def take_engine_done(self, name):
         command = self.engine
         assert command is not None and self.engine_done_driven is not None
+        assert self.engine_name == name, f"{command}: result from {name}"
         assert not self.engine_queue and self.engine_driving is None and self.engine_open == 0
         command.done_seq = int(self.dut.writer_cmd_search_seq.value)
         command.done_cycle = self.cycle
         command.engine_result = self.engine_done_driven
+        if name == "cao":
+            self.cao_idle_at = self.cycle + self.rng.randint(*command.script.bookkeeping)
+            command.idle_cycle = self.cao_idle_at
         self.engine = None
+        self.engine_name = None
         self.engine_done_driven = None
 
     def take_move(self, bank, dest, rank):
@@ -524,6 +591,7 @@ class CmdBench:
         assert self.popped < self.accepted, f"completion {cpl} with no command"
         command = self.sent[self.popped]
         command.cpl = cpl
+        command.cpl_cycle = self.cycle
         expect = command.expect
         name = repr(command)
         assert cpl["opcode"] == expect.opcode, f"{name}: opcode {cpl['opcode']:#x}"
@@ -629,29 +697,37 @@ class CmdBench:
         dut.writer_cmd_op_ready.value = int(self.rng.random() < self.op_ready_rate)
 
     def respond_engine(self):
-        # Outside its result cycle the result bus carries noise, which the
-        # unit must ignore.
+        # Outside its result cycle a result bus carries noise, which the unit
+        # must ignore. The route engine stays busy for its bookkeeping after
+        # its result.
         dut = self.dut
         rng = self.rng
-        dut.plo_cmd_done.value = 0
-        dut.plo_cmd_result_stamped.value = rng.getrandbits(1)
-        dut.plo_cmd_result.value = rng.getrandbits(cm.layout_width(cm.ENGINE_RESULT_FIELDS))
+        if self.cao_idle_at is not None and self.cycle >= self.cao_idle_at:
+            self.cao_idle = True
+            self.cao_idle_at = None
+        dut.cao_cmd_idle.value = int(self.cao_idle)
+        for name, port in self.ports.items():
+            port.done.value = 0
+            port.stamped.value = rng.getrandbits(1)
+            port.result.value = rng.getrandbits(cm.layout_width(cm.ENGINE_RESULT_FIELDS))
+            if self.engine is None or self.engine_name != name:
+                port.req_ready.value = int(rng.random() < self.engine_ready_rate)
+                port.op_valid.value = 0
+                port.op.value = rng.getrandbits(self.layout.op_width())
         command = self.engine
         if command is None:
-            dut.plo_cmd_req_ready.value = int(rng.random() < self.engine_ready_rate)
-            dut.plo_cmd_op_valid.value = 0
-            dut.plo_cmd_op.value = rng.getrandbits(self.layout.op_width())
             return
-        dut.plo_cmd_req_ready.value = 0
+        port = self.ports[self.engine_name]
+        port.req_ready.value = 0
         script = command.script
         if (self.engine_driving is None and self.engine_queue
                 and self.engine_open < ENGINE_MAX_OPEN
                 and (script.pipelined or self.engine_open == 0)
                 and rng.random() < self.engine_issue_rate):
             self.engine_driving = self.engine_queue.pop(0)
-        dut.plo_cmd_op_valid.value = int(self.engine_driving is not None)
-        dut.plo_cmd_op.value = (self.engine_driving if self.engine_driving is not None
-                                else rng.getrandbits(self.layout.op_width()))
+        port.op_valid.value = int(self.engine_driving is not None)
+        port.op.value = (self.engine_driving if self.engine_driving is not None
+                         else rng.getrandbits(self.layout.op_width()))
         if self.engine_queue or self.engine_driving is not None or self.engine_open:
             return
         if self.engine_done_at is None:
@@ -664,9 +740,9 @@ class CmdBench:
             result["commit_seq"] = command.engine_resps[script.commit_op]["stamp"]
         if script.hit_op is not None:
             result["hit"] = command.engine_resps[script.hit_op]["hit"]
-        dut.plo_cmd_result.value = cm.pack_fields(cm.ENGINE_RESULT_FIELDS, result)
-        dut.plo_cmd_result_stamped.value = int(script.stamped)
-        dut.plo_cmd_done.value = 1
+        port.result.value = cm.pack_fields(cm.ENGINE_RESULT_FIELDS, result)
+        port.stamped.value = int(script.stamped)
+        port.done.value = 1
         self.engine_done_driven = result
         self.table_used.update(script.used_after)
 
@@ -722,6 +798,25 @@ class CmdBench:
     def delete(self, table, rule_id, script=None, name=None):
         return self.send(cm.acl_delete(self.next_tag(), table, rule_id),
                          name or f"ACL_DELETE {cm.TABLE_NAMES[table]}", script=script)
+
+    def route(self, opcode, table, prefix_len, vrf, address, next_hop=0, script=None,
+              name=None):
+        beats = cm.route_command(opcode, self.next_tag(), table, prefix_len, vrf, address,
+                                 next_hop)
+        kind = "ROUTE_INSERT" if opcode == cm.OP_ROUTE_INSERT else "ROUTE_DELETE"
+        return self.send(beats, name or f"{kind} {cm.TABLE_NAMES[table]}", script=script)
+
+    def route_query(self, table, prefix_len, vrf, address, clear, script=None, name=None):
+        beats = cm.route_query(self.next_tag(), table, prefix_len, vrf, address, clear)
+        return self.send(beats, name or f"HIT_QUERY route {cm.TABLE_NAMES[table]}",
+                         script=script)
+
+    def random_route(self, table):
+        # A well-formed prefix: length, VRF and an address clear past the prefix
+        width = cm.address_bits(table)
+        length = self.rng.randrange(width + 1)
+        address = self.rng.getrandbits(width) & ~((1 << (width - length)) - 1)
+        return length, self.rng.getrandbits(12), address
 
 
 async def new_bench(dut, seed):

@@ -33,8 +33,15 @@ TABLE_NAMES = ("R4", "R6", "A4", "A6")
 ROWS_PER_ENTRY = {R4: 1, R6: 2, A4: 2, A6: 4}
 WIDTH_LOG2 = {R4: 0, R6: 1, A4: 1, A6: 2}
 
+ROUTE_TABLES = (R4, R6)
 ACL_TABLES = (A4, A6)
 RSN_TABLE_USED = 16
+VRF_W = 12
+V4_ADDR_W = 32
+V6_ADDR_W = 128
+ROUTE_KEY_W = 2 * 80  # route key of a lookup, VRF first
+ROUTE_TRIE_W = VRF_W + V6_ADDR_W
+NEXT_HOP_W = 20
 
 # Slot operation codes of the writer port
 SOP_WRITE = 0
@@ -133,6 +140,43 @@ def acl_delete(tag, table, rule_id):
     return [put(beat0(OP_ACL_DELETE, tag, table), 48, 12, rule_id)]
 
 
+def route_query(tag, table, prefix_len, vrf, address, clear):
+    # HIT_QUERY of a managed route table names the route
+    word = beat0(OP_HIT_QUERY, tag, table)
+    word = put(word, 40, 8, prefix_len)
+    word = put(word, 48, 12, vrf)
+    word = put(word, 63, 1, clear)
+    return [word, address]
+
+
+def address_bits(table):
+    return V6_ADDR_W if table == R6 else V4_ADDR_W
+
+
+def route_key(table, vrf, address):
+    # {VRF, address left aligned in 128 bits}; an R4 address takes [127:96]
+    width = address_bits(table)
+    aligned = bits(address, 0, width) << (V6_ADDR_W - width)
+    return vrf << V6_ADDR_W | aligned
+
+
+def route_rows(table, prefix_len, vrf, address):
+    # x and y of a route entry: the value and mask laid out as the route key,
+    # group row 0 holding the top 80 bits
+    key = route_key(table, vrf, address) << (ROUTE_KEY_W - ROUTE_TRIE_W)
+    prefix = ((1 << prefix_len) - 1) << (V6_ADDR_W - prefix_len)
+    mask = (((1 << VRF_W) - 1) << V6_ADDR_W | prefix) << (ROUTE_KEY_W - ROUTE_TRIE_W)
+    x = [0] * MAX_GROUP
+    y = [0] * MAX_GROUP
+    for i in range(ROWS_PER_ENTRY[table]):
+        lo = ROUTE_KEY_W - ROW_W * (i + 1)
+        v = bits(key, lo, ROW_W)
+        m = bits(mask, lo, ROW_W)
+        x[i] = v & m
+        y[i] = ~v & m & ((1 << ROW_W) - 1)
+    return x, y
+
+
 def clean_ternary(table, rng, care=0.7):
     width = ROW_W * ROWS_PER_ENTRY[table]
     mask = 0
@@ -166,7 +210,7 @@ class Expect:
     move: tuple = None  # (bank, dest, rank) as in the command
     kind: str = "none"
     engine: dict = None  # engine_cmd_t fields
-    table_reset: int = 0  # bit 0 A4, bit 1 A6
+    table_reset: int = 0  # bit t for table t
     modes: int = 0  # table modes once the command has completed
 
 
@@ -208,15 +252,15 @@ class CmdModel:
         self.bankmap = BankMapModel(num_banks)
         self.valid_rows = [set() for _ in range(num_banks)]
         self.managed = [False] * 4
-        self.table_used = {A4: False, A6: False}
+        self.table_used = {R4: False, R6: False, A4: False, A6: False}
 
     def modes(self):
         return sum(1 << table for table in range(4) if self.managed[table])
 
     def touched_tables(self, bank, dest):
-        # Managed ACL tables that a bank move leaves or joins
+        # Managed tables that a bank move leaves or joins
         tables = {self.owner(bank), dest}
-        return sorted(t for t in tables if t in ACL_TABLES and self.managed[t])
+        return sorted(t for t in tables if t in range(4) and self.managed[t])
 
     def owner(self, bank):
         return self.bankmap.table_of(bank)
@@ -279,6 +323,13 @@ class CmdModel:
         managed = self.managed[table]
         raw_slot = opcode == OP_SLOT_WRITE or (opcode == OP_HIT_QUERY and not managed)
         fail = set()
+        if opcode == OP_HIT_QUERY and managed and table in ROUTE_TABLES:
+            length = bits(b0, 40, 8)
+            width = address_bits(table)
+            if length > width:
+                fail.add(4)
+            elif bits(beats[1], 0, width) & ((1 << (width - length)) - 1):
+                fail.add(5)
         if opcode == OP_HIT_QUERY and not managed and self.slot_outside(b0):
             fail.add(8)
         if (opcode == OP_SLOT_WRITE and managed) or (
@@ -292,22 +343,29 @@ class CmdModel:
             dest = bits(b0, 48, 3)
             if any(self.table_used[t] for t in self.touched_tables(bank, dest)):
                 fail.add(RSN_TABLE_USED)
-        if opcode == OP_TABLE_MODE:
-            if self.bankmap.owns_banks(table):
-                fail.add(13)
-            if bits(b0, 40, 1) and table not in ACL_TABLES:
-                fail.add(15)
+        if opcode == OP_TABLE_MODE and self.bankmap.owns_banks(table):
+            fail.add(13)
         return fail
 
     def engine_fields(self, beats):
-        # engine_cmd_t of a command for the ACL engine. Fields that the
-        # opcode does not name are zero.
+        # engine_cmd_t of a command for the engine of its table. Fields that
+        # the opcode does not name are zero.
         b0 = beats[0]
         opcode = bits(b0, 0, 8)
         table = bits(b0, 32, 2)
-        fields = {"opcode": opcode, "table_id": table, "acl_class": 0,
-                  "rule_id": bits(b0, 48, 12), "ad": 0, "hit_clear": 0,
+        fields = {"opcode": opcode, "table_id": table, "acl_class": 0, "rule_id": 0,
+                  "prefix_len": 0, "route_key": 0, "ad": 0, "hit_clear": 0,
                   "x": [0] * MAX_GROUP, "y": [0] * MAX_GROUP}
+        if table in ROUTE_TABLES:
+            length = bits(b0, 40, 8)
+            vrf = bits(b0, 48, 12)
+            fields["prefix_len"] = length
+            fields["route_key"] = route_key(table, vrf, beats[1])
+            if opcode == OP_ROUTE_INSERT:
+                fields["ad"] = bits(b0, 64, NEXT_HOP_W)
+                fields["x"], fields["y"] = route_rows(table, length, vrf, beats[1])
+        else:
+            fields["rule_id"] = bits(b0, 48, 12)
         if opcode == OP_ACL_INSERT:
             fields["acl_class"] = bits(b0, 40, 8)
             fields["ad"] = bits(b0, 64, 24)
@@ -333,7 +391,7 @@ class CmdModel:
         row = bits(b0, 48, 8)
         width_log2 = WIDTH_LOG2[table]
         rows = ROWS_PER_ENTRY[table]
-        if opcode in ACL_OPS or (opcode == OP_HIT_QUERY and self.managed[table]):
+        if opcode in ROUTE_OPS + ACL_OPS or (opcode == OP_HIT_QUERY and self.managed[table]):
             # Status, moves and hit come from the engine.
             return Expect(opcode, tag, None, None, kind="engine",
                           engine=self.engine_fields(beats), modes=self.modes())
@@ -353,11 +411,11 @@ class CmdModel:
         if opcode == OP_BANK_MOVE:
             dest = bits(b0, 48, 3)
             rank = bits(b0, 56, 4)
-            reset = sum(1 << (t - A4) for t in self.touched_tables(bank, dest))
+            reset = sum(1 << t for t in self.touched_tables(bank, dest))
             self.bankmap.move(bank, dest, rank)
             return Expect(opcode, tag, ST_OK, 0, move=(bank, dest, rank), kind="move",
                           table_reset=reset, modes=self.modes())
-        if opcode == OP_TABLE_MODE and table in ACL_TABLES:
+        if opcode == OP_TABLE_MODE:
             self.managed[table] = bool(bits(b0, 40, 1))
         return Expect(opcode, tag, ST_OK, 0, modes=self.modes())
 
@@ -417,6 +475,7 @@ class PortLayout:
 
 # engine_cmd_t and engine_result_t, most significant field first
 ENGINE_CMD_FIELDS = [("opcode", 8), ("table_id", 2), ("acl_class", 6), ("rule_id", 12),
+                     ("prefix_len", 8), ("route_key", ROUTE_TRIE_W),
                      ("ad", 24), ("hit_clear", 1), ("x", MAX_GROUP * ROW_W),
                      ("y", MAX_GROUP * ROW_W)]
 ENGINE_RESULT_FIELDS = [("status", 8), ("detail", 32), ("commit_seq", 32), ("moves", 16),

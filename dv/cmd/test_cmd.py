@@ -79,6 +79,8 @@ async def test_every_reason(dut):
     bench.send(cm.bank_move(tag(), 0, DEST_NONE, 0), "move a bank with a valid row to none")
     bench.send(cm.table_mode(tag(), cm.R4, 0), "TABLE_MODE on a table with banks")
     bench.send(cm.table_mode(tag(), cm.R6, 1), "TABLE_MODE managed")
+    bench.send(cm.route_query(tag(), cm.R6, 129, 1, 0, 0), "route query prefix 129")
+    bench.send(cm.route_query(tag(), cm.R6, 8, 1, 1, 0), "route query address past prefix")
     bench.write(cm.R4, 0, 3, valid=0)
     bench.move(0, DEST_NONE, 0, name="move after the invalidate")
     bench.mode(cm.A6, 1)
@@ -86,8 +88,10 @@ async def test_every_reason(dut):
     bench.set_used(cm.A6, True)
     bench.move(a4_bank, cm.A6, 0, name="move into an A6 that holds rules")
     await bench.drain()
-    expected = set(range(1, 14)) | {15, 16}
+    # Reason 15 is reserved and never reported.
+    expected = set(range(1, 14)) | {16}
     assert set(bench.reasons) == expected, f"reasons seen {sorted(bench.reasons)}"
+    assert bench.reasons[4] == 3 and bench.reasons[5] == 3, bench.reasons
 
 
 @cocotb.test()
@@ -111,10 +115,18 @@ async def test_lowest_reason_wins(dut):
         (cm.acl_delete(tag(), cm.A4, 0), 10),
         (cm.hit_query(tag(), cm.A4, 0, 0, 1), 11),
         (cm.table_mode(tag(), cm.R4, 1), 13),
-        (cm.table_mode(tag(), cm.R6, 1), 15),
+        (cm.table_mode(tag(), cm.R6, 1), 0),
+        (cm.route_query(tag(), cm.R6, 200, 0, 1, 1)[:1], 2),
+        (cm.route_query(tag(), cm.R6, 200, 0, 1, 1), 4),
+        (cm.route_query(tag(), cm.R6, 127, 0, 3, 1), 5),
+        (cm.route_query(tag(), cm.R6, 128, 0, 3, 1), None),  # to the route engine
+        (cm.route_command(cm.OP_ROUTE_INSERT, tag(), cm.R6, 129, 0, 1), 4),
+        (cm.route_command(cm.OP_ROUTE_DELETE, tag(), cm.R6, 0, 0, 1), 5),
+        (cm.table_mode(tag(), cm.R6, 0), 0),
     ]
     for beats, reason in cases:
-        command = bench.send(beats, f"reason {reason} case")
+        script = EngineScript(status=cm.ST_KEY_MISSING) if reason is None else None
+        command = bench.send(beats, f"reason {reason} case", script=script)
         assert command.expect.detail == reason, (command, command.expect)
     bench.send(cm.bank_move(tag(), 0, DEST_NONE, 0), "move with a valid row")
     await bench.drain()
@@ -285,20 +297,29 @@ async def test_reset_mid_command(dut):
 BEAT_MASK = (1 << cm.BEAT_W) - 1
 
 
-def named_bits(opcode, managed_query=False):
+def named_bits(opcode, managed_query=False, route=False):
     # Beat 0 bits that the command names
     fields = [(0, 8), (16, 16), (32, 2)]
-    fields += {cm.OP_ACL_INSERT: [(40, 8), (48, 12), (64, 24)],
+    route_query = [(40, 8), (48, 12), (63, 1)] if route else [(48, 12), (63, 1)]
+    fields += {cm.OP_ROUTE_INSERT: [(40, 8), (48, 12), (64, 20)],
+               cm.OP_ROUTE_DELETE: [(40, 8), (48, 12)],
+               cm.OP_ACL_INSERT: [(40, 8), (48, 12), (64, 24)],
                cm.OP_ACL_DELETE: [(48, 12)],
-               cm.OP_HIT_QUERY: [(48, 12), (63, 1)] if managed_query else []}[opcode]
+               cm.OP_HIT_QUERY: route_query if managed_query else []}[opcode]
     return sum(((1 << width) - 1) << lo for lo, width in fields)
 
 
 def with_reserved(beats, rng, managed_query=False):
-    # Sets random reserved bits of beat 0, which the engine must never see.
+    # Sets random reserved bits of beat 0, which the engine must never see,
+    # and the ignored bits of an R4 address beat.
     opcode = cm.bits(beats[0], 0, 8)
-    reserved = BEAT_MASK & ~named_bits(opcode, managed_query)
-    return [beats[0] | (rng.getrandbits(cm.BEAT_W) & reserved)] + beats[1:]
+    table = cm.bits(beats[0], 32, 2)
+    route = table in cm.ROUTE_TABLES
+    reserved = BEAT_MASK & ~named_bits(opcode, managed_query, route)
+    beats = [beats[0] | (rng.getrandbits(cm.BEAT_W) & reserved)] + beats[1:]
+    if route and table == cm.R4 and len(beats) == 2:
+        beats[1] |= rng.getrandbits(cm.BEAT_W - cm.V4_ADDR_W) << cm.V4_ADDR_W
+    return beats
 
 
 async def managed_bench(dut, seed):
@@ -319,24 +340,25 @@ async def test_table_mode_managed(dut):
     checks = [
         (bench.mode(cm.A4, 1), cm.ST_OK, 0, 0b0100),
         (bench.mode(cm.A6, 1), cm.ST_OK, 0, 0b1100),
-        (bench.mode(cm.R4, 1), cm.ST_MALFORMED, 15, 0b1100),
-        (bench.mode(cm.R6, 1), cm.ST_MALFORMED, 15, 0b1100),
-        (bench.mode(cm.R4, 0), cm.ST_OK, 0, 0b1100),
-        (bench.mode(cm.A4, 0), cm.ST_OK, 0, 0b1000),
-        (bench.mode(cm.A4, 1), cm.ST_OK, 0, 0b1100),
+        (bench.mode(cm.R4, 1), cm.ST_OK, 0, 0b1101),
+        (bench.mode(cm.R6, 1), cm.ST_OK, 0, 0b1111),
+        (bench.mode(cm.R4, 0), cm.ST_OK, 0, 0b1110),
+        (bench.mode(cm.A4, 0), cm.ST_OK, 0, 0b1010),
+        (bench.mode(cm.A4, 1), cm.ST_OK, 0, 0b1110),
     ]
     await bench.drain()
     for command, status, detail, modes in checks:
         assert (command.cpl["status"], command.cpl["detail"]) == (status, detail), command
         assert command.expect.modes == modes, command
 
-    # A table that owns banks keeps its mode, and 13 comes before 15.
+    # A table that owns banks keeps its mode.
     bench.move(0, cm.A4, 0)
     bench.move(1, cm.R6, 0)
-    refused = [bench.mode(cm.A4, 0), bench.mode(cm.A4, 1), bench.mode(cm.R6, 1)]
+    refused = [bench.mode(cm.A4, 0), bench.mode(cm.A4, 1), bench.mode(cm.R6, 0),
+               bench.mode(cm.R6, 1)]
     await bench.drain()
-    assert [c.cpl["detail"] for c in refused] == [13, 13, 13]
-    assert int(dut.cmd_csr_table_managed.value) == 0b1100
+    assert [c.cpl["detail"] for c in refused] == [13, 13, 13, 13]
+    assert int(dut.cmd_csr_table_managed.value) == 0b1110
 
     # Raw forms on a managed table and managed forms on a raw one
     value, mask = cm.clean_ternary(cm.A6, bench.rng)
@@ -352,7 +374,7 @@ async def test_table_mode_managed(dut):
            bench.send(cm.acl_delete(bench.next_tag(), cm.R4, 2), "ACL_DELETE on R4")]
     await bench.drain()
     assert [c.cpl["detail"] for c in raw] == [10, 10, 3]
-    assert int(dut.cmd_csr_table_managed.value) == 0b0100
+    assert int(dut.cmd_csr_table_managed.value) == 0b0110
 
 
 @cocotb.test()
@@ -483,40 +505,41 @@ async def test_rule_query(dut):
 
 @cocotb.test()
 async def test_table_used_reason(dut):
-    # Every source and destination of a bank move against the used flags of
-    # both ACL tables, with the tables raw and then managed
+    # Every source and destination of a bank move against the used flag of
+    # each table, with the tables raw and then managed
     bench = await new_bench(dut, 34)
+    tables = (cm.R4, cm.R6, cm.A4, cm.A6)
     outcomes = Counter()
     for managed in (0, 1):
-        bench.mode(cm.A4, managed)
-        bench.mode(cm.A6, managed)
+        for table in tables:
+            bench.mode(table, managed)
         await bench.drain()
-        for source in (DEST_NONE, cm.R4, cm.A4, cm.A6):
-            for dest in (cm.R4, cm.A4, cm.A6, DEST_NONE):
-                for used4 in (False, True):
-                    for used6 in (False, True):
-                        bench.set_used(cm.A4, False)
-                        bench.set_used(cm.A6, False)
-                        bench.move(0, source, 0, name="place the bank")
-                        await bench.drain()
-                        bench.set_used(cm.A4, used4)
-                        bench.set_used(cm.A6, used6)
-                        command = bench.move(0, dest, bench.rng.randrange(16),
-                                             name=f"move {source} to {dest}")
-                        await bench.drain()
-                        used = {cm.A4: used4, cm.A6: used6, cm.R4: False, DEST_NONE: False}
-                        refused = bool(managed) and (used[source] or used[dest])
-                        want = (cm.ST_MALFORMED, 16) if refused else (cm.ST_OK, 0)
-                        assert (command.cpl["status"], command.cpl["detail"]) == want, command
-                        outcomes[want] += 1
-        bench.set_used(cm.A4, False)
-        bench.set_used(cm.A6, False)
+        for source in (DEST_NONE,) + tables:
+            for dest in tables + (DEST_NONE,):
+                for used_table in (None,) + tables:
+                    for table in tables:
+                        bench.set_used(table, False)
+                    bench.move(0, source, 0, name="place the bank")
+                    await bench.drain()
+                    if used_table is not None:
+                        bench.set_used(used_table, True)
+                    command = bench.move(0, dest, bench.rng.randrange(16),
+                                         name=f"move {source} to {dest}")
+                    await bench.drain()
+                    refused = bool(managed) and used_table in (source, dest)
+                    want = (cm.ST_MALFORMED, 16) if refused else (cm.ST_OK, 0)
+                    assert (command.cpl["status"], command.cpl["detail"]) == want, command
+                    outcomes[want] += 1
+        for table in tables:
+            bench.set_used(table, False)
         bench.move(0, DEST_NONE, 0)
         await bench.drain()
-    assert outcomes[(cm.ST_MALFORMED, 16)] > 0 and outcomes[(cm.ST_OK, 0)] > 0
+    # In managed mode a used table refuses the 9 moves that leave or join it.
+    assert outcomes[(cm.ST_MALFORMED, 16)] == 4 * 9, outcomes
 
     # Reason 12 comes first, and a bank with valid rows is never offered.
-    bench.mode(cm.A6, 1)
+    for table in (cm.R4, cm.R6, cm.A4):
+        bench.mode(table, 0)
     bench.move(0, cm.R4, 0)
     bench.write(cm.R4, 0, 5)
     await bench.drain()
@@ -536,36 +559,45 @@ async def test_table_reset_pulses(dut):
     bench = await new_bench(dut, 35)
     bench.mode(cm.A4, 1)
     bench.mode(cm.A6, 1)
+    bench.mode(cm.R6, 1)
     steps = [
-        (cm.A4, 0b01),     # join
-        (cm.A4, 0b01),     # new rank in its own table
-        (cm.A6, 0b11),     # leave one managed table for the other
-        (cm.R4, 0b10),     # leave for a raw table
-        (DEST_NONE, 0b00),
-        (cm.A6, 0b10),
-        (DEST_NONE, 0b10),
+        (cm.A4, 0b0100),     # join
+        (cm.A4, 0b0100),     # new rank in its own table
+        (cm.A6, 0b1100),     # leave one managed table for the other
+        (cm.R4, 0b1000),     # leave for a raw table
+        (DEST_NONE, 0b0000),
+        (cm.A6, 0b1000),
+        (cm.R6, 0b1010),     # from an ACL table to a route table
+        (cm.R6, 0b0010),
+        (cm.R4, 0b0010),
+        (DEST_NONE, 0b0000),
     ]
     moves = [bench.move(0, dest, 1, name=f"move to {dest}") for dest, _ in steps]
     bench.mode(cm.A4, 0)
-    raw = [bench.move(0, cm.A4, 0), bench.move(0, cm.A6, 0), bench.move(0, DEST_NONE, 0)]
+    bench.mode(cm.R4, 1)
+    raw = [bench.move(0, cm.A4, 0), bench.move(0, cm.A6, 0), bench.move(0, cm.R4, 0),
+           bench.move(0, DEST_NONE, 0)]
     await bench.drain()
     pulses = [(mask, command) for mask, command in bench.reset_pulses]
     expected = [(mask, command) for (_, mask), command in zip(steps, moves) if mask]
-    expected += [(0b10, raw[1]), (0b10, raw[2])]
+    expected += [(0b1000, raw[1]), (0b1001, raw[2]), (0b0001, raw[3])]
     assert pulses == expected, [(m, c.name) for m, c in pulses]
     for mask, command in pulses:
         assert command.cpl["status"] == cm.ST_OK
 
     # Refused moves pulse nothing.
     bench.move(1, cm.A6, 0)
+    bench.move(2 % bench.num_banks, cm.R6, 0)
     await bench.drain()
     bench.set_used(cm.A6, True)
+    bench.set_used(cm.R6, True)
     count = len(bench.reset_pulses)
     bench.move(0, cm.A6, 0)
     bench.move(1, DEST_NONE, 0)
+    bench.move(0, cm.R6, 0)
     await bench.drain()
     assert len(bench.reset_pulses) == count
-    assert bench.reasons[16] == 2
+    assert bench.reasons[16] == 3
 
 
 @cocotb.test()
@@ -684,7 +716,7 @@ async def test_reset_mid_engine(dut):
     assert not int(dut.m_axis_cpl_tvalid.value), "completion after reset"
     assert not int(dut.cmd_csr_busy.value)
     assert int(dut.cmd_csr_table_managed.value) == 0, "modes survive reset"
-    assert not int(dut.cmd_plo_req_valid.value)
+    assert not int(dut.cmd_plo_req_valid.value) and not int(dut.cmd_cao_req_valid.value)
     bench.resp_delay = (1, 3)
     again = bench.insert(cm.A4, 2, 7, name="ACL_INSERT on the raw table after reset")
     bench.mode(cm.A4, 1)
@@ -695,9 +727,218 @@ async def test_reset_mid_engine(dut):
     assert done.cpl["status"] == cm.ST_OK
 
 
+# ROUTE ENGINE TESTS
+async def route_bench(dut, seed):
+    # R4 and R6 managed, with bank 0 in R4 and bank 1 in R6
+    bench = await new_bench(dut, seed)
+    bench.mode(cm.R4, 1)
+    bench.mode(cm.R6, 1)
+    bench.move(0, cm.R4, 0)
+    bench.move(1, cm.R6, 0)
+    await bench.drain()
+    assert int(dut.cmd_csr_table_managed.value) == 0b0011
+    return bench
+
+
+@cocotb.test()
+async def test_route_request_fields(dut):
+    # Walks a one through every address and VRF bit with the prefix ending
+    # on it, so each bit of the route key and of x and y is checked on its
+    # own, then random prefixes with reserved bits set.
+    bench = await route_bench(dut, 40)
+    rng = bench.rng
+    quick = dict(done_delay=(1, 1), bookkeeping=(0, 1))
+    for table in cm.ROUTE_TABLES:
+        width = cm.address_bits(table)
+        cases = [(0, 0xFFF, 0)]
+        cases += [(bit + 1, 1 << (bit % 12), 1 << (width - 1 - bit)) for bit in range(width)]
+        cases += [(width, 0, 0)]
+        cases += [bench.random_route(table) for _ in range(24)]
+        for index, (length, vrf, address) in enumerate(cases):
+            hop = 1 << (index % cm.NEXT_HOP_W)
+            beats = cm.route_command(cm.OP_ROUTE_INSERT, bench.next_tag(), table, length, vrf,
+                                     address, hop)
+            if index % 3 == 0:
+                beats = with_reserved(beats, rng)
+            bench.send(beats, f"ROUTE_INSERT {cm.TABLE_NAMES[table]} /{length}",
+                       script=EngineScript(status=cm.ST_TABLE_FULL, **quick))
+            beats = cm.route_command(cm.OP_ROUTE_DELETE, bench.next_tag(), table, length, vrf,
+                                     address)
+            bench.send(with_reserved(beats, rng), f"ROUTE_DELETE /{length}",
+                       script=EngineScript(status=cm.ST_KEY_MISSING, **quick))
+            beats = cm.route_query(bench.next_tag(), table, length, vrf, address, index % 2)
+            bench.send(with_reserved(beats, rng, managed_query=True), f"route query /{length}",
+                       script=EngineScript(status=cm.ST_KEY_MISSING, **quick))
+            if index % 16 == 15:
+                await bench.drain()
+        await bench.drain()
+    requests = [c for c in bench.sent if c.expect.kind == "engine"]
+    assert len(requests) == 3 * (1 + 32 + 1 + 24 + 1 + 128 + 1 + 24)
+    assert all(c.engine_req is not None for c in requests)
+    for table in cm.ROUTE_TABLES:
+        seen_key = seen_x = seen_y = 0
+        for c in requests:
+            if c.engine_req["table_id"] == table:
+                seen_key |= c.engine_req["route_key"]
+                seen_x |= c.engine_req["x"]
+                seen_y |= c.engine_req["y"]
+        width = cm.address_bits(table)
+        key_bits = ((1 << (cm.VRF_W + width)) - 1) << (cm.V6_ADDR_W - width)
+        assert seen_key == key_bits, cm.TABLE_NAMES[table]
+        # x and y cover exactly the VRF and address bits of the key layout.
+        care = key_bits << (cm.ROUTE_KEY_W - cm.ROUTE_TRIE_W)
+        care >>= cm.ROUTE_KEY_W - cm.ROW_W * cm.ROWS_PER_ENTRY[table]
+        rows = [cm.bits(care, cm.ROW_W * (cm.ROWS_PER_ENTRY[table] - 1 - i), cm.ROW_W)
+                for i in range(cm.ROWS_PER_ENTRY[table])]
+        packed = sum(row << (cm.ROW_W * i) for i, row in enumerate(rows))
+        assert seen_x == packed and seen_y == packed, cm.TABLE_NAMES[table]
+
+
+@cocotb.test()
+async def test_route_dispatch(dut):
+    # Route and ACL commands with long operation lists through a slow
+    # writer. Each operation reaches the writer unchanged from the engine of
+    # the command, and each response goes back to that engine only.
+    bench = await route_bench(dut, 41)
+    bench.mode(cm.A4, 1)
+    bench.op_ready_rate = 0.4
+    bench.resp_delay = (1, 10)
+    bench.engine_issue_rate = 0.5
+    bench.sink.set_pause_generator(random_pause(bench.rng, 0.3))
+    rng = bench.rng
+    commands = []
+    for index in range(40):
+        ops = [bench.random_op() for _ in range(rng.randrange(1, 24))]
+        script = EngineScript(ops=ops, moves=len(ops), pipelined=index % 3 != 0,
+                              bookkeeping=(0, 30))
+        pick = index % 5
+        if pick == 4:
+            script.used_after = {cm.A4: True}
+            commands.append(bench.insert(cm.A4, index % 64, index, script=script))
+            continue
+        table = cm.ROUTE_TABLES[index % 2]
+        length, vrf, address = bench.random_route(table)
+        if pick == 0:
+            script.used_after = {table: True}
+            commands.append(bench.route(cm.OP_ROUTE_INSERT, table, length, vrf, address,
+                                        rng.getrandbits(20), script=script))
+        elif pick == 1:
+            commands.append(bench.route(cm.OP_ROUTE_DELETE, table, length, vrf, address,
+                                        script=script))
+        elif pick == 2:
+            script.moves = 0
+            script.hit_op = len(ops) - 1
+            commands.append(bench.route_query(table, length, vrf, address, rng.getrandbits(1),
+                                              script=script))
+        else:
+            bench.write(cm.A6, 0, 0, name="SLOT_WRITE to a raw table without banks")
+            commands.append(bench.route(cm.OP_ROUTE_INSERT, table, length, vrf, address,
+                                        rng.getrandbits(20), script=script))
+    await bench.drain(limit=80_000)
+    bench.sink.clear_pause_generator()
+    for command in commands:
+        packed = [bench.layout.pack_op(op) for op in command.script.ops]
+        assert command.engine_ops == packed, f"{command}: operations differ at the writer"
+        assert len(command.engine_resps) == len(packed)
+        assert command.cpl["moves"] == command.script.moves
+    route = [c for c in commands if c.expect.engine["table_id"] in cm.ROUTE_TABLES]
+    assert len(route) == 32
+    queries = [c for c in route if c.expect.opcode == cm.OP_HIT_QUERY]
+    assert all(c.cpl["hit"] == c.engine_resps[-1]["hit"] for c in queries)
+    # The next command waits for the route engine's bookkeeping.
+    for first, second in zip(bench.sent, bench.sent[1:]):
+        if first.idle_cycle is not None:
+            assert second.first_beat_cycle > first.idle_cycle, second
+
+
+@cocotb.test()
+async def test_route_bookkeeping(dut):
+    # A long trie update after the result: the completion leaves at once,
+    # the next command waits for the engine's idle flag, whatever it is.
+    bench = await route_bench(dut, 42)
+    long = dict(bookkeeping=(80, 80), used_after={cm.R4: True})
+    first = bench.route(cm.OP_ROUTE_INSERT, cm.R4, 24, 7, 0x0A0B0C00, 0x12345,
+                        script=EngineScript(ops=[bench.random_op()], **long))
+    mode = bench.mode(cm.A6, 1, name="TABLE_MODE after a route insert")
+    second = bench.route(cm.OP_ROUTE_DELETE, cm.R4, 24, 7, 0x0A0B0C00,
+                         script=EngineScript(ops=[bench.random_op()], **long))
+    query = bench.route_query(cm.R4, 24, 7, 0x0A0B0C00, 1,
+                              script=EngineScript(status=cm.ST_KEY_MISSING, bookkeeping=(0, 0)))
+    last = bench.mode(cm.A6, 0)
+    await bench.drain()
+    assert first.cpl_cycle < first.idle_cycle, "completion held for the bookkeeping"
+    assert mode.first_beat_cycle > first.idle_cycle
+    assert mode.accept_cycle <= first.idle_cycle + 4, "command held after the engine went idle"
+    assert query.first_beat_cycle > second.idle_cycle
+    assert last.first_beat_cycle > query.idle_cycle
+    assert [c.cpl["status"] for c in (first, mode, second, query, last)] == [
+        cm.ST_OK, cm.ST_OK, cm.ST_OK, cm.ST_KEY_MISSING, cm.ST_OK]
+
+
+@cocotb.test()
+async def test_route_modes(dut):
+    # Route commands need a managed route table; the query form follows the
+    # mode, so a raw route table keeps the slot checks.
+    bench = await new_bench(dut, 43)
+    bench.move(0, cm.R4, 0)
+    bench.write(cm.R4, 0, 2)
+    raw = [bench.route(cm.OP_ROUTE_INSERT, cm.R4, 8, 1, 0x0A000000),
+           bench.route(cm.OP_ROUTE_DELETE, cm.R6, 8, 1, 0x0A << 120),
+           bench.query(cm.R4, 0, 2, 1, name="raw R4 query"),
+           bench.send(cm.route_query(bench.next_tag(), cm.R4, 8, 0, 0x0A000000, 0),
+                      "route form on raw R4 reads bank 8"),
+           bench.send(cm.route_query(bench.next_tag(), cm.R4, 0, 1, 0, 0),
+                      "route form on raw R4 reads bank 0 row 1")]
+    await bench.drain()
+    slot_reason = 8 if bench.num_banks <= 8 else 11
+    assert [c.cpl["detail"] for c in raw] == [10, 10, 0, slot_reason, 0]
+    bench.write(cm.R4, 0, 2, valid=0)
+    bench.move(0, DEST_NONE, 0)
+    bench.mode(cm.R4, 1)
+    bench.move(0, cm.R4, 0)
+    await bench.drain()
+    managed = [bench.write(cm.R4, 0, 2, name="SLOT_WRITE to a managed route table"),
+               bench.route(cm.OP_ROUTE_INSERT, cm.R4, 32, 0xFFF, 0xFFFFFFFF, 0xFFFFF,
+                           script=EngineScript(ops=[bench.random_op()],
+                                               used_after={cm.R4: True})),
+               bench.route_query(cm.R4, 32, 0xFFF, 0xFFFFFFFF, 1,
+                                 script=EngineScript(ops=[bench.random_op()], hit_op=0)),
+               bench.route_query(cm.R4, 33, 0, 0, 1, name="route query /33"),
+               bench.route_query(cm.R4, 31, 0, 1, 1, name="route query bit past /31"),
+               bench.send(cm.route_query(bench.next_tag(), cm.R4, 31, 0, 1, 1)[:1],
+                          "route query, one beat"),
+               bench.move(0, DEST_NONE, 0, name="leave a table that holds a route")]
+    await bench.drain()
+    assert [c.cpl["detail"] for c in managed] == [10, 0, 0, 4, 5, 2, 16]
+    assert managed[2].cpl["hit"] == managed[2].engine_resps[0]["hit"]
+    assert managed[1].engine_req["ad"] == 0xFFFFF
+
+
 # RANDOM TEST
+def random_route_command(bench, tag):
+    # Commands of the managed R6 table, mostly well formed
+    rng = bench.rng
+    length, vrf, address = bench.random_route(cm.R6)
+    if rng.random() < 0.1:
+        length = rng.randrange(256)
+    if rng.random() < 0.1:
+        address = rng.getrandbits(128)
+    pick = rng.random()
+    if pick < 0.45:
+        beats = cm.route_command(cm.OP_ROUTE_INSERT, tag, cm.R6, length, vrf, address,
+                                 rng.getrandbits(20))
+        return with_reserved(beats, rng), "ROUTE_INSERT R6"
+    if pick < 0.75:
+        beats = cm.route_command(cm.OP_ROUTE_DELETE, tag, cm.R6, length, vrf, address)
+        return with_reserved(beats, rng), "ROUTE_DELETE R6"
+    beats = cm.route_query(tag, cm.R6, length, vrf, address, rng.randrange(2))
+    return with_reserved(beats, rng, managed_query=True), "HIT_QUERY by route"
+
+
 def random_acl_command(bench, tag):
     rng = bench.rng
+    if rng.random() < 0.4:
+        return random_route_command(bench, tag)
     table = rng.choice(cm.ACL_TABLES)
     rule_id = rng.randrange(8) if rng.random() < 0.8 else rng.getrandbits(12)
     pick = rng.random()
@@ -772,6 +1013,7 @@ async def run_random(dut, seed, count, acl_rate=0.0, ok_share=3):
     if acl_rate:
         bench.mode(cm.A4, 1)
         bench.mode(cm.A6, 1)
+        bench.mode(cm.R6, 1)
     for table in range(min(4, bench.num_banks)):
         bench.move(table, table, 0)
     for _ in range(count):
@@ -794,9 +1036,13 @@ async def test_random_commands(dut):
 
 @cocotb.test()
 async def test_random_engine(dut):
-    # Engine results fail often by design, so fewer commands succeed.
-    bench = await run_random(dut, 501, 600, acl_rate=0.4, ok_share=4)
+    # Engine results fail often by design, and raw commands to the managed R6
+    # fail with reason 10, so fewer commands succeed.
+    bench = await run_random(dut, 501, 600, acl_rate=0.4, ok_share=5)
     engine = [c for c in bench.sent if c.expect.kind == "engine"]
-    dut._log.info("engine commands %d, table resets %d", len(engine), len(bench.reset_pulses))
+    route = [c for c in engine if c.expect.engine["table_id"] in cm.ROUTE_TABLES]
+    dut._log.info("engine commands %d (route %d), table resets %d", len(engine), len(route),
+                  len(bench.reset_pulses))
     assert len(engine) > 150, "too few engine commands"
+    assert len(route) > 50, "too few route engine commands"
     assert bench.reasons[16] > 0 and bench.reset_pulses, "no bank move met a managed table"

@@ -7,6 +7,8 @@ MAX_GROUP = 4
 AD_W = 24
 OWNER_W = 13
 RULE_ID_W = 12
+PREFIX_LEN_W = 8
+ROUTE_TRIE_W = 12 + 128  # VRF, then the address left aligned
 NUM_RULES = 1 << RULE_ID_W
 NUM_CLASSES = 64
 HALF_CLASSES = NUM_CLASSES // 2
@@ -119,7 +121,8 @@ class Layout:
         self.resp_fields = [("status", 2), ("stamp", SEQ_W), ("hit", 1),
                             ("err_slot", self.slot_w), ("owner", OWNER_W)]
         self.cmd_fields = [("opcode", 8), ("table_id", 2), ("acl_class", 6),
-                           ("rule_id", RULE_ID_W), ("ad", AD_W), ("hit_clear", 1),
+                           ("rule_id", RULE_ID_W), ("prefix_len", PREFIX_LEN_W),
+                           ("route_key", ROUTE_TRIE_W), ("ad", AD_W), ("hit_clear", 1),
                            ("x", lanes), ("y", lanes)]
         self.result_fields = [("status", 8), ("detail", 32), ("commit_seq", SEQ_W),
                               ("moves", MOVE_CNT_W), ("hit", 1)]
