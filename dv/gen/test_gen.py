@@ -1,7 +1,17 @@
 import random
 
-from solgen import AclRules, RawTables, key_layout, prefix_mask, prefix_value, standard_profiles, standard_ranges
-from solmodel import RELEASE, Status, Table, TcamModel, bank_move, table_mode
+from solgen import (
+    MAX_CHAIN,
+    AclRules,
+    RawTables,
+    RouteTable,
+    key_layout,
+    prefix_mask,
+    prefix_value,
+    standard_profiles,
+    standard_ranges,
+)
+from solmodel import RELEASE, ChainForest, Opcode, Status, Table, TcamModel, bank_move, table_mode
 from solmodel.commands import Command
 
 
@@ -134,3 +144,100 @@ def test_acl_lookups_hit_and_overlap():
         ties += len(answers) > 1
     assert hits > 0.8 * 400
     assert ties > 10
+
+
+def route_model(config, tables, banks):
+    model = TcamModel(config)
+    for number, profile in standard_profiles().items():
+        model.set_profile(number, profile)
+    for table, first in tables:
+        model.command(table_mode(0, table, True), 0)
+        for bank in range(first, first + banks):
+            model.command(bank_move(0, bank, table, 9), 0)
+    return model
+
+
+def test_route_chains_fall_off():
+    for table, seed in ((Table.R4, 11), (Table.R6, 12)):
+        routes = RouteTable(table, random.Random(seed), capacity=4096)
+        keys = routes.build(4000)
+        assert len(set(keys)) == len(keys) == 4000
+        chains = ChainForest(table, keys).chain_lengths()
+        assert max(chains) <= MAX_CHAIN
+        assert sum(1 for n in chains if n <= 2) > 0.95 * len(chains)
+        assert any(n >= 4 for n in chains)
+        assert {key.vrf for key in keys} == set(routes.vrfs)
+
+
+def test_route_lengths_follow_the_tables():
+    keys = RouteTable(Table.R4, random.Random(13), capacity=4096).build(4000)
+    lengths = [key.length for key in keys]
+    assert sum(1 for n in lengths if 8 <= n <= 24) > 0.99 * len(lengths)
+    assert sum(1 for n in lengths if n > 24) <= 4
+    assert lengths.count(24) > 0.3 * len(lengths)
+    keys = RouteTable(Table.R6, random.Random(14), capacity=4096).build(4000)
+    lengths = [key.length for key in keys]
+    assert sum(1 for n in lengths if 32 <= n <= 48) > 0.8 * len(lengths)
+    assert any(48 < n <= 64 for n in lengths)
+    assert 0 < lengths.count(128) < 0.02 * len(lengths)
+
+
+def test_route_defaults_keep_the_chain_bound():
+    routes = RouteTable(Table.R4, random.Random(15), defaults=True, capacity=2000)
+    keys = routes.build(2000)
+    assert all(routes.key(vrf, 0, 0) in keys for vrf in routes.vrfs)
+    assert max(ChainForest(Table.R4, keys).chain_lengths()) <= MAX_CHAIN
+
+
+def test_route_trace_is_bgp_like_and_deterministic():
+    def run(seed):
+        routes = RouteTable(Table.R4, random.Random(seed), capacity=256)
+        for key in routes.build(240):
+            routes.insert(key)
+        return routes, routes.trace(2000)
+
+    routes, trace = run(16)
+    assert trace == run(16)[1]
+    assert trace != run(17)[1]
+    named = [RouteTable.seeded(Table.R6, "bgp", capacity=64) for _ in range(2)]
+    assert named[0].build(60) == named[1].build(60)
+    opcodes = [Command(beats).opcode for beats in trace]
+    deletes = opcodes.count(Opcode.ROUTE_DELETE)
+    assert 2.5 < opcodes.count(Opcode.ROUTE_INSERT) / deletes < 3.5
+    assert 0.9 * 256 <= len(routes.live) <= 256
+    assert max(ChainForest(Table.R4, routes.live).chain_lengths()) <= MAX_CHAIN
+
+
+def test_route_view_follows_model_and_headers_hit():
+    model = route_model(RELEASE, ((Table.R4, 0), (Table.R6, 4)), 1)
+    profiles = standard_profiles()
+    views = {}
+    for table in (Table.R4, Table.R6):
+        routes = RouteTable(table, random.Random(18 + table), capacity=RELEASE.entries_per_bank(table),
+                            profiles=profiles, defaults=table == Table.R6)
+        views[table] = routes
+        for key in routes.build(int(0.95 * routes.capacity)):
+            assert model.command(routes.insert(key), model.next_seq).status == Status.OK
+        full = [routes.insert(routes.new_key()) for _ in range(routes.capacity - len(routes.live))]
+        assert {model.command(beats, model.next_seq).status for beats in full} == {Status.OK}
+        assert model.command(routes.insert(routes.new_key()), model.next_seq).status == Status.TABLE_FULL
+        for beats in routes.trace(200):
+            assert model.command(beats, model.next_seq).status == Status.OK
+        stored = {key: route.data for key, route in model.routes[table].items()}
+        assert stored == routes.live
+        present = routes.keys()[0]
+        assert model.command(routes.query(present), model.next_seq).status == Status.OK
+    for table, routes in views.items():
+        hits = misses = 0
+        for index in range(300):
+            key = routes.rng.choice(routes.keys())
+            header, number = routes.aimed_header(key)
+            answer = model.answers(10, header, number)[0]
+            model.accept_lookup(model.next_seq, 10, answer)
+            hits += answer.route is not None and answer.route.entry.key == key
+            header, number = routes.miss_header()
+            answer = model.answers(10, header, number)[0]
+            model.accept_lookup(model.next_seq, 10, answer)
+            misses += answer.route is None
+        assert hits > 0.9 * 300
+        assert misses > 0.4 * 300

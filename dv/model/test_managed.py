@@ -73,13 +73,14 @@ def insert(h, rule_id, rule_class, position, value, action, table=Table.A4, seen
     return h.run(acl_insert(0x40, table, rule_class, rule_id, action, rule_value, rule_mask), seen=seen)
 
 
-def test_table_mode_on_acl_tables_only():
+def test_table_mode_on_every_table():
     h = Harness()
     assert h.run(table_mode(1, Table.A6, True)).status == Status.OK
     assert h.model.read_register(Reg.TABLE_MODES).value == 0x8
-    refused = h.run(table_mode(2, Table.R6, True))
-    assert refused.status == Status.MALFORMED and refused.detail == Reason.MANAGED_UNAVAILABLE
+    assert h.run(table_mode(2, Table.R6, True)).status == Status.OK
+    assert h.model.read_register(Reg.TABLE_MODES).value == 0xA
     assert h.run(table_mode(3, Table.A6, False)).status == Status.OK
+    assert h.run(table_mode(4, Table.R6, False)).status == Status.OK
     assert h.model.read_register(Reg.TABLE_MODES).value == 0
 
 

@@ -14,6 +14,7 @@ from solmodel import (
     bank_move,
     hit_query,
     result_word,
+    route_delete,
     route_insert,
     slot_write,
     table_mode,
@@ -225,7 +226,7 @@ def test_malformed_reasons():
     assert reason(bank_move(1, 3, 5)) == Reason.DESTINATION_RANGE
     assert reason(table_mode(1, Table.R6, False)) == Reason.TABLE_OWNS_BANKS
     assert reason(table_mode(1, Table.R6, True)) == Reason.TABLE_OWNS_BANKS
-    assert reason(table_mode(1, Table.R4, True)) == Reason.MANAGED_UNAVAILABLE
+    assert reason(table_mode(1, Table.R4, True)) == 0
     assert reason(table_mode(1, Table.A4, True)) == 0
     assert reason(table_mode(1, Table.A4, False)) == 0
     assert reason(acl_insert(1, Table.R4, 0, 1, 0, 0, 0)) == Reason.TABLE_KIND
@@ -246,6 +247,8 @@ def test_failed_commands_count_and_raise_cause():
     model = TcamModel()
     model.command([0xFF], 0)
     model.command(table_mode(2, Table.R4, True), 0)
+    model.command(route_delete(2, Table.R4, 8, 0, 0x0A000000), 0)
+    model.command(table_mode(2, Table.R4, False), 0)
     assert model.read_register(Reg.CMD_ERR_CNT).value == 2
     assert model.read_register(Reg.IRQ_STATUS).value == 1 << 3
     model.command(bank_move(3, 0, Table.R4), 0)

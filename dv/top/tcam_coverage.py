@@ -6,12 +6,13 @@ OPCODES = ["ROUTE_INSERT", "ROUTE_DELETE", "ACL_INSERT", "ACL_DELETE", "SLOT_WRI
 STATUSES = ["OK", "MALFORMED", "TABLE_FULL", "KEY_MISSING"]
 TABLES = ["R4", "R6", "A4", "A6"]
 
-# Route tables cannot be managed in this release.
-UNREACHABLE_STATUS = [(op, "OK") for op in ("ROUTE_INSERT", "ROUTE_DELETE", "UNKNOWN")]
-UNREACHABLE_STATUS += [(op, "TABLE_FULL") for op in OPCODES if op != "ACL_INSERT"]
-UNREACHABLE_STATUS += [(op, "KEY_MISSING") for op in OPCODES if op not in ("ACL_DELETE", "HIT_QUERY")]
+UNREACHABLE_STATUS = [("UNKNOWN", "OK")]
+UNREACHABLE_STATUS += [(op, "TABLE_FULL") for op in OPCODES if op not in ("ACL_INSERT", "ROUTE_INSERT")]
+UNREACHABLE_STATUS += [(op, "KEY_MISSING") for op in OPCODES
+                       if op not in ("ACL_DELETE", "HIT_QUERY", "ROUTE_DELETE")]
 
-REASONS = list(range(1, 17))
+# Reason 15 went away when the route tables became manageable.
+REASONS = [reason for reason in range(1, 17) if reason != 15]
 
 MANAGED_OPCODES = ["ACL_INSERT", "ACL_DELETE", "HIT_QUERY"]
 MANAGED_STATUSES = ["OK", "TABLE_FULL", "KEY_MISSING", "MALFORMED"]
@@ -88,6 +89,38 @@ def move_bin(moves):
 @CoverPoint("top.acl.delete_moves", xf=lambda opcode, status, moves: move_bin(moves) if opcode == "ACL_DELETE"
             and status == "OK" else None, bins=MOVE_BINS)
 def managed_update(opcode, status, moves):
+    pass
+
+
+ROUTE_OPCODES = ["ROUTE_INSERT", "ROUTE_DELETE", "HIT_QUERY"]
+ROUTE_STATUSES = ["OK", "TABLE_FULL", "KEY_MISSING", "MALFORMED", "SHADOW_ERROR"]
+ROUTE_UNREACHABLE = [("ROUTE_DELETE", "TABLE_FULL"), ("HIT_QUERY", "TABLE_FULL"), ("ROUTE_INSERT", "KEY_MISSING"),
+                     ("ROUTE_DELETE", "SHADOW_ERROR"), ("HIT_QUERY", "SHADOW_ERROR")]
+# How an OK route update met the pool: insert Case I, Case II or unforced, a rewrite of a
+# present key, a delete of a route above or below the pool.
+ROUTE_CASES = ["case_one", "case_two", "unforced", "rewrite", "delete_above", "delete_below"]
+
+
+@CoverPoint("top.route.opcode", xf=lambda opcode, status, case, moves: opcode, bins=ROUTE_OPCODES)
+@CoverPoint("top.route.status", xf=lambda opcode, status, case, moves: status, bins=ROUTE_STATUSES)
+@CoverCross("top.route.opcode_x_status", items=["top.route.opcode", "top.route.status"],
+            ign_bins=ROUTE_UNREACHABLE)
+@CoverPoint("top.route.case", xf=lambda opcode, status, case, moves: case, bins=ROUTE_CASES)
+@CoverPoint("top.route.insert_moves", xf=lambda opcode, status, case, moves: move_bin(moves)
+            if opcode == "ROUTE_INSERT" and status == "OK" and case != "rewrite" else None, bins=MOVE_BINS[:3])
+@CoverPoint("top.route.delete_moves", xf=lambda opcode, status, case, moves: move_bin(moves)
+            if opcode == "ROUTE_DELETE" and status == "OK" else None, bins=MOVE_BINS[:3])
+def route_update(opcode, status, case, moves):
+    pass
+
+
+@CoverPoint("top.route.hit_query", vname="hit", bins=[0, 1])
+def route_hit_query(hit):
+    pass
+
+
+@CoverPoint("top.route.winner", vname="table", bins=["R4", "R6"])
+def route_winner(table):
     pass
 
 

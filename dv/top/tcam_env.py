@@ -37,6 +37,8 @@ from solmodel import (  # noqa: E402
     to_bytes,
 )
 from solmodel.commands import Command  # noqa: E402
+from solmodel.routes import ChainForest, decode_route  # noqa: E402
+from solmodel.spec import DEST_NONE, ROUTE_TABLES, ROWS_PER_ENTRY, ROW_BITS, ones  # noqa: E402
 from solgen import RawTables, standard_profiles, standard_ranges  # noqa: E402
 from solmodel.model import OKAY  # noqa: E402
 from solmodel.spec import Reg  # noqa: E402
@@ -78,6 +80,12 @@ SCRUB_REGISTERS = {
     Reg.SHADOW_ERR_CNT,
     Reg.SHADOW_ERR_SLOT,
 }
+
+
+# A search happens five cycles after acceptance, so a bank write at the end of
+# cycle T is first seen by the lookup accepted in cycle T - 4.
+SEARCH_STAGE = 5
+MAX_GROUP = 4
 
 
 class TestbenchError(AssertionError):
@@ -186,6 +194,7 @@ class TcamEnv:
             AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n, reset_active_level=False
         )
 
+        self.routes = None
         self._clear_state()
         self.traffic_task = None
         cocotb.start_soon(self._sampler())
@@ -208,6 +217,8 @@ class TcamEnv:
         self.ar_queue = deque()
         self.reads = []
         self.writes = []
+        if self.routes is not None:
+            self.routes.reset()
 
     @property
     def req_count(self):
@@ -334,6 +345,8 @@ class TcamEnv:
                 record.results_before = self.results_known
                 self.cmd_inflight.append(record)
                 self.cmd_beats = []
+                if self.routes is not None:
+                    self.routes.accepted(record)
 
         cpl_valid = self._control("m_axis_cpl_tvalid")
         if cpl_valid and self.cpl_valid_count is None:
@@ -351,7 +364,11 @@ class TcamEnv:
                 record.cpl_cycle = self.cycle
                 record.accepted_when_valid = self.cpl_valid_count
                 self.cmd_done.append(record)
+                if self.routes is not None:
+                    self.routes.completed(record)
             self.cpl_valid_count = None
+        if self.routes is not None:
+            self.routes.sample(self.cycle)
 
     def _sample_registers(self):
         dut = self.dut
@@ -463,6 +480,8 @@ class TcamEnv:
         record.answer = chosen
         for winner in chosen.winners:
             coverage.winner(Table(winner.table).name, winner.rank > 0)
+            if winner.table in ROUTE_TABLES and winner.managed:
+                coverage.route_winner(Table(winner.table).name)
         if chosen.route is not None and chosen.acl is not None:
             coverage.two_tables(True)
         rules = {a.acl.entry.rule_id for a in answers if a.acl is not None and a.acl.managed}
@@ -515,10 +534,18 @@ class TcamEnv:
         if seen.status == Status.MALFORMED:
             coverage.reason(seen.detail)
         command = Command(record.beats)
+        managed = self.model.managed[command.table]
         if seen.opcode in (Opcode.ACL_INSERT, Opcode.ACL_DELETE) or (
-            seen.opcode == Opcode.HIT_QUERY and self.model.managed[command.table]
+            seen.opcode == Opcode.HIT_QUERY and managed and command.table not in ROUTE_TABLES
         ):
             coverage.managed_update(opcode, status, seen.moves)
+        route_form = seen.opcode == Opcode.HIT_QUERY and managed and command.table in ROUTE_TABLES
+        if seen.opcode in (Opcode.ROUTE_INSERT, Opcode.ROUTE_DELETE) or route_form:
+            case = getattr(record, "route_case", None) if seen.status == Status.OK else None
+            route_status = Status(seen.status).name if seen.status in set(Status) else None
+            coverage.route_update(opcode, route_status, case, seen.moves)
+            if route_form and seen.status == Status.OK:
+                coverage.route_hit_query(seen.hit)
         if seen.status != Status.OK:
             return
         straddled = 0 < commit < self.req_count and self.lookups[commit].cycle == self.lookups[commit - 1].cycle + 1
@@ -727,13 +754,27 @@ class TcamEnv:
             "quiet state",
         )
 
+    def watch_routes(self):
+        """Follow every bank write and check the managed route tables after each one."""
+        self.routes = RouteMonitor(self)
+        return self.routes
+
     async def finish(self, path="coverage.xml"):
         self.stop_traffic()
         await self.quiet()
         await self.cycles(4)
+        if self.routes is not None:
+            self.routes.flush()
         self.summary()
         coverage.export(self.log, path)
         self.raise_errors()
+
+    def commit_write_cycle(self, record):
+        """Cycle of the bank write that the completion's commit number names, with a request every cycle."""
+        commit = Completion.from_int(record.raw).commit_seq
+        if not 0 < commit < self.req_count or self.lookups[commit - 1].cycle != self.lookups[commit].cycle - 1:
+            return None
+        return self.lookups[commit].cycle + SEARCH_STAGE - 1
 
     def request_gaps(self, first_seq=0):
         """Cycles without a request between the first and the last accepted one."""
@@ -755,3 +796,379 @@ class TcamEnv:
             dict(zip([t.name for t in Table], hits)),
             statuses,
         )
+
+
+@dataclass
+class TableWindow:
+    """What one command may do to one managed route table."""
+
+    keys: set
+    positions: dict
+    expected_gain: object = None
+    expected_loss: object = None
+    gained: set = field(default_factory=set)
+    lost: set = field(default_factory=set)
+    commit_cycle: int = None
+
+
+class RouteMonitor:
+    """Shadow copy of the banks, rebuilt from the writer's bank-write bus.
+
+    Every write is checked against the managed route tables: a route never
+    lies after a route that covers it, at most one route is valid twice, and
+    the set of routes is the one before the running command until its commit
+    and the one after it from then on. Each write is taken against the bank
+    map of the commands that finished before it, which the monitor follows
+    from their completions.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.config = env.config
+        self.bus = env.dut.writer_bank_write
+        cfg = self.config
+        self.row_bits = cfg.row_index_bits
+        self.bank_bits = max(1, (cfg.num_banks - 1).bit_length())
+        self.reset()
+
+    def reset(self):
+        cfg = self.config
+        self.map = [None] * cfg.num_banks  # (table, rank) of assigned banks
+        self.managed = [False] * 4
+        self.rows = {}
+        self.positions = {table: {} for table in ROUTE_TABLES}
+        self.counts = {table: {} for table in ROUTE_TABLES}
+        self.pool = {table: None for table in ROUTE_TABLES}
+        self.pending = deque()
+        self.commands = []
+        self.completions = 0
+        self.window = -1
+        self.windows = {}
+        self.current = None
+        self.closed = -1
+
+    # INPUTS
+
+    def accepted(self, record):
+        self.commands.append(record)
+
+    def completed(self, record):
+        self.completions += 1
+
+    def sample(self, cycle):
+        width = 1 + self.bank_bits + self.row_bits + 2 + MAX_GROUP + 2 * MAX_GROUP * ROW_BITS + 1
+        value = self.env.level(self.bus)
+        if value is None:
+            # Data fields may be unknown while no write is offered
+            text = str(self.bus.value)
+            if text[0] == "1":
+                self.env.error("writer_bank_write has X or Z bits while enabled")
+            elif text[0] != "0":
+                self.env.error("writer_bank_write.en is not 0 or 1")
+        elif value >> (width - 1) & 1:
+            self.pending.append((cycle, value))
+        self.process()
+
+    def _decode_write(self, value):
+        y = [(value >> (1 + ROW_BITS * j)) & ones(ROW_BITS) for j in range(MAX_GROUP)]
+        base = 1 + MAX_GROUP * ROW_BITS
+        x = [(value >> (base + ROW_BITS * j)) & ones(ROW_BITS) for j in range(MAX_GROUP)]
+        base += MAX_GROUP * ROW_BITS
+        valid = [(value >> (base + j)) & 1 for j in range(MAX_GROUP)]
+        base += MAX_GROUP
+        width_log2 = (value >> base) & 3
+        base += 2
+        row = (value >> base) & ones(self.row_bits)
+        bank = (value >> (base + self.row_bits)) & ones(self.bank_bits)
+        return bank, row, width_log2, valid, x, y
+
+    # ORDERING
+
+    def process(self):
+        while True:
+            following = self.window + 1
+            if self.pending and (following >= len(self.commands)
+                                 or self.pending[0][0] <= self.commands[following].accept_cycle):
+                cycle, value = self.pending.popleft()
+                self._write(cycle, value)
+            elif following < len(self.commands) and self.completions >= following:
+                self._close(self.window)
+                self._open(following)
+            else:
+                return
+
+    def flush(self):
+        """Close the last command once its completion has been seen."""
+        self.process()
+        if self.window >= 0 and self.completions > self.window and self.closed < self.window:
+            self._close(self.window)
+
+    # BANK MAP
+
+    def _apply_completion(self, record):
+        seen = Completion.from_int(record.raw)
+        if seen.status != Status.OK:
+            return
+        command = Command(record.beats)
+        if seen.opcode == Opcode.TABLE_MODE:
+            self.managed[command.table] = command.managed
+        elif seen.opcode == Opcode.BANK_MOVE:
+            self._bank_move(command)
+
+    def _bank_move(self, command):
+        bank = command.bank
+        old = self.map[bank]
+        touched = set()
+        if old is not None:
+            table, rank = old
+            touched.add(table)
+            for other, entry in enumerate(self.map):
+                if entry is not None and entry[0] == table and entry[1] > rank:
+                    self.map[other] = (table, entry[1] - 1)
+            self.map[bank] = None
+        if command.destination != DEST_NONE:
+            table = Table(command.destination)
+            touched.add(table)
+            owned = [entry for entry in self.map if entry is not None and entry[0] == table]
+            rank = min(command.rank, len(owned))
+            for other, entry in enumerate(self.map):
+                if entry is not None and entry[0] == table and entry[1] >= rank:
+                    self.map[other] = (table, entry[1] + 1)
+            self.map[bank] = (table, rank)
+        for table in touched & set(ROUTE_TABLES):
+            self._rebuild(table)
+
+    def table_entries(self, table):
+        return self.config.entries_per_bank(table) * sum(
+            1 for entry in self.map if entry is not None and entry[0] == table)
+
+    def _position(self, bank, row):
+        table, rank = self.map[bank]
+        return rank * self.config.entries_per_bank(table) + row // ROWS_PER_ENTRY[table]
+
+    def slot_of(self, table, position):
+        per_bank = self.config.entries_per_bank(table)
+        rank, index = divmod(position, per_bank)
+        for bank, entry in enumerate(self.map):
+            if entry == (table, rank):
+                return bank, index * ROWS_PER_ENTRY[table]
+        return None
+
+    def _rebuild(self, table):
+        self.positions[table] = {}
+        self.counts[table] = {}
+        self.pool[table] = None
+        if not self.managed[table]:
+            return
+        for bank, entry in enumerate(self.map):
+            if entry is None or entry[0] != table:
+                continue
+            for row in range(0, self.config.bank_rows, ROWS_PER_ENTRY[table]):
+                key = self._route_at(table, bank, row)
+                if key is not None:
+                    position = self._position(bank, row)
+                    self.positions[table][position] = key
+                    self.counts[table][key] = self.counts[table].get(key, 0) + 1
+
+    def _route_at(self, table, bank, row):
+        width = ROWS_PER_ENTRY[table]
+        value = mask = 0
+        for offset in range(width):
+            valid, x, y = self.rows.get((bank, row + offset), (0, 0, 0))
+            if offset == 0 and not valid:
+                return None
+            value = (value << ROW_BITS) | x
+            mask = (mask << ROW_BITS) | x | y
+        key = decode_route(table, value, mask)
+        if key is None or value & ~mask:
+            self.env.error(f"{table.name} bank {bank} row {row} holds a valid entry that is no route")
+            return None
+        return key
+
+    # WRITES
+
+    def _write(self, cycle, value):
+        bank, row, width_log2, valid, x, y = self._decode_write(value)
+        if bank >= self.config.num_banks:
+            self.env.error(f"bank write to bank {bank}, outside the array")
+            return
+        for offset in range(1 << width_log2):
+            self.rows[(bank, row + offset)] = (valid[offset], x[offset], y[offset])
+        entry = self.map[bank]
+        if entry is None or entry[0] not in ROUTE_TABLES or not self.managed[entry[0]]:
+            return
+        table = entry[0]
+        if 1 << width_log2 != ROWS_PER_ENTRY[table] or row % ROWS_PER_ENTRY[table]:
+            self.env.error(f"{table.name} write to bank {bank} row {row} of {1 << width_log2} rows")
+            return
+        position = self._position(bank, row)
+        old = self.positions[table].pop(position, None)
+        if old is not None:
+            self._count(table, old, -1)
+        key = self._route_at(table, bank, row)
+        if key is None:
+            self._after_write(table, cycle)
+            return
+        self.positions[table][position] = key
+        self._count(table, key, +1)
+        self._check_order(table, position, key, cycle)
+        self._after_write(table, cycle)
+
+    def _count(self, table, key, step):
+        counts = self.counts[table]
+        before = counts.get(key, 0)
+        after = before + step
+        if after:
+            counts[key] = after
+        else:
+            counts.pop(key, None)
+        window = self.current.get(table) if self.current else None
+        if window is None:
+            return
+        if before == 0 and after == 1:
+            if key in window.keys:
+                window.lost.discard(key)
+            else:
+                window.gained.add(key)
+        elif before == 1 and after == 0:
+            if key in window.keys:
+                window.lost.add(key)
+            else:
+                window.gained.discard(key)
+
+    def _check_order(self, table, position, key, cycle):
+        bits = 32 if table == Table.R4 else 128
+        for other_position, other in self.positions[table].items():
+            if other.vrf != key.vrf or other == key:
+                continue
+            if key.covers(other, bits) and other_position > position:
+                self.env.error(f"{table.name}: {key.describe(table)} written at position {position} precedes "
+                               f"{other.describe(table)} at {other_position}, which it covers")
+            elif other.covers(key, bits) and other_position < position:
+                self.env.error(f"{table.name}: {key.describe(table)} written at position {position} follows "
+                               f"{other.describe(table)} at {other_position}, which covers it")
+
+    def _after_write(self, table, cycle):
+        counts = self.counts[table]
+        doubled = [key for key, count in counts.items() if count > 1]
+        if len(doubled) > 1 or any(counts[key] > 2 for key in doubled):
+            self.env.error(f"{table.name}: routes valid more than once after a write in cycle {cycle}: "
+                           + ", ".join(key.describe(table) for key in doubled))
+        window = self.current.get(table) if self.current else None
+        if window is None:
+            return
+        before = not window.gained and not window.lost
+        after = window.gained == window.expected_gain and window.lost == window.expected_loss
+        if after and window.commit_cycle is None and not before:
+            window.commit_cycle = cycle
+        elif before and window.commit_cycle is not None:
+            self.env.error(f"{table.name}: the routes went back to the state before the commit in cycle {cycle}")
+        elif not before and not after:
+            gained = ", ".join(key.describe(table) for key in window.gained)
+            lost = ", ".join(key.describe(table) for key in window.lost)
+            self.env.error(f"{table.name}: write in cycle {cycle} leaves routes gained [{gained}] and lost [{lost}] "
+                           f"against the command's before and after states")
+
+    # COMMAND WINDOWS
+
+    def _open(self, index):
+        self.window = index
+        record = self.commands[index]
+        command = Command(record.beats)
+        self.current = {}
+        for table in ROUTE_TABLES:
+            if not self.managed[table]:
+                continue
+            window = TableWindow(keys=set(self.counts[table]), positions=dict(self.positions[table]),
+                                 expected_gain=set(), expected_loss=set())
+            if command.opcode in (Opcode.ROUTE_INSERT, Opcode.ROUTE_DELETE) and command.table == table:
+                well_formed = len(command.beats) == 2 and not TcamModel._prefix_reasons(command)
+                key = TcamModel.route_key_of(command) if well_formed else None
+                if key is not None and command.opcode == Opcode.ROUTE_INSERT and key not in window.keys:
+                    window.expected_gain = {key}
+                if key is not None and command.opcode == Opcode.ROUTE_DELETE and key in window.keys:
+                    window.expected_loss = {key}
+                if key is not None:
+                    record.route_case = self._case(table, command.opcode, key, window)
+            self.current[table] = window
+
+    def _case(self, table, opcode, key, window):
+        """How an update meets the pool, from the placement before it."""
+        bits = 32 if table == Table.R4 else 128
+        first, end = self.pool[table] or (0, self.table_entries(table))
+        placed = {other: position for position, other in window.positions.items()}
+        if opcode == Opcode.ROUTE_DELETE:
+            if key not in placed:
+                return None
+            return "delete_above" if placed[key] < first else "delete_below"
+        if key in placed:
+            return "rewrite"
+        if any(other.covers(key, bits) and position < first for other, position in placed.items()):
+            return "case_one"
+        if any(key.covers(other, bits) and position >= end for other, position in placed.items()):
+            return "case_two"
+        return "unforced"
+
+    def _close(self, index):
+        if index < 0 or index <= self.closed:
+            return
+        self.closed = index
+        record = self.commands[index]
+        self._apply_completion(record)
+        seen = Completion.from_int(record.raw)
+        command = Command(record.beats)
+        for table, window in (self.current or {}).items():
+            if not self.managed[table]:
+                continue
+            counts = self.counts[table]
+            doubled = [key for key, count in counts.items() if count > 1]
+            if doubled:
+                self.env.error(f"{table.name}: after command tag 0x{seen.tag:04x} routes are valid twice: "
+                               + ", ".join(key.describe(table) for key in doubled))
+            changed = not (not window.gained and not window.lost)
+            mine = command.table == table and command.opcode in (Opcode.ROUTE_INSERT, Opcode.ROUTE_DELETE)
+            updated = mine and seen.status == Status.OK and (window.expected_gain or window.expected_loss)
+            if updated and window.commit_cycle is None:
+                self.env.error(f"{table.name}: command tag 0x{seen.tag:04x} completed OK without its commit write")
+            if not updated and changed:
+                self.env.error(f"{table.name}: command tag 0x{seen.tag:04x} ({seen.describe()}) changed the routes")
+            if not updated and mine and self.positions[table] != window.positions:
+                self.env.error(f"{table.name}: command tag 0x{seen.tag:04x} ({seen.describe()}) moved routes")
+            hop_failed = seen.opcode == Opcode.ROUTE_DELETE and seen.status == Status.OK and seen.detail
+            if mine and (seen.status == Status.SHADOW_ERROR or hop_failed):
+                self._check_error_slot(table, seen)
+            if mine:
+                record.commit_write = window.commit_cycle
+                self._check_pool(table, record, seen)
+
+    def _check_error_slot(self, table, seen):
+        bank, row = seen.detail >> 8 & 0xFF, seen.detail & 0xFF
+        entry = self.map[bank] if bank < self.config.num_banks else None
+        if entry is None or entry[0] != table or self._position(bank, row) not in self.positions[table]:
+            self.env.error(f"{table.name}: {seen.describe()} names bank {bank} row {row}, which holds no route "
+                           "of the table")
+
+    def _check_pool(self, table, record, seen):
+        """The free positions form one run; count the distance-bound lapses for the report."""
+        entries = self.table_entries(table)
+        taken = self.positions[table]
+        free = sorted(set(range(entries)) - set(taken))
+        if free and free[-1] - free[0] + 1 != len(free):
+            self.env.error(f"{table.name}: after command tag 0x{seen.tag:04x} the free positions are not one run "
+                           f"({len(free)} free from {free[0]} to {free[-1]})")
+            return
+        if free:
+            bounds = [(free[0], free[-1] + 1)]
+            self.pool[table] = bounds[0]
+        elif self.pool[table] is not None:
+            # A full table hides the pool: it closed at one of the last pool's ends
+            first, end = self.pool[table]
+            bounds = [(first, first), (end, end)]
+        else:
+            bounds = [(0, 0), (entries, entries)]
+        if seen.status != Status.OK or seen.opcode not in (Opcode.ROUTE_INSERT, Opcode.ROUTE_DELETE):
+            return
+        position = {key: pos for pos, key in taken.items()}
+        forest = ChainForest(table, position)
+        lapses = min(forest.distance_lapses(position, first, end) for first, end in bounds)
+        record.lapses = lapses

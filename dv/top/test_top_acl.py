@@ -132,8 +132,9 @@ async def acl_commands(dut):
     tag = rules.next_tag
 
     # MODES
-    await expect(env, table_mode(tag(), Table.R4, True), Status.MALFORMED, Reason.MANAGED_UNAVAILABLE)
-    await expect(env, table_mode(tag(), Table.R6, True), Status.MALFORMED, Reason.MANAGED_UNAVAILABLE)
+    for table in (Table.R4, Table.R6):
+        await expect(env, table_mode(tag(), table, True), Status.OK)
+        await expect(env, table_mode(tag(), table, False), Status.OK)
     await expect(env, table_mode(tag(), Table.A4, True), Status.OK)
     await expect(env, table_mode(tag(), Table.A6, True), Status.OK)
     await env.check_read(Reg.TABLE_MODES)

@@ -23,8 +23,18 @@ from .model import (
     Answer,
     ModelError,
     RegExpect,
+    Route,
     TcamModel,
     result_word,
+)
+from .routes import (
+    ADDRESS_BITS,
+    ChainForest,
+    RouteKey,
+    decode_route,
+    make_key,
+    route_mask,
+    route_value,
 )
 from .spec import (
     LAYOUT,

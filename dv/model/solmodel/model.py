@@ -2,6 +2,7 @@ from dataclasses import dataclass, field as dc_field
 from itertools import combinations, permutations, product
 
 from .commands import Command, Completion, data_beats
+from .routes import ADDRESS_BITS, ChainForest, make_key, route_mask, route_value
 from .keys import PROFILE_WORD_MASKS, PortRange, Profile, acl_key, route_key, table_key
 from .scrub import (
     BANK_SWEEP,
@@ -100,6 +101,18 @@ class Rule(Entry):
 
 
 @dataclass
+class Route(Entry):
+    """A route of a managed route table. Its hit bit is None after a HIT register clear of a managed row."""
+
+    key: object = None
+    table: int = 0
+    hit: object = 0
+    shadow_bad: bool = False
+    slot: object = None  # (bank, row) of a planted fault
+    fault_window: object = None  # (first, last) accept cycles in which a move may retire the faulty copy
+
+
+@dataclass
 class BankState:
     assigned: bool = False
     table: int = 0
@@ -120,7 +133,7 @@ class Winner:
 
     @property
     def managed(self):
-        return isinstance(self.entry, Rule)
+        return isinstance(self.entry, (Rule, Route))
 
     @property
     def slot(self):
@@ -186,6 +199,10 @@ class RegExpect:
         return " or ".join(text)
 
 
+def field_of_next_hop(command):
+    return (command.head >> 64) & ones(20)
+
+
 def result_word(tag, next_hop, action, route_hit, acl_hit, route_error, acl_error):
     return (
         (tag & 0xFFFF)
@@ -226,6 +243,7 @@ class TcamModel:
         self.entries = [dict() for _ in range(cfg.num_banks)]
         self.managed = [False] * 4
         self.rules = {}
+        self.routes = {table: {} for table in ROUTE_TABLES}
         self.hit_bits = bytearray(cfg.total_rows)
         self.irq_status = 0
         self.irq_enable = 0
@@ -238,6 +256,7 @@ class TcamModel:
         self.scrub_ctrl = SCRUB_CTRL_MASK
         self.sweeps = SweepClock()
         self.scrub_events = []
+        self.planted_slot = None
         self.passes_seen = (0, 0, 0)
         self.passes_cleared = 0
         self.next_seq = 0
@@ -274,7 +293,7 @@ class TcamModel:
         """Valid rows of a bank, or None when its managed table leaves the placement open."""
         state = self.banks[bank]
         if state.assigned and self.managed[state.table]:
-            rules = self.rules_of(state.table)
+            rules = self.held(state.table)
             if not rules:
                 return 0
             if len(self.table_banks(state.table)) == 1:
@@ -284,6 +303,16 @@ class TcamModel:
 
     def rules_of(self, table):
         return [rule for rule in self.rules.values() if rule.table == table]
+
+    def routes_of(self, table):
+        return list(self.routes[table].values()) if table in self.routes else []
+
+    def held(self, table):
+        """Entries of a managed table: its rules or its routes."""
+        return self.routes_of(table) if table in ROUTE_TABLES else self.rules_of(table)
+
+    def longest_chain(self, table):
+        return ChainForest(table, self.routes[table]).longest_chain()
 
     def capacity(self, table):
         return len(self.table_banks(table)) * self.config.entries_per_bank(table)
@@ -330,6 +359,12 @@ class TcamModel:
         key = table_key(table, route_value, acl_value)
         if not self.managed[table]:
             return [self._search(table, key)]
+        if table in ROUTE_TABLES:
+            matching = [route for route in self.routes[table].values() if route.matches(key)]
+            if not matching:
+                return [None]
+            best = max(matching, key=lambda route: route.key.length)
+            return [Winner(table=table, bank=None, row=None, rank=0, entry=best)]
         matching = [rule for rule in self.rules_of(table) if rule.matches(key)]
         if not matching:
             return [None]
@@ -344,8 +379,13 @@ class TcamModel:
         if winner is None or winner.entry.fault == 0:
             return [winner]
         entry = winner.entry
+        window = getattr(entry, "fault_window", None)
+        if window is not None and window[1] is not None and cycle > window[1]:
+            return [Winner(**{**winner.__dict__, "repaired": True})]
+        moving = window is not None and window[0] <= cycle
         if entry.detected_cycle is None:
-            return [Winner(**{**winner.__dict__, "fresh_fault": True})]
+            fresh = [Winner(**{**winner.__dict__, "fresh_fault": True})]
+            return fresh + ([Winner(**{**winner.__dict__, "repaired": True})] if moving else [])
         if cycle >= entry.detected_cycle + REFRESH_BOUND:
             return [Winner(**{**winner.__dict__, "repaired": True})]
         if entry.fault == 1:
@@ -427,26 +467,32 @@ class TcamModel:
             self.counters.hit[table] = (self.counters.hit[table] + 1) & ones(32)
             if winner.managed:
                 self._set_rule_hit(winner)
+                # A planted route fault is reported at the slot the testbench placed it in
+                if isinstance(winner.entry, Route) and winner.entry.slot is not None:
+                    self._ad_fault(winner, cycle, winner.entry.slot)
                 continue
             self.hit_bits[self.flat_row(winner.bank, winner.row)] = 1
-            entry = winner.entry
-            if winner.repaired:
-                entry.fault = 0
-                entry.detected_cycle = None
-            elif winner.fresh_fault:
-                entry.detected_cycle = cycle
-                self.ad_err_slot = (1 << 31) | self.config.slot_id(winner.bank, winner.row)
-                if entry.fault == 1:
-                    self.counters.ad_corr += 1
-                    self.irq_status |= 1 << Cause.AD_CORRECTED
-                else:
-                    self.counters.ad_uncorr += 1
-                    self.irq_status |= 1 << Cause.AD_UNCORRECTABLE
-            elif winner.maybe_corrected:
-                self.counters.ad_corr_maybe += 1
-            elif entry.fault >= 2:
+            self._ad_fault(winner, cycle, winner.slot)
+
+    def _ad_fault(self, winner, cycle, slot):
+        entry = winner.entry
+        if winner.repaired:
+            entry.fault = 0
+            entry.detected_cycle = None
+        elif winner.fresh_fault:
+            entry.detected_cycle = cycle
+            self.ad_err_slot = (1 << 31) | self.config.slot_id(*slot)
+            if entry.fault == 1:
+                self.counters.ad_corr += 1
+                self.irq_status |= 1 << Cause.AD_CORRECTED
+            else:
                 self.counters.ad_uncorr += 1
-                self.ad_err_slot = (1 << 31) | self.config.slot_id(winner.bank, winner.row)
+                self.irq_status |= 1 << Cause.AD_UNCORRECTABLE
+        elif winner.maybe_corrected:
+            self.counters.ad_corr_maybe += 1
+        elif entry.fault >= 2:
+            self.counters.ad_uncorr += 1
+            self.ad_err_slot = (1 << 31) | self.config.slot_id(*slot)
 
     def _set_rule_hit(self, winner):
         if not winner.ties:
@@ -492,13 +538,7 @@ class TcamModel:
             if table not in ROUTE_TABLES:
                 reasons.append(Reason.TABLE_KIND)
             else:
-                address_bits = 32 if table == Table.R4 else 128
-                length = command.prefix_length
-                address = (command.beats[1] if len(command.beats) > 1 else 0) & ones(address_bits)
-                if length > address_bits:
-                    reasons.append(Reason.PREFIX_LENGTH)
-                elif address & ones(address_bits - length):
-                    reasons.append(Reason.ADDRESS_PAST_PREFIX)
+                reasons += self._prefix_reasons(command)
         if opcode in (Opcode.ACL_INSERT, Opcode.ACL_DELETE) and table not in ACL_TABLES:
             reasons.append(Reason.TABLE_KIND)
         if opcode == Opcode.ACL_INSERT and table in ACL_TABLES:
@@ -519,9 +559,24 @@ class TcamModel:
                 reasons.append(Reason.SLOT_RANGE)
             if command.destination > DEST_NONE:
                 reasons.append(Reason.DESTINATION_RANGE)
-        if opcode == Opcode.TABLE_MODE and command.managed and table in ROUTE_TABLES:
-            reasons.append(Reason.MANAGED_UNAVAILABLE)
         return reasons
+
+    @staticmethod
+    def _prefix_reasons(command):
+        address_bits = ADDRESS_BITS[command.table]
+        length = command.prefix_length
+        address = (command.beats[1] if len(command.beats) > 1 else 0) & ones(address_bits)
+        if length > address_bits:
+            return [Reason.PREFIX_LENGTH]
+        if address & ones(address_bits - length):
+            return [Reason.ADDRESS_PAST_PREFIX]
+        return []
+
+    @staticmethod
+    def route_key_of(command):
+        table = command.table
+        address = (command.beats[1] if len(command.beats) > 1 else 0) & ones(ADDRESS_BITS[table])
+        return make_key(table, command.vrf, address, command.prefix_length)
 
     def state_reasons(self, command):
         """Checks against the state left by every earlier command."""
@@ -542,6 +597,8 @@ class TcamModel:
             Opcode.ACL_DELETE,
         ) and not self.managed[table]:
             reasons.append(Reason.TABLE_MODE)
+        if opcode == Opcode.HIT_QUERY and self.managed[table] and table in ROUTE_TABLES:
+            reasons += self._prefix_reasons(command)
         if opcode == Opcode.ACL_INSERT and table in ACL_TABLES:
             rule = self.rules.get(command.rule_id)
             if rule is not None and (rule.table != table or rule.rule_class != command.rule_class):
@@ -570,9 +627,9 @@ class TcamModel:
         else:
             changes = True
         unsettled = False
-        if source is not None and self.managed[source] and self.rules_of(source) and changes:
+        if source is not None and self.managed[source] and self.held(source) and changes:
             unsettled = True
-        if target is not None and self.managed[target] and self.rules_of(target) and changes:
+        if target is not None and self.managed[target] and self.held(target) and changes:
             unsettled = True
         managed_reason = [Reason.MANAGED_BANK_MOVE] if unsettled else []
         rows = self.valid_rows(bank)
@@ -618,6 +675,8 @@ class TcamModel:
             reason = seen.detail
         hit = 0
         status = Status.MALFORMED if reason else Status.OK
+        detail = reason
+        snapshot = self._route_snapshot(command) if not reason else None
         if not reason:
             if opcode == Opcode.SLOT_WRITE:
                 self._slot_write(command, cycles)
@@ -625,6 +684,8 @@ class TcamModel:
                 self._bank_move(command)
             elif opcode == Opcode.TABLE_MODE:
                 self.managed[command.table] = command.managed
+            elif opcode == Opcode.HIT_QUERY and self.managed[command.table] and command.table in ROUTE_TABLES:
+                status, hit = self._route_query(command, seen)
             elif opcode == Opcode.HIT_QUERY and self.managed[command.table]:
                 status, hit = self._rule_query(command, seen)
             elif opcode == Opcode.HIT_QUERY:
@@ -633,10 +694,16 @@ class TcamModel:
                 status = self._acl_insert(command)
             elif opcode == Opcode.ACL_DELETE:
                 status = self._acl_delete(command)
+            elif opcode == Opcode.ROUTE_INSERT:
+                status = self._route_insert(command, seen, cycles)
+            elif opcode == Opcode.ROUTE_DELETE:
+                status = self._route_delete(command)
+            status, detail = self._shadow_outcome(command, status, detail, seen, snapshot)
         if status != Status.OK:
             self.counters.cmd_err = (self.counters.cmd_err + 1) & ones(32)
             self.irq_status |= 1 << Cause.COMMAND_ERROR
-        elif opcode in (Opcode.SLOT_WRITE, Opcode.ACL_INSERT, Opcode.ACL_DELETE):
+        elif opcode in (Opcode.SLOT_WRITE, Opcode.ACL_INSERT, Opcode.ACL_DELETE, Opcode.ROUTE_INSERT,
+                        Opcode.ROUTE_DELETE):
             table = command.table
             self.counters.update[table] = (self.counters.update[table] + 1) & ones(32)
         moves = 0
@@ -649,10 +716,141 @@ class TcamModel:
             commit_seq=commit_seq,
             moves=moves,
             hit=hit,
-            detail=reason,
+            detail=detail,
         )
         self.history.append((commit_seq, list(beats), completion))
         return completion
+
+    # MANAGED ROUTE TABLES
+
+    def _route_insert(self, command, seen, cycles=(0, 0)):
+        table = command.table
+        routes = self.routes[table]
+        key = self.route_key_of(command)
+        next_hop = field_of_next_hop(command)
+        route = routes.get(key)
+        if route is not None:
+            if self.err_inject:
+                self._take_rewrite_injection(route)
+            # A present key only has its associated data rewritten, so its hit bit stays
+            route.data = next_hop
+            return Status.OK
+        if len(routes) >= self.capacity(table):
+            return Status.TABLE_FULL
+        before = self.longest_chain(table)
+        route = Route(
+            value=route_value(table, key),
+            mask=route_mask(table, key.length),
+            data=next_hop,
+            rows=ROWS_PER_ENTRY[table],
+            key=key,
+            table=table,
+        )
+        self._take_injection(route, seen, cycles)
+        routes[key] = route
+        self.moves_bound = max(before, self.longest_chain(table))
+        return Status.OK
+
+    def _take_injection(self, route, seen, cycles=(0, 0)):
+        """An armed fault goes to the new route's slot when the insert made no move.
+
+        The model does not place routes, so a parity or associated-data fault
+        needs the slot that the testbench predicts in planted_slot.
+        """
+        if not self.err_inject:
+            return
+        shadow = (self.err_inject >> INJECT_SHADOW_SHIFT) & 0x3
+        located = self.err_inject & (INJECT_AD | INJECT_PARITY)
+        if shadow and route.rows > 1:
+            raise ModelError("which shadow word of a wide route takes the injected error is not stated")
+        if located and self.planted_slot is None:
+            raise ModelError("a parity or associated-data fault on a route needs its slot")
+        if seen is None or seen.moves:
+            raise ModelError("an armed fault taken by a route move is not modelled")
+        route.shadow_bad = shadow >= 2
+        route.fault = min(self.err_inject & INJECT_AD, 2)
+        if located:
+            route.slot = self.planted_slot
+        if self.err_inject & INJECT_PARITY:
+            bank, row = self.planted_slot
+            early, late = cycles
+            self.scrub_events.append(ScrubEvent(kind=PARITY, bank=bank, row=row, early=early, late=late))
+        self.planted_slot = None
+        self.err_inject = 0
+
+    def _take_rewrite_injection(self, route):
+        """A rewrite writes the associated data and its shadow copy, and no bank row."""
+        shadow = (self.err_inject >> INJECT_SHADOW_SHIFT) & 0x3
+        if self.err_inject & (INJECT_AD | INJECT_PARITY) or route.rows > 1:
+            raise ModelError("only a shadow fault on an R4 route rewrite is modelled")
+        route.shadow_bad = shadow >= 2
+        self.err_inject = 0
+
+    def retire_slot_faults(self, bank, row, cycle):
+        """A managed table rewrote a slot with a planted fault, which the sweeps can no longer find."""
+        for event in self.scrub_events:
+            if (event.bank, event.row) == (bank, row) and event.live:
+                event.live = False
+                event.rewritten = cycle
+
+    def _route_delete(self, command):
+        table = command.table
+        key = self.route_key_of(command)
+        if key not in self.routes[table]:
+            return Status.KEY_MISSING
+        if self.err_inject:
+            raise ModelError("error injection into a route delete is not modelled")
+        before = self.longest_chain(table)
+        del self.routes[table][key]
+        self.moves_bound = max(before, self.longest_chain(table))
+        return Status.OK
+
+    def _route_query(self, command, seen):
+        route = self.routes[command.table].get(self.route_key_of(command))
+        if route is None:
+            return Status.KEY_MISSING, 0
+        bit = route.hit
+        if bit is None:
+            bit = seen.hit if seen is not None else 0
+        route.hit = 0 if command.clear else bit
+        return Status.OK, bit
+
+    def _route_snapshot(self, command):
+        """Routes before an update of a table that holds an uncorrectable shadow word, for a rollback."""
+        if command.opcode not in (Opcode.ROUTE_INSERT, Opcode.ROUTE_DELETE) or command.table not in ROUTE_TABLES:
+            return None
+        routes = self.routes[command.table]
+        if not any(route.shadow_bad for route in routes.values()):
+            return None
+        rewrite = command.opcode == Opcode.ROUTE_INSERT and self.route_key_of(command) in routes
+        return None if rewrite else dict(routes)
+
+    def _shadow_outcome(self, command, status, detail, seen, snapshot):
+        """Outcomes a route table with an uncorrectable shadow word allows.
+
+        The model does not place routes, so it cannot tell whether the bad word
+        is a move source. A failed CHECK before the commit gives SHADOW_ERROR
+        with nothing changed, one in a delete's restore hop gives OK with the
+        slot in the detail. The testbench checks the slot against the array.
+        """
+        if snapshot is None or status != Status.OK or seen is None:
+            return status, detail
+        if seen.status == Status.SHADOW_ERROR:
+            self.routes[command.table] = snapshot
+            self.moves_bound = 0
+            self._shadow_found(seen.detail)
+            return Status.SHADOW_ERROR, seen.detail
+        if command.opcode == Opcode.ROUTE_DELETE and seen.status == Status.OK:
+            if seen.detail:
+                self._shadow_found(seen.detail)
+            return status, seen.detail
+        return status, detail
+
+    def _shadow_found(self, slot_id):
+        """A failed CHECK is reported like any uncorrectable shadow word."""
+        self.counters.shadow_err = (self.counters.shadow_err + 1) & ones(32)
+        self.shadow_err_slot = (1 << 31) | slot_id
+        self.irq_status |= 1 << Cause.SHADOW_UNCORRECTABLE
 
     # MANAGED ACL TABLES
 
@@ -862,6 +1060,12 @@ class TcamModel:
             for event in self.scrub_events:
                 if id(event) in known:
                     self._apply_scrub(event)
+            # An event no outcome contains, on a slot rewritten long enough ago, never happened
+            possible = set.union(*consistent)
+            for event in self.scrub_events:
+                gone = not event.live and event.rewritten + REPAIR_MARGIN < cycles[0]
+                if not event.done and gone and id(event) not in possible:
+                    event.done = True
         for event in self.scrub_events:
             if event.repeats and name == Reg.SHADOW_ERR_CNT:
                 self.counters.shadow_err = value
@@ -1129,7 +1333,7 @@ class TcamModel:
         state = self.banks[flat_row // self.config.bank_rows]
         if not (state.assigned and self.managed[state.table]):
             return
-        for rule in self.rules_of(state.table):
+        for rule in self.held(state.table):
             if rule.hit == 1:
                 rule.hit = None
 

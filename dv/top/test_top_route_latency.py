@@ -1,0 +1,79 @@
+import cocotb
+
+from test_top_route import RouteBench, build_config
+from solgen import MAX_CHAIN
+from solmodel import ChainForest, Status, Table, bank_move
+from solmodel.spec import DEST_NONE
+
+FILL = 0.95
+
+
+async def latency_phase(bench, table, route_banks, acl_table, acl_bank, updates, what):
+    """A table at 95% with chains up to six, updated under a lookup every cycle with ACL updates between."""
+    env = bench.env
+    view = await bench.manage(table, route_banks, defaults=table == Table.R6)
+    await bench.manage_acl(acl_table, [acl_bank])
+    acl = bench.acl
+    bench.sparse()
+    bench.traffic()
+
+    # One chain of six in every table, so that the moves reach the bound
+    for key in view.family(chain=MAX_CHAIN):
+        await bench.paced(view.insert(key))
+    for key in view.build(int(FILL * view.capacity) - len(view.live)):
+        await bench.paced(view.insert(key))
+    for _ in range(int(FILL * acl.capacity(acl_table))):
+        await bench.paced(acl.insert(acl_table))
+    await bench.drain()
+    longest = ChainForest(table, view.live).longest_chain()
+    if longest != MAX_CHAIN:
+        env.error(f"{what}: the generated table's longest chain is {longest}, not {MAX_CHAIN}")
+
+    await bench.dense()
+    bench.start_measuring()
+    for _ in range(updates):
+        if bench.rng.random() < 0.2:
+            await bench.paced(acl.random_command(acl_table, FILL))
+        else:
+            await bench.paced(view.update(FILL))
+    await bench.drain()
+    await bench.quiet()
+    first = next(record.seq for record in env.lookups if record.cycle >= bench.measure_from)
+    if env.request_gaps(first):
+        env.error(f"{what}: {env.request_gaps(first)} cycles without a request, so the stamps are not exact")
+    return bench.report(table, what)
+
+
+async def empty(bench, table, banks, acl_table, acl_bank):
+    view = bench.views[table]
+    bench.traffic()
+    for key in view.keys():
+        await bench.paced(view.delete(key))
+    for rule_id in bench.acl.rules_of(acl_table):
+        await bench.paced(bench.acl.delete(acl_table, rule_id))
+    await bench.drain()
+    await bench.quiet()
+    await bench.release(table, banks)
+    await bench.expect(bank_move(bench.tag(), acl_bank, DEST_NONE), Status.OK)
+    bench.acl = None
+
+
+@cocotb.test(timeout_time=6000, timeout_unit="us")
+async def route_latency(dut):
+    """Commit latency of every route update on generated tables at 95% (layout build: both tables in turn)."""
+    config = build_config(dut)
+    bench = await RouteBench.start(dut, seed=501, config=config)
+    lines = []
+    if config.num_banks < 4:
+        lines.append(await latency_phase(bench, Table.R4, [0], Table.A4, 1, 300, "latency R4, layout, 1 bank"))
+        await empty(bench, Table.R4, [0], Table.A4, 1)
+        lines.append(await latency_phase(bench, Table.R6, [1], Table.A6, 0, 200, "latency R6, layout, 1 bank"))
+    else:
+        lines.append(await latency_phase(bench, Table.R4, [3], Table.A4, 7, 250, "latency R4, release, 1 bank"))
+        await empty(bench, Table.R4, [3], Table.A4, 7)
+        lines.append(await latency_phase(bench, Table.R6, [4, 5], Table.A6, 8, 250,
+                                         "latency R6, release, 2 banks"))
+    for line in lines:
+        if line:
+            bench.env.log.info("SUMMARY %s", line)
+    await bench.finish()
