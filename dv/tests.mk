@@ -259,6 +259,19 @@ plo_layout_MOD = test_plo
 plo_layout_PYDIR = dv/plo
 plo_layout_DEFS = +define+SOL_CFG_LAYOUT
 
+TESTS += cao
+cao_TOP = sol_cao
+cao_F = dv/cao/tb.f
+cao_MOD = test_cao
+cao_PYDIR = dv/cao
+
+TESTS += cao_layout
+cao_layout_TOP = sol_cao
+cao_layout_F = dv/cao/tb.f
+cao_layout_MOD = test_cao
+cao_layout_PYDIR = dv/cao
+cao_layout_DEFS = +define+SOL_CFG_LAYOUT
+
 TESTS += plo_writer
 plo_writer_TOP = sol_plo_writer_tb
 plo_writer_F = dv/plo/tb_writer.f
@@ -306,3 +319,35 @@ fv_writer_F = dv/formal/sim.f
 fv_writer_MOD = test_harness
 fv_writer_PYDIR = dv/formal
 fv_writer_DEFS = +define+SOL_CFG_PROOF
+
+# ROUTE ENGINE AT THE TOP
+TESTS += top_route
+top_route_TOP = sol_tcam_top
+top_route_F = dv/top/tb.f
+top_route_MOD = test_top_route
+top_route_PYDIR = dv/top
+
+TESTS += top_route_fill
+top_route_fill_TOP = sol_tcam_top
+top_route_fill_F = dv/top/tb_layout.f
+top_route_fill_MOD = test_top_route_fill
+top_route_fill_PYDIR = dv/top
+
+TESTS += top_route_latency
+top_route_latency_TOP = sol_tcam_top
+top_route_latency_F = dv/top/tb.f
+top_route_latency_MOD = test_top_route_latency
+top_route_latency_PYDIR = dv/top
+
+TESTS += top_route_latency_layout
+top_route_latency_layout_TOP = sol_tcam_top
+top_route_latency_layout_F = dv/top/tb_layout.f
+top_route_latency_layout_MOD = test_top_route_latency
+top_route_latency_layout_PYDIR = dv/top
+
+TESTS += top_route_repair
+top_route_repair_TOP = sol_tcam_top
+top_route_repair_F = dv/top/tb_layout.f
+top_route_repair_MOD = test_top_route_repair
+top_route_repair_PYDIR = dv/top
+top_route_repair_DEFS = +define+SOL_CFG_LAYOUT

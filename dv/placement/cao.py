@@ -183,8 +183,13 @@ class Trie:
         return self.nodes[self.root].wt
 
 
+# Options of the route engine as built: side choice over LC(q) and at most
+# one restore hop from next to the pool.
+HARDWARE = {"side_rule": "new_key", "restore": "one_hop"}
+
+
 class RouteTable:
-    def __init__(self, width, slots, tie_side="current"):
+    def __init__(self, width, slots, tie_side="current", side_rule="mover", restore="repeat"):
         self.width = width
         self.size = slots
         self.array = SlotArray(slots)
@@ -192,6 +197,9 @@ class RouteTable:
         self.pool_first = 0  # first free slot (m1)
         self.pool_end = slots  # one past the last free slot (m2 + 1)
         self.tie_side = tie_side
+        self.side_rule = side_rule  # "mover": LC(x), "new_key": LC(q)
+        self.restore = restore  # "repeat": until no violator, "one_hop": one hop next to the pool
+        self.lapse = None  # why the last delete made no hop over a violator
 
     @classmethod
     def from_state(cls, width, slots, pool_first, pool_end, **options):
@@ -244,8 +252,12 @@ class RouteTable:
     # SIDE CHOICE
 
     def _choose_side(self, mover, new_key, new_side, current_side):
+        if self.side_rule == "new_key":
+            members = self.trie.lc(new_key)
+        else:
+            members = self.trie.lc(mover)
         above = below = 0
-        for key in self.trie.lc(mover):
+        for key in members:
             if key == mover:
                 continue
             if key == new_key:
@@ -301,14 +313,23 @@ class RouteTable:
         self.trie.place(prefix, slot)
         return Outcome(OK, self.array.take_ops())
 
-    def delete(self, prefix, restore=True):
+    def delete(self, prefix, restore=True, hop_fails=False):
+        """hop_fails: the CHECK of the hop's mover answers uncorrectable (one_hop only)."""
         if not self.trie.is_prefix(prefix):
             return Outcome(KEY_MISSING, [])
+        longest = self.trie.longest_chain()
         hole = self.trie.slot(prefix)
         self.array.issue(SlotOp(INVALIDATE, hole, commit=True))
         self.trie.remove(prefix)
         self._ripple(hole)
-        hops = self._restore() if restore else 0
+        self.lapse = None
+        if not restore:
+            hops = 0
+        elif self.restore == "one_hop":
+            moves = sum(1 for op in self.array.ops if op.kind == MOVE)
+            hops = self._hop(prefix, moves, longest, hop_fails)
+        else:
+            hops = self._restore()
         return Outcome(OK, self.array.take_ops(), hops)
 
     # RIPPLE
@@ -346,6 +367,61 @@ class RouteTable:
             if self.array.slots[edge] is not None:
                 self.array.issue(SlotOp(INVALIDATE, edge))
             self.pool_end += 1
+
+    # RESTORE HOP
+
+    def hop_chain(self, key):
+        """Prefix ancestors of key's place, then the wt_ptr chain below it."""
+        chain = self.trie.ancestors(key)
+        if self.trie.node(key) is not None:
+            chain += self.trie.wt_chain(key)
+        return chain
+
+    def hop_violator(self, chain):
+        for index, key in enumerate(chain):
+            reach = index + self.trie.node(key).wt
+            if self.above(self.trie.slot(key)):
+                between = sum(1 for other in chain[:index] if self.above(self.trie.slot(other)))
+            else:
+                between = sum(1 for other in chain[index + 1:] if self.below(self.trie.slot(other)))
+            if 2 * between > reach:
+                return key
+        return None
+
+    def _hop(self, key, moves, longest, fails):
+        chain = self.hop_chain(key)
+        violator = self.hop_violator(chain)
+        if violator is None:
+            return 0
+        if self.above(self.trie.slot(violator)):
+            mover = next(other for other in chain if self.above(self.trie.slot(other)))
+            adjacent = self.trie.slot(mover) == self.pool_first - 1
+        else:
+            mover = [other for other in chain if self.below(self.trie.slot(other))][-1]
+            adjacent = self.trie.slot(mover) == self.pool_end
+        if not adjacent:
+            self.lapse = "not next to the pool"
+        elif self.free() == 0:
+            self.lapse = "pool empty"
+        elif moves + 1 > longest:
+            self.lapse = "move cap"
+        elif fails:
+            self.lapse = "check failed"
+        if self.lapse is not None:
+            return 0
+
+        # The mover crosses the pool and its old slot is freed at once.
+        source = self.trie.slot(mover)
+        above = self.above(source)
+        destination = self._take_pool("below" if above else "above")
+        self._move(source, destination)
+        self.trie.place(mover, destination)
+        self.array.issue(SlotOp(INVALIDATE, source))
+        if above:
+            self.pool_first -= 1
+        else:
+            self.pool_end += 1
+        return 1
 
     # RESTORE
 

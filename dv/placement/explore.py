@@ -75,11 +75,11 @@ def explore_routes(width, slots, depth, prefixes=None, **options):
     return report
 
 
-def random_routes(width, slots, commands, seed, fill=0.9):
+def random_routes(width, slots, commands, seed, fill=0.9, **options):
     """Random inserts and deletes holding the table near the given fill."""
     rng = random.Random(seed)
     prefixes = all_prefixes(width)
-    run = RouteRun(width, slots)
+    run = RouteRun(width, slots, options=options)
     report = Report()
     for _ in range(commands):
         present = sorted(run.rules, key=str)

@@ -25,10 +25,11 @@ class RouteRun:
     sequence: list = field(default_factory=list)
     findings: list = field(default_factory=list)
     moves: list = field(default_factory=list)
+    options: dict = field(default_factory=dict)
 
     def __post_init__(self):
         if self.table is None:
-            self.table = RouteTable(self.width, self.slots)
+            self.table = RouteTable(self.width, self.slots, **self.options)
         self.spec = RouteSpec(self.width)
         for entry in self.table.array.slots:
             if entry is not None:
@@ -79,6 +80,11 @@ class RouteRun:
         moves = sum(1 for op in outcome.ops if op.kind == MOVE)
         self.moves.append(moves)
         longest = max(longest_before, self.longest_chain())
+        if self.table.restore == "one_hop":
+            if moves > longest:
+                raise CheckFailure(f"{command} took {moves} moves, cap {longest}")
+            if command[0] == "delete" and self.table.lapse is not None:
+                self._note("hop", f"no hop: {self.table.lapse}")
         if moves > longest // 2 + 1:
             self._note("moves", f"{moves} moves ({outcome.hops} restore hops), longest chain {longest}, "
                        f"bound {longest // 2 + 1}")

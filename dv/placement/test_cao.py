@@ -2,11 +2,11 @@ import random
 
 import pytest
 
-from .cao import Route, parse_prefix
+from .cao import HARDWARE, Route, parse_prefix
 from .checks import CheckFailure, replay
 from .explore import all_prefixes, explore_routes, random_routes
 from .harness import RouteRun
-from .ops import AD_WRITE, KEY_MISSING, MOVE, REWRITE, TABLE_FULL, WRITE, SlotOp
+from .ops import AD_WRITE, INVALIDATE, KEY_MISSING, MOVE, REWRITE, TABLE_FULL, WRITE, SlotOp
 
 SAMPLE = [parse_prefix(text) for text in
           ("/0", "0/1", "1/1", "00/2", "01/2", "000/3", "001/3", "0000/4", "0001/4")]
@@ -17,8 +17,8 @@ S2_ROOTS_FIRST = (["/0", "0/1"] + [f"{bits}/3" for bits in ("000", "001", "010",
 S2_LEAVES_FIRST = S2_ROOTS_FIRST[10:] + S2_ROOTS_FIRST[6:10] + S2_ROOTS_FIRST[2:6] + ["0/1", "/0"]
 
 
-def build(width, slots, texts):
-    run = RouteRun(width, slots)
+def build(width, slots, texts, **options):
+    run = RouteRun(width, slots, options=options)
     for text in texts:
         run.insert(parse_prefix(text), 1)
     return run
@@ -173,3 +173,92 @@ def test_replay_rejects_bad_sequences():
     for ops in (early, reversed_chain, no_commit, left_copy):
         with pytest.raises(CheckFailure):
             replay(run.spec, start, ops, rules, rules | {new})
+
+
+# HARDWARE MODE
+# Side choice over LC(q) and at most one restore hop. Every check of the
+# harness still raises, and so does a command over the move cap. The
+# distance lapses are counted and printed, never failed.
+
+T2_SEQUENCE = (["0/1", "000/3", "0000/4", "00000/5", "00/2"], "0000/4", "1/1", "00000/5")
+
+
+def lapse_lines(name, report):
+    counts = ", ".join(f"{kind} {count}" for kind, count in sorted(report.counts.items())) or "none"
+    return [f"{name}: lapses {counts}"] + report.lines()
+
+
+def test_hardware_r8_one_hop():
+    run = build(5, 8, ["0/1", "00/2", "000/3", "0000/4", "00000/5"], **HARDWARE)
+    run.delete(parse_prefix("0/1"))
+    outcome = run.delete(parse_prefix("00/2"))
+    assert outcome.hops == 1 and moves(outcome) == 1
+    assert [str(op) for op in outcome.ops] == ["INVALIDATE(7) commit", "MOVE(2, 7)", "INVALIDATE(2)"]
+    assert run.findings == []
+
+
+def test_hardware_t2_hop_leaves_no_stale_copy():
+    inserts, first, middle, last = T2_SEQUENCE
+    run = build(5, 8, inserts, **HARDWARE)
+    run.delete(parse_prefix(first))
+    run.insert(parse_prefix(middle), 1)
+    outcome = run.delete(parse_prefix(last))
+    assert [str(op) for op in outcome.ops] == [
+        "INVALIDATE(0) commit", "MOVE(1, 0)", "INVALIDATE(1)", "MOVE(5, 1)", "INVALIDATE(5)"]
+    assert outcome.hops == 1
+    live = [entry.prefix for entry in run.table.array.slots if entry is not None]
+    assert len(live) == len(set(live)) == len(run.rules)
+    assert run.findings == []
+
+
+def test_hardware_failed_hop_check_skips_the_hop():
+    run = build(5, 8, ["0/1", "00/2", "000/3", "0000/4", "00000/5"], **HARDWARE)
+    run.delete(parse_prefix("0/1"))
+    prefix = parse_prefix("00/2")
+    outcome = run._run(("delete", str(prefix)), lambda: run.table.delete(prefix, hop_fails=True), prefix, None)
+    assert outcome.hops == 0 and [op.kind for op in outcome.ops] == [INVALIDATE]
+    assert run.table.lapse == "check failed"
+
+
+def test_hardware_side_choice_counts_lc_of_new_key():
+    # Case I with 00/2 as the mover. Leaving 00/2 out, LC(001/3) has 0/1 below
+    # and 001/3 above, a tie, so 00/2 stays above. LC(00/2) holds 000/3 and
+    # 0000/4 above and would send it below.
+    sequence = ["/0", "0/1", "00/2", "000/3", "0000/4"]
+    outcomes = []
+    for options in (HARDWARE, {"restore": "one_hop"}):
+        run = build(5, 8, sequence, **options)
+        run.delete(parse_prefix("/0"))
+        outcomes.append([str(op) for op in run.insert(parse_prefix("001/3"), 1).ops])
+    assert outcomes == [["MOVE(2, 3)", "WRITE(2, 001/3:1) commit"],
+                        ["MOVE(2, 6)", "WRITE(2, 001/3:1) commit"]]
+
+
+def test_hardware_exhaustive_sample_depth_six(capsys):
+    report = explore_routes(4, 8, 6, prefixes=SAMPLE, **HARDWARE)
+    assert report.states > 6000
+    with capsys.disabled():
+        print("\n" + "\n".join(lapse_lines("hardware, sample to depth 6", report)))
+
+
+def test_hardware_exhaustive_three_bit_depth_three(capsys):
+    report = explore_routes(3, 8, 3, **HARDWARE)
+    with capsys.disabled():
+        print("\n" + "\n".join(lapse_lines("hardware, 3-bit keys to depth 3", report)))
+
+
+@pytest.mark.parametrize("seed", range(4))
+def test_hardware_random(seed, capsys):
+    report, run = random_routes(6, 24, 1000, seed, **HARDWARE)
+    assert report.commands == 1000
+    assert max(run.moves) <= 6
+    with capsys.disabled():
+        print("\n" + "\n".join(lapse_lines(f"hardware, random seed {seed}", report)))
+
+
+def test_hardware_s2_counts_one_hop():
+    run = build(5, 16, S2_ROOTS_FIRST, **HARDWARE)
+    run.delete(parse_prefix("/0"))
+    outcome = run.delete(parse_prefix("0/1"))
+    assert outcome.hops <= 1
+    assert "distance" in {finding.kind for finding in run.findings}
