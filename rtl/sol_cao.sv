@@ -1,6 +1,7 @@
 // Route engine that places the routes of both route tables by CAO_OPT.
 module sol_cao
   import sol_pkg::*;
+  import sol_cao_pkg::*;
 (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -24,70 +25,14 @@ module sol_cao
   localparam int MAX_LIST = V6_ADDR_W + 1;  // prefixes on one chain
   localparam int LIST_COUNT_W = $clog2(MAX_LIST + 1);
   localparam int FLAT_W = BANK_W + ROW_IDX_W;
-  localparam int BANK_COUNT_W = $clog2(NUM_BANKS + 1);
-  localparam int ROUTE_COUNT_W = ROUTE_POS_W;
 
   typedef logic [LIST_COUNT_W-1:0] list_count_t;
-
-  typedef enum logic [5:0] {
-    C_IDLE,
-    C_START,
-    C_DESCEND,
-    C_DESCEND_WAIT,
-    C_DECIDE,
-    C_HCN_READ,
-    C_HCN_WAIT,
-    C_WT_READ,
-    C_WT_WAIT,
-    C_SIDE,
-    C_EDGE_CHECK,
-    C_EDGE_WAIT,
-    C_RIPPLE,
-    C_RIPPLE_DESCEND,
-    C_RIPPLE_WAIT,
-    C_LOAD,
-    C_CHECK,
-    C_COMMIT,
-    C_MOVE,
-    C_FINAL,
-    C_SINGLE,
-    C_DRAIN,
-    C_POOL,
-    C_FINISH,
-    C_WALK_ROUTE,
-    C_WALK_ROUTE_WAIT,
-    C_WALK_MOVES,
-    C_WALK_MOVES_WAIT,
-    C_RESTORE,
-    C_RESTORE_WAIT,
-    C_RESTORE_READ,
-    C_RESTORE_READ_WAIT,
-    C_HOP
-  } state_e;
-
-  typedef enum logic [1:0] {
-    KIND_INSERT,
-    KIND_DELETE,
-    KIND_QUERY
-  } kind_e;
-
-  typedef enum logic [1:0] {
-    VISIT_NONE,
-    VISIT_ANCESTORS,  // insert: above-pool ancestors listed, both sides counted
-    VISIT_RIPPLE,     // ancestors of the pool edge short of the hole
-    VISIT_RESTORE     // members of the restore chain
-  } visit_mode_e;
-
-  function automatic table_e route_table(logic table_r6);
-    return table_r6 ? TBL_R6 : TBL_R4;
-  endfunction
 
   function automatic trie_key_t length_mask(trie_len_t len);
     return ~({ROUTE_TRIE_W{1'b1}} >> len);
   endfunction
 
-  state_e            state_q;
-  state_e            state_next;
+  cao_state_e        state_q;
 
   // REQUEST
   logic              request_accept;
@@ -121,68 +66,26 @@ module sol_cao
     end
   end
 
-  // TABLE SIZES
-  logic       [1:0][BANK_COUNT_W-1:0] bank_count;
-  route_pos_t [1:0]                   entry_count;
-
-  always_comb begin
-    for (int index = 0; index < 2; index++) begin
-      table_e table_id;
-      table_id = route_table(1'(index));
-      bank_count[index] = '0;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (bankmap_cao_map[bank].assigned && bankmap_cao_map[bank].table_id == table_id) begin
-          bank_count[index] = bank_count[index] + 1'b1;
-        end
-      end
-      entry_count[index] = route_pos_t'(bank_count[index]) <<
-          (ROW_IDX_W - int'(table_width_log2(table_id)));
-    end
-  end
-
   // TRIE
-  logic              trie_cmd_valid;
-  logic              trie_cmd_ready;
-  trie_cmd_t         trie_cmd;
-  logic              trie_resp_valid;
-  trie_resp_t        trie_resp;
-  logic              visit_valid;
-  trie_visit_t       visit;
-  logic              edit_valid;
-  trie_edit_t        edit;
-  logic              edit_take;
-  chain_len_t  [1:0] root_wt;
-
-  sol_trie u_trie (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .cao_trie_cmd_valid  (trie_cmd_valid),
-      .trie_cao_cmd_ready  (trie_cmd_ready),
-      .cao_trie_cmd        (trie_cmd),
-      .trie_cao_resp_valid (trie_resp_valid),
-      .trie_cao_resp       (trie_resp),
-      .trie_cao_visit_valid(visit_valid),
-      .trie_cao_visit      (visit),
-      .cao_trie_edit_valid (edit_valid),
-      .cao_trie_edit       (edit),
-      .trie_cao_edit_take  (edit_take),
-      .cao_trie_table_reset(cmd_cao_table_reset),
-      .trie_cao_root_wt    (root_wt)
-  );
+  // verilator lint_off UNUSEDSIGNAL
+  // The checker reads the whole command, and the decision only some answer fields.
+  trie_cmd_t                   trie_cmd;
+  trie_resp_t                  trie_resp;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                        trie_cmd_valid;
+  logic                        trie_cmd_ready;
+  logic                        trie_resp_valid;
+  logic                        visit_valid;
+  logic                        edit_valid;
+  trie_edit_t                  edit;
+  logic                        edit_take;
+  chain_len_t [           1:0] root_wt;
 
   // CHAIN STATE
   node_id_t                    edge_owner_q;  // owner of the pool edge from its CHECK
   logic                        hop_above;
   logic                        hop_go;
   logic       [MOVE_CNT_W-1:0] move_total_q;
-  logic                        below_violator;  // restore chain
-  logic                        above_violator;
-  logic                        first_above_valid;
-  node_id_t                    first_above_node;
-  route_pos_t                  first_above_pos;
-  logic                        last_below_valid;
-  node_id_t                    last_below_node;
-  route_pos_t                  last_below_pos;
 
   // DECISION STATE
   kind_e                       kind_q;
@@ -205,87 +108,23 @@ module sol_cao
   logic                        pool_empty;
 
   // POOL
-  route_pos_t [           1:0] pool_first_q;
-  route_pos_t [           1:0] pool_end_q;
-  logic                        pool_update;
-  logic                        pool_first_up;
-  logic                        pool_first_down;
-  logic                        pool_end_up;
-  logic                        pool_end_down;
+  sol_cao_pool u_pool (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .bankmap_pool_map    (bankmap_cao_map),
+      .cao_pool_table_reset(cmd_cao_table_reset),
+      .cao_pool_table_r6   (request_r6),
+      .cao_pool_update     (state_q == C_POOL),
+      .cao_pool_hop        (hop_q),
+      .cao_pool_insert     (kind_q == KIND_INSERT),
+      .cao_pool_hole_above (hole_above_q),
+      .cao_pool_side_above (side_above_q),
+      .pool_cao_first      (pool_first),
+      .pool_cao_end        (pool_end),
+      .pool_cao_table_used (cao_cmd_table_used)
+  );
 
-  assign pool_first = pool_first_q[request_r6];
-  assign pool_end = pool_end_q[request_r6];
   assign pool_empty = pool_first == pool_end;
-  assign pool_update = state_q == C_POOL;
-
-  // Above: the hole or the route goes to or leaves the upper side.
-  always_comb begin
-    pool_first_up = 1'b0;
-    pool_first_down = 1'b0;
-    pool_end_up = 1'b0;
-    pool_end_down = 1'b0;
-    if (hop_q) begin
-      pool_first_down = hole_above_q;
-      pool_end_down = hole_above_q;
-      pool_first_up = !hole_above_q;
-      pool_end_up = !hole_above_q;
-    end else if (kind_q == KIND_INSERT) begin
-      pool_first_up = side_above_q;
-      pool_end_down = !side_above_q;
-    end else begin
-      pool_first_down = hole_above_q;
-      pool_end_up = !hole_above_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pool_first_q <= '0;
-      pool_end_q   <= '0;
-    end else begin
-      for (int index = 0; index < 2; index++) begin
-        if (cmd_cao_table_reset[index]) begin
-          pool_first_q[index] <= '0;
-          pool_end_q[index]   <= entry_count[index];
-        end else if (pool_update && request_r6 == 1'(index)) begin
-          if (pool_first_up) begin
-            pool_first_q[index] <= pool_first_q[index] + 1'b1;
-          end else if (pool_first_down) begin
-            pool_first_q[index] <= pool_first_q[index] - 1'b1;
-          end
-          if (pool_end_up) begin
-            pool_end_q[index] <= pool_end_q[index] + 1'b1;
-          end else if (pool_end_down) begin
-            pool_end_q[index] <= pool_end_q[index] - 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // ROUTE COUNTS
-  logic [1:0][ROUTE_COUNT_W-1:0] routes_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      routes_q <= '0;
-    end else begin
-      for (int index = 0; index < 2; index++) begin
-        if (cmd_cao_table_reset[index]) begin
-          routes_q[index] <= '0;
-        end else if (pool_update && !hop_q && request_r6 == 1'(index)) begin
-          routes_q[index] <= (kind_q == KIND_INSERT) ? routes_q[index] + 1'b1
-                                                     : routes_q[index] - 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int index = 0; index < 2; index++) begin
-      cao_cmd_table_used[index] = routes_q[index] != '0;
-    end
-  end
 
   // MOVE LIST
   // The chain to shift, in the order the walk found it (root first). Case I
@@ -332,234 +171,65 @@ module sol_cao
       .list_trie_edit      (edit)
   );
 
-  // VISITS AND READS
-  visit_mode_e               visit_mode_q;
-  logic                      visit_above;
-  logic                      read_answer;
-  logic                      hcn_more;
-  logic        [CHAIN_W-1:0] ancestors_above_q;
-  logic        [CHAIN_W-1:0] ancestors_below_q;
-  logic        [CHAIN_W-1:0] chain_above_q;
-  logic        [CHAIN_W-1:0] chain_below_q;
-  logic                      member_valid_q;  // next wt_ptr member to read
-  node_id_t                  member_q;
-  node_id_t                  skip_node_q;  // Case II: ck is left out of the side count
-
-  assign visit_above = visit.pos < pool_first;
-  assign read_answer = trie_resp_valid;
-  assign hcn_more = trie_resp.below.valid && ((kind_q == KIND_DELETE)
-      ? trie_resp.below.hcld_pos > route_pos_q : trie_resp.below.hcld_pos >= pool_end);
-
-  always_comb begin
-    list_clear  = 1'b0;
-    list_append = 1'b0;
-    append_node = visit.node;
-    append_pos  = visit.pos;
-    case (state_q)
-      C_START: list_clear = 1'b1;
-      C_DESCEND_WAIT: begin
-        list_append = visit_valid && visit_mode_q == VISIT_ANCESTORS && visit_above;
-      end
-      C_DECIDE: begin
-        append_node = trie_resp.below.hcld_ptr;
-        append_pos  = trie_resp.below.hcld_pos;
-        list_append = kind_q == KIND_INSERT && forced_below_q && !forced_above_q;
-      end
-      C_HCN_WAIT: begin
-        append_node = trie_resp.below.hcld_ptr;
-        append_pos  = trie_resp.below.hcld_pos;
-        list_append = read_answer && hcn_more;
-      end
-      C_RIPPLE: begin
-        append_node = edge_owner_q;
-        append_pos  = edge_pos_q;
-        list_clear  = 1'b1;
-        list_append = hole_above_q;
-      end
-      C_RIPPLE_WAIT: begin
-        if (visit_valid) begin
-          list_append = visit.pos < route_pos_q;
-          list_clear  = !list_append;
-        end else if (read_answer) begin
-          append_node = edge_owner_q;
-          append_pos  = edge_pos_q;
-          list_append = 1'b1;
-        end
-      end
-      C_HOP: begin
-        append_node = hop_above ? first_above_node : last_below_node;
-        append_pos  = hop_above ? first_above_pos : last_below_pos;
-        list_clear  = 1'b1;
-        list_append = hop_go;
-      end
-      default: ;
-    endcase
-  end
-
-  // Side counts of LC(q)
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ancestors_above_q <= '0;
-      ancestors_below_q <= '0;
-      chain_above_q <= '0;
-      chain_below_q <= '0;
-    end else if (state_q == C_START) begin
-      ancestors_above_q <= '0;
-      ancestors_below_q <= '0;
-      chain_above_q <= '0;
-      chain_below_q <= '0;
-    end else begin
-      if (state_q == C_DESCEND_WAIT && visit_valid && visit_mode_q == VISIT_ANCESTORS) begin
-        if (visit_above) begin
-          ancestors_above_q <= ancestors_above_q + 1'b1;
-        end else begin
-          ancestors_below_q <= ancestors_below_q + 1'b1;
-        end
-      end
-      if (state_q == C_WT_WAIT && read_answer && !(forced_below_q && trie_resp.node == skip_node_q))
-          begin
-        if (trie_resp.pos < pool_first) begin
-          chain_above_q <= chain_above_q + 1'b1;
-        end else begin
-          chain_below_q <= chain_below_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (list_append) begin
-      skip_node_q <= append_node;
-    end
-  end
-
-  // wt_ptr chain from the route's place
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      member_valid_q <= 1'b0;
-      member_q <= '0;
-    end else if (read_answer && state_q inside {C_DESCEND_WAIT, C_RESTORE_WAIT, C_WT_WAIT,
-        C_RESTORE_READ_WAIT}) begin
-      member_valid_q <= trie_resp.below.valid;
-      member_q <= trie_resp.below.wt_ptr;
-    end
-  end
-
-  // RESTORE CHAIN
-  logic       chain_member;
-  node_id_t   chain_node;
-  route_pos_t chain_pos;
-  chain_len_t chain_wt;
-
-  always_comb begin
-    chain_member = 1'b0;
-    chain_node = visit.node;
-    chain_pos = visit.pos;
-    chain_wt = visit.wt;
-    if (state_q == C_RESTORE_WAIT) begin
-      chain_member = visit_valid && visit_mode_q == VISIT_RESTORE;
-    end else if (state_q == C_RESTORE_READ_WAIT) begin
-      chain_member = read_answer;
-      chain_node = trie_resp.node;
-      chain_pos = trie_resp.pos;
-      chain_wt = trie_resp.below.wt;
-    end
-  end
-
-  sol_cao_restore u_restore (
-      .clk                          (clk),
-      .rst_n                        (rst_n),
-      .cao_restore_start            (state_q == C_RESTORE),
-      .cao_restore_member           (chain_member),
-      .cao_restore_node             (chain_node),
-      .cao_restore_pos              (chain_pos),
-      .cao_restore_wt               (chain_wt),
-      .cao_restore_pool_first       (pool_first),
-      .restore_cao_below_violator   (below_violator),
-      .restore_cao_above_violator   (above_violator),
-      .restore_cao_first_above_valid(first_above_valid),
-      .restore_cao_first_above_node (first_above_node),
-      .restore_cao_first_above_pos  (first_above_pos),
-      .restore_cao_last_below_valid (last_below_valid),
-      .restore_cao_last_below_node  (last_below_node),
-      .restore_cao_last_below_pos   (last_below_pos)
-  );
-
-  // The hop goes from next to the pool and only within the move cap.
-  chain_len_t longest;
-  logic       within_cap;
-
-  assign hop_above = !below_violator;
-  assign longest = (root_wt[request_r6] > longest_q) ? root_wt[request_r6] : longest_q;
-  assign within_cap = move_total_q < MOVE_CNT_W'(longest);
-
-  always_comb begin
-    hop_go = 1'b0;
-    if (below_violator) begin
-      hop_go = last_below_valid && last_below_pos == pool_end;
-    end else if (above_violator) begin
-      hop_go = first_above_valid && first_above_pos == pool_first - 1'b1;
-    end
-    hop_go = hop_go && !pool_empty && within_cap;
-  end
 
   // TRIE COMMANDS
-  always_comb begin
-    trie_cmd_valid = 1'b0;
-    trie_cmd = '0;
-    trie_cmd.table_r6 = request_r6;
-    trie_cmd.key = route_key_q;
-    trie_cmd.len = route_len_q;
-    case (state_q)
-      C_DESCEND, C_RESTORE: begin
-        trie_cmd_valid = 1'b1;
-        trie_cmd.op = TRIE_DESCEND;
-      end
-      C_HCN_READ: begin
-        trie_cmd_valid = 1'b1;
-        trie_cmd.op = TRIE_READ;
-        trie_cmd.node = list_last_node;
-      end
-      C_WT_READ, C_RESTORE_READ: begin
-        trie_cmd_valid = member_valid_q;
-        trie_cmd.op = TRIE_READ;
-        trie_cmd.node = member_q;
-      end
-      C_RIPPLE_DESCEND: begin
-        trie_cmd_valid = 1'b1;
-        trie_cmd.op = TRIE_DESCEND;
-        trie_cmd.by_node = 1'b1;
-        trie_cmd.node = edge_owner_q;
-      end
-      C_WALK_ROUTE: begin
-        trie_cmd_valid = 1'b1;
-        trie_cmd.op = TRIE_WALK;
-        trie_cmd.walk = (kind_q == KIND_INSERT) ? WALK_INSERT : WALK_DELETE;
-        trie_cmd.pos = (kind_q == KIND_INSERT) ? commit_pos_q : '0;
-      end
-      C_WALK_MOVES: begin
-        trie_cmd_valid = 1'b1;
-        trie_cmd.op = TRIE_WALK;
-        trie_cmd.walk = WALK_MOVES;
-        trie_cmd.by_node = 1'b1;
-        trie_cmd.node = list_last_node;
-      end
-      default: ;
-    endcase
-  end
+  logic                       read_answer;
+  logic                       hcn_more;
+  logic                       member_valid_q;  // next wt_ptr member to read
+  side_counts_t               side_counts;
+  logic         [CHAIN_W-1:0] ancestors_above_q;
+  logic         [CHAIN_W-1:0] ancestors_below_q;
+  logic         [CHAIN_W-1:0] chain_above_q;
+  logic         [CHAIN_W-1:0] chain_below_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      visit_mode_q <= VISIT_NONE;
-    end else if (trie_cmd_valid && trie_cmd_ready) begin
-      case (state_q)
-        C_DESCEND: visit_mode_q <= (kind_q == KIND_INSERT) ? VISIT_ANCESTORS : VISIT_NONE;
-        C_RIPPLE_DESCEND: visit_mode_q <= VISIT_RIPPLE;
-        C_RESTORE: visit_mode_q <= VISIT_RESTORE;
-        default: visit_mode_q <= VISIT_NONE;
-      endcase
-    end
-  end
+  sol_cao_seq u_seq (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cao_seq_state          (state_q),
+      .cao_seq_kind           (kind_q),
+      .cao_seq_table_r6       (request_r6),
+      .cao_seq_table_reset    (cmd_cao_table_reset),
+      .cao_seq_key            (route_key_q),
+      .cao_seq_len            (route_len_q),
+      .cao_seq_pool_first     (pool_first),
+      .cao_seq_pool_end       (pool_end),
+      .cao_seq_pool_empty     (pool_empty),
+      .cao_seq_route_pos      (route_pos_q),
+      .cao_seq_edge_pos       (edge_pos_q),
+      .cao_seq_edge_owner     (edge_owner_q),
+      .cao_seq_commit_pos     (commit_pos_q),
+      .cao_seq_forced_above   (forced_above_q),
+      .cao_seq_forced_below   (forced_below_q),
+      .cao_seq_hole_above     (hole_above_q),
+      .cao_seq_move_total     (move_total_q),
+      .cao_seq_longest        (longest_q),
+      .cao_seq_list_last_node (list_last_node),
+      .list_seq_edit_valid    (edit_valid),
+      .list_seq_edit          (edit),
+      .seq_list_edit_take     (edit_take),
+      .seq_cao_trie_cmd_valid (trie_cmd_valid),
+      .seq_cao_trie_cmd_ready (trie_cmd_ready),
+      .seq_cao_trie_cmd       (trie_cmd),
+      .seq_cao_trie_resp_valid(trie_resp_valid),
+      .seq_cao_trie_resp      (trie_resp),
+      .seq_cao_visit_valid    (visit_valid),
+      .seq_cao_root_wt        (root_wt),
+      .seq_cao_list_clear     (list_clear),
+      .seq_cao_list_append    (list_append),
+      .seq_cao_append_node    (append_node),
+      .seq_cao_append_pos     (append_pos),
+      .seq_cao_hcn_more       (hcn_more),
+      .seq_cao_side_counts    (side_counts),
+      .seq_cao_member_valid   (member_valid_q),
+      .seq_cao_hop_above      (hop_above),
+      .seq_cao_hop_go         (hop_go)
+  );
+
+  assign read_answer = trie_resp_valid;
+  assign ancestors_above_q = side_counts.ancestors_above;
+  assign ancestors_below_q = side_counts.ancestors_below;
+  assign chain_above_q = side_counts.chain_above;
+  assign chain_below_q = side_counts.chain_below;
 
   // DECISION
   logic    present;
@@ -844,136 +514,36 @@ module sol_cao
     end
   end
 
+
   // STATE
-  logic walk_moves_needed;
-
-  assign walk_moves_needed = list_count != '0 && (kind_q == KIND_DELETE || hop_q
-      || forced_below_q && !forced_above_q);
-
-  always_comb begin
-    state_next = state_q;
-    case (state_q)
-      C_IDLE: if (request_accept) state_next = C_START;
-      C_START: state_next = C_DESCEND;
-      C_DESCEND: if (trie_cmd_ready) state_next = C_DESCEND_WAIT;
-      C_DESCEND_WAIT: if (read_answer) state_next = C_DECIDE;
-      C_DECIDE: begin
-        if (decide_status != ST_OK) begin
-          state_next = C_FINISH;
-        end else if (decide_single) begin
-          state_next = C_SINGLE;
-        end else if (kind_q == KIND_DELETE) begin
-          state_next = (route_pos_q == edge_pos_q) ? C_LOAD : C_EDGE_CHECK;
-        end else if (forced_below_q && !forced_above_q) begin
-          state_next = C_HCN_READ;
-        end else begin
-          state_next = C_WT_READ;
-        end
-      end
-      C_HCN_READ: if (trie_cmd_ready) state_next = C_HCN_WAIT;
-      C_HCN_WAIT: begin
-        if (read_answer) begin
-          if (hcn_more) begin
-            state_next = C_HCN_READ;
-          end else begin
-            state_next = (kind_q == KIND_DELETE) ? C_LOAD : C_WT_READ;
-          end
-        end
-      end
-      C_WT_READ: begin
-        if (!member_valid_q) begin
-          state_next = C_SIDE;
-        end else if (trie_cmd_ready) begin
-          state_next = C_WT_WAIT;
-        end
-      end
-      C_WT_WAIT: if (read_answer) state_next = C_WT_READ;
-      C_SIDE: state_next = C_LOAD;
-      C_EDGE_CHECK: if (issue) state_next = C_EDGE_WAIT;
-      C_EDGE_WAIT: begin
-        if (drained) begin
-          state_next = (failed_q || check_failed) ? C_FINISH : C_RIPPLE;
-        end
-      end
-      C_RIPPLE: state_next = hole_above_q ? C_HCN_READ : C_RIPPLE_DESCEND;
-      C_RIPPLE_DESCEND: if (trie_cmd_ready) state_next = C_RIPPLE_WAIT;
-      C_RIPPLE_WAIT: if (read_answer) state_next = C_LOAD;
-      C_LOAD: state_next = C_CHECK;
-      C_CHECK: begin
-        if (failed_q || check_failed) begin
-          state_next = C_DRAIN;
-        end else if (checks_clean) begin
-          if (kind_q == KIND_DELETE && !hop_q) begin
-            state_next = C_COMMIT;
-          end else begin
-            state_next = (list_count != '0) ? C_MOVE : C_FINAL;
-          end
-        end
-      end
-      C_COMMIT: if (issue) state_next = (list_count != '0) ? C_MOVE : C_DRAIN;
-      C_MOVE: if (issue && move_last) state_next = C_FINAL;
-      C_FINAL, C_SINGLE: if (issue) state_next = C_DRAIN;
-      C_DRAIN: begin
-        if (drained) begin
-          state_next = (single_q || failed_q) ? C_FINISH : C_POOL;
-        end
-      end
-      C_POOL: begin
-        if (kind_q == KIND_DELETE && !hop_q) begin
-          state_next = C_WALK_ROUTE;
-        end else begin
-          state_next = C_FINISH;
-        end
-      end
-      C_FINISH: begin
-        if (status_q != ST_OK || single_q || (hop_q && failed_q)) begin
-          state_next = C_IDLE;
-        end else if (hop_q) begin
-          state_next = C_WALK_MOVES;
-        end else if (kind_q == KIND_INSERT) begin
-          state_next = C_WALK_ROUTE;
-        end else begin
-          state_next = C_IDLE;
-        end
-      end
-      C_WALK_ROUTE: if (trie_cmd_ready) state_next = C_WALK_ROUTE_WAIT;
-      C_WALK_ROUTE_WAIT: begin
-        if (read_answer) begin
-          if (walk_moves_needed) begin
-            state_next = C_WALK_MOVES;
-          end else begin
-            state_next = (kind_q == KIND_DELETE) ? C_RESTORE : C_IDLE;
-          end
-        end
-      end
-      C_WALK_MOVES: if (trie_cmd_ready) state_next = C_WALK_MOVES_WAIT;
-      C_WALK_MOVES_WAIT: begin
-        if (read_answer) begin
-          state_next = (kind_q == KIND_DELETE && !hop_q) ? C_RESTORE : C_IDLE;
-        end
-      end
-      C_RESTORE: if (trie_cmd_ready) state_next = C_RESTORE_WAIT;
-      C_RESTORE_WAIT: if (read_answer) state_next = C_RESTORE_READ;
-      C_RESTORE_READ: begin
-        if (!member_valid_q) begin
-          state_next = C_HOP;
-        end else if (trie_cmd_ready) begin
-          state_next = C_RESTORE_READ_WAIT;
-        end
-      end
-      C_RESTORE_READ_WAIT: if (read_answer) state_next = C_RESTORE_READ;
-      C_HOP: state_next = hop_go ? C_LOAD : C_FINISH;
-      default: state_next = C_IDLE;
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= C_IDLE;
-    end else begin
-      state_q <= state_next;
-    end
-  end
+  sol_cao_ctrl u_ctrl (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cao_ctrl_request      (request_accept),
+      .cao_ctrl_kind         (kind_q),
+      .cao_ctrl_decide_status(decide_status),
+      .cao_ctrl_decide_single(decide_single),
+      .cao_ctrl_status       (status_q),
+      .cao_ctrl_single       (single_q),
+      .cao_ctrl_route_at_edge(route_pos_q == edge_pos_q),
+      .cao_ctrl_forced_above (forced_above_q),
+      .cao_ctrl_forced_below (forced_below_q),
+      .cao_ctrl_hole_above   (hole_above_q),
+      .cao_ctrl_hop          (hop_q),
+      .cao_ctrl_hop_go       (hop_go),
+      .cao_ctrl_list_any     (list_count != '0),
+      .cao_ctrl_move_last    (move_last),
+      .cao_ctrl_trie_ready   (trie_cmd_ready),
+      .cao_ctrl_trie_answer  (read_answer),
+      .cao_ctrl_hcn_more     (hcn_more),
+      .cao_ctrl_member_valid (member_valid_q),
+      .cao_ctrl_issue        (issue),
+      .cao_ctrl_drained      (drained),
+      .cao_ctrl_failed       (failed_q),
+      .cao_ctrl_check_failed (check_failed),
+      .cao_ctrl_checks_clean (checks_clean),
+      .ctrl_cao_state        (state_q)
+  );
 
   assign cao_cmd_idle = state_q == C_IDLE;
 

@@ -304,7 +304,7 @@ module sol_cao_chk
 endmodule
 
 bind sol_cao sol_cao_chk #(
-    .ROUTE_COUNT_W(ROUTE_COUNT_W),
+    .ROUTE_COUNT_W(sol_pkg::ROUTE_POS_W),
     .NODE_COUNT_W (sol_pkg::NODE_W + 1),
     .LIST_COUNT_W (LIST_COUNT_W)
 ) u_cao_chk (
@@ -325,11 +325,11 @@ bind sol_cao sol_cao_chk #(
     .cmd_cao_table_reset   (cmd_cao_table_reset),
     .cao_cmd_table_used    (cao_cmd_table_used),
     .cao_cmd_idle          (cao_cmd_idle),
-    .pool_first_q          (pool_first_q),
-    .pool_end_q            (pool_end_q),
-    .entry_count           (entry_count),
-    .routes_q              (routes_q),
-    .live_nodes_q          (u_trie.live_nodes_q),
+    .pool_first_q          (u_pool.pool_first_q),
+    .pool_end_q            (u_pool.pool_end_q),
+    .entry_count           (u_pool.entry_count),
+    .routes_q              (u_pool.routes_q),
+    .live_nodes_q          (u_seq.u_trie.live_nodes_q),
     .root_wt               (root_wt),
     .trie_cmd_valid        (trie_cmd_valid),
     .trie_cmd_ready        (trie_cmd_ready),

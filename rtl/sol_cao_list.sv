@@ -59,8 +59,34 @@ module sol_cao_list
     end
   end
 
+  // READS
+  // Every read is a plain mux over the entries, and an index past the end
+  // reads zero. Only the issue and edit registers sample such an index, and
+  // never for an entry that is used.
+  function automatic node_id_t node_at(node_id_t [MAX_LIST-1:0] nodes, list_idx_t index);
+    node_id_t node;
+    node = '0;
+    for (int entry = 0; entry < MAX_LIST; entry++) begin
+      if (index == LIST_IDX_W'(entry)) begin
+        node = nodes[entry];
+      end
+    end
+    return node;
+  endfunction
+
+  function automatic route_pos_t pos_at(route_pos_t [MAX_LIST-1:0] positions, list_idx_t index);
+    route_pos_t pos;
+    pos = '0;
+    for (int entry = 0; entry < MAX_LIST; entry++) begin
+      if (index == LIST_IDX_W'(entry)) begin
+        pos = positions[entry];
+      end
+    end
+    return pos;
+  endfunction
+
   // Read once per walk command, which the trie registers
-  assign list_cao_last_node = node_q[last];
+  assign list_cao_last_node = node_at(node_q, last);
 
   // ISSUE ORDER
   // The entry after the current one is read a cycle ahead, so the issue
@@ -87,12 +113,10 @@ module sol_cao_list
   end
 
   always_ff @(posedge clk) begin
-    if (cao_list_load) begin
-      list_cao_source_pos <= pos_q[issue_slot('0, cao_list_forward, count_q)];
-      next_pos_q <= pos_q[issue_slot(prefetch_index, cao_list_forward, count_q)];
-    end else if (cao_list_step) begin
-      list_cao_source_pos <= next_pos_q;
-      next_pos_q <= pos_q[issue_slot(prefetch_index, cao_list_forward, count_q)];
+    if (cao_list_load || cao_list_step) begin
+      list_cao_source_pos <= cao_list_load ? pos_at(pos_q, issue_slot('0, cao_list_forward, count_q))
+          : next_pos_q;
+      next_pos_q <= pos_at(pos_q, issue_slot(prefetch_index, cao_list_forward, count_q));
     end
   end
 
@@ -108,23 +132,26 @@ module sol_cao_list
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       edit_enable_q <= 1'b0;
-      edit_index_q  <= '0;
-      edit_left_q   <= '0;
     end else if (cao_list_walk_start) begin
       edit_enable_q <= cao_list_walk_edits;
-      edit_index_q  <= last;
-      edit_left_q   <= count_q;
-    end else if (trie_list_edit_take) begin
-      edit_index_q <= edit_index_q - 1'b1;
-      edit_left_q  <= edit_left_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edit_index_q <= '0;
+      edit_left_q  <= '0;
+    end else if (cao_list_walk_start || trie_list_edit_take) begin
+      edit_index_q <= cao_list_walk_start ? last : edit_index_q - 1'b1;
+      edit_left_q  <= cao_list_walk_start ? count_q : edit_left_q - 1'b1;
     end
   end
 
   always_comb begin
     if (cao_list_forward) begin
-      edit_pos = (edit_index_q == '0) ? cao_list_first_dst : pos_q[edit_index_q-1'b1];
+      edit_pos = (edit_index_q == '0) ? cao_list_first_dst : pos_at(pos_q, edit_index_q - 1'b1);
     end else begin
-      edit_pos = (edit_index_q == last) ? cao_list_first_dst : pos_q[edit_index_q+1'b1];
+      edit_pos = (edit_index_q == last) ? cao_list_first_dst : pos_at(pos_q, edit_index_q + 1'b1);
     end
   end
 
@@ -138,7 +165,7 @@ module sol_cao_list
   end
 
   always_ff @(posedge clk) begin
-    list_trie_edit.node <= node_q[edit_index_q];
+    list_trie_edit.node <= node_at(node_q, edit_index_q);
     list_trie_edit.pos  <= edit_pos;
   end
 

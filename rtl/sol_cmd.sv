@@ -1,6 +1,7 @@
 // Command intake, checks and in-order dispatch with completions.
 module sol_cmd
   import sol_pkg::*;
+  import sol_cmd_pkg::*;
 (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -59,52 +60,8 @@ module sol_cmd
     input  logic           [           1:0]              cao_cmd_table_used,      // R4, R6
     input  logic                                         cao_cmd_idle
 );
-
-  localparam int BEAT_IDX_W = $clog2(MAX_CMD_BEATS + 1);
-  localparam int TERN_W = MAX_GROUP * ROW_W;
-  localparam int REASON_W = 5;
-  localparam int NUM_REASONS = 16;
   localparam int CPL_DEPTH = 2;
   localparam int CPL_COUNT_W = $clog2(CPL_DEPTH + 1);
-  localparam int V4_PREFIX_MAX = V4_ADDR_W;
-  localparam int V6_PREFIX_MAX = V6_ADDR_W;
-  localparam int CLASS_MAX = NUM_CLASSES - 1;
-  localparam int V4_PAD_W = V6_ADDR_W - V4_ADDR_W;
-  localparam int ROUTE_PAD_W = ROUTE_KEY_W - ROUTE_TRIE_W;  // key bits after the address
-
-  // MALFORMED reason codes
-  localparam logic [REASON_W-1:0] RSN_NONE = '0;
-  localparam int RSN_OPCODE = 1;
-  localparam int RSN_BEATS = 2;
-  localparam int RSN_TABLE_KIND = 3;
-  localparam int RSN_PREFIX_LEN = 4;
-  localparam int RSN_PREFIX_BITS = 5;
-  localparam int RSN_DONT_CARE = 6;
-  localparam int RSN_CLASS = 7;
-  localparam int RSN_SLOT = 8;
-  localparam int RSN_DEST = 9;
-  localparam int RSN_MODE = 10;
-  localparam int RSN_OWNER = 11;
-  localparam int RSN_BANK_BUSY = 12;
-  localparam int RSN_TABLE_BANKS = 13;
-  localparam int RSN_TABLE_USED = 16;  // 15 is reserved
-
-  // Beat 0 fields
-  typedef struct packed {
-    opcode_e              opcode;
-    logic [TAG_W-1:0]     tag;
-    table_e               table_id;
-    logic [3:0]           bank;
-    logic [7:0]           row;
-    logic [RULE_ID_W-1:0] rule_id;
-    logic [VRF_W-1:0]     vrf;
-    logic                 flag;        // SLOT_WRITE valid, HIT_QUERY clear
-    ad_t                  ad;
-    logic [2:0]           dest;
-    logic [3:0]           rank;
-    logic                 managed;
-    logic [7:0]           prefix_len;  // also the ACL class
-  } cmd_fields_t;
 
   typedef enum logic [3:0] {
     DISP_IDLE,
@@ -118,315 +75,58 @@ module sol_cmd
     DISP_COMPLETE
   } disp_state_e;
 
-  function automatic logic [REASON_W-1:0] lowest_reason(logic [NUM_REASONS:1] fail);
-    lowest_reason = RSN_NONE;
-    for (int reason = NUM_REASONS; reason >= 1; reason--) begin
-      if (fail[reason]) begin
-        lowest_reason = REASON_W'(reason);
-      end
-    end
-  endfunction
+  disp_state_e                             disp_state_q;
+  disp_state_e                             disp_state_next;
+  logic                                    cpl_in_ready;
+  logic                                    cpl_push;
+  logic                                    cpl_room_next;
 
-  disp_state_e                                disp_state_q;
-  disp_state_e                                disp_state_next;
-  logic                                       cpl_in_ready;
-  logic                                       cpl_push;
+  // STAGES 1 AND 2
+  // The route engine finishes its trie bookkeeping after its completion,
+  // so the next command also waits for its idle flag.
+  logic                                    intake_open;
+  logic                                    last_accept;
+  logic                                    cmd_valid_q3;
+  cmd_decoded_t                            decoded_q3;
+  cmd_fields_t                             fields_q2;
+  logic         [          1:0]            width_log2_q2;
+  logic                                    op_route_q2;
+  logic                                    op_slot_q2;
+  logic                                    query_outside_q2;
+  logic                                    prefix_len_over_q2;
+  logic         [V6_ADDR_W-1:0]            route_address_q2;
+  logic         [MAX_GROUP-1:0][ROW_W-1:0] row_x;
+  logic         [MAX_GROUP-1:0][ROW_W-1:0] row_y;
+  logic         [ REASON_W-1:0]            format_reason_q3;
+  logic                                    prefix_bits_set_q3;
 
-  // BEAT INTAKE
-  // Beats are taken only while the unit is idle, through a registered ready,
-  // so no path runs from TLAST to TREADY. Beats past the seventh are dropped
-  // while their count saturates, so an over-long command drains to its TLAST
-  // and fails on the count. The route engine finishes its trie bookkeeping
-  // after its completion, so the next command also waits for its idle flag.
-  logic        [MAX_CMD_BEATS-1:0][CMD_W-1:0] beat_buf_q;
-  logic        [   BEAT_IDX_W-1:0]            beat_count_q;
-  logic                                       beat_accept;
-  logic                                       last_accept;
-  logic                                       cmd_ready_q;
-  logic                                       cpl_room_next;
-  logic        [     BEAT_IDX_W:0]            cmd_beats_q1;
-  logic                                       cmd_valid_q1;
+  assign intake_open = writer_cmd_init_done && disp_state_next == DISP_IDLE && cpl_room_next
+      && cao_cmd_idle;
 
-  assign s_axis_cmd_tready = cmd_ready_q;
-  assign beat_accept = s_axis_cmd_tvalid && s_axis_cmd_tready;
-  assign last_accept = beat_accept && s_axis_cmd_tlast;
+  sol_cmd_intake u_intake (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s_axis_cmd_tvalid     (s_axis_cmd_tvalid),
+      .s_axis_cmd_tready     (s_axis_cmd_tready),
+      .s_axis_cmd_tdata      (s_axis_cmd_tdata),
+      .s_axis_cmd_tlast      (s_axis_cmd_tlast),
+      .cmd_intake_open       (intake_open),
+      .intake_cmd_last_accept(last_accept),
+      .intake_cmd_valid_q3   (cmd_valid_q3),
+      .intake_cmd_decoded_q3 (decoded_q3)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_ready_q <= 1'b0;
-    end else begin
-      cmd_ready_q <= writer_cmd_init_done && disp_state_next == DISP_IDLE && !last_accept &&
-                     cpl_room_next && cao_cmd_idle;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_count_q <= '0;
-    end else if (last_accept) begin
-      beat_count_q <= '0;
-    end else if (beat_accept && beat_count_q != BEAT_IDX_W'(MAX_CMD_BEATS)) begin
-      beat_count_q <= beat_count_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat_accept && beat_count_q != BEAT_IDX_W'(MAX_CMD_BEATS)) begin
-      beat_buf_q[beat_count_q] <= s_axis_cmd_tdata;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_valid_q1 <= 1'b0;
-      cmd_beats_q1 <= '0;
-    end else begin
-      cmd_valid_q1 <= last_accept;
-      if (last_accept) begin
-        cmd_beats_q1 <= {1'b0, beat_count_q} + 1'b1;
-      end
-    end
-  end
-
-  // STAGE 1 DECODE AND BEAT MUX
-  // Reserved bits of beat 0 are ignored.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [CMD_W-1:0] beat0;
-  // verilator lint_on UNUSEDSIGNAL
-  cmd_fields_t fields;
-  logic [1:0] width_log2;
-  logic op_route;
-  logic op_acl;
-  logic op_slot;  // addresses a slot: SLOT_WRITE and HIT_QUERY
-  logic prefix_len_over;
-  logic known_opcode;
-  logic bank_outside;
-  logic slot_outside;
-  logic [BEAT_IDX_W:0] expected_beats;
-  logic [NUM_REASONS:1] format_fail;
-  logic [TERN_W-1:0] mask_beats;
-  logic [MAX_GROUP-1:0][ROW_W-1:0] value_segments;
-  logic [MAX_GROUP-1:0][ROW_W-1:0] mask_segments;
-  logic [MAX_GROUP-1:0][ROW_W-1:0] row_value;
-  logic [MAX_GROUP-1:0][ROW_W-1:0] row_mask;
-  logic [V6_ADDR_W-1:0] route_address;
-  logic [V6_ADDR_W-1:0] route_prefix_mask;
-  logic [ROUTE_KEY_W-1:0] route_value;
-  logic [ROUTE_KEY_W-1:0] route_mask;
-
-  assign beat0 = beat_buf_q[0];
-
-  always_comb begin
-    fields.opcode     = opcode_e'(beat0[7:0]);
-    fields.tag        = beat0[31:16];
-    fields.table_id   = table_e'(beat0[33:32]);
-    fields.bank       = beat0[43:40];
-    fields.row        = beat0[55:48];
-    fields.rule_id    = beat0[59:48];
-    fields.vrf        = beat0[59:48];
-    fields.flag       = beat0[63];
-    fields.ad         = beat0[87:64];
-    fields.dest       = beat0[50:48];
-    fields.rank       = beat0[59:56];
-    fields.managed    = beat0[40];
-    fields.prefix_len = beat0[47:40];
-  end
-
-  assign width_log2 = table_width_log2(fields.table_id);
-  assign op_route = fields.opcode inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE};
-  assign op_acl = fields.opcode inside {OP_ACL_INSERT, OP_ACL_DELETE};
-  assign op_slot = fields.opcode inside {OP_SLOT_WRITE, OP_HIT_QUERY};
-
-  // Entries of 2^w rows take w+1 value beats and as many mask beats.
-  always_comb begin
-    known_opcode   = 1'b1;
-    expected_beats = '0;
-    case (fields.opcode)
-      OP_ROUTE_INSERT, OP_ROUTE_DELETE, OP_HIT_QUERY: expected_beats = 2;
-      OP_ACL_DELETE, OP_BANK_MOVE, OP_TABLE_MODE: expected_beats = 1;
-      OP_ACL_INSERT, OP_SLOT_WRITE: expected_beats = 3 + 2 * (BEAT_IDX_W + 1)'(width_log2);
-      default: known_opcode = 1'b0;
-    endcase
-  end
-
-  assign bank_outside = int'(fields.bank) >= NUM_BANKS;
-  assign prefix_len_over = fields.table_id[0] ? int'(fields.prefix_len) > V6_PREFIX_MAX
-      : int'(fields.prefix_len) > V4_PREFIX_MAX;
-  assign slot_outside = bank_outside || int'(fields.row) >= BANK_ROWS
-      || (fields.row & ((8'd1 << width_log2) - 8'd1)) != '0;
-
-  always_comb begin
-    format_fail = '0;
-    format_fail[RSN_OPCODE] = !known_opcode;
-    format_fail[RSN_BEATS] = cmd_beats_q1 != expected_beats;
-    format_fail[RSN_TABLE_KIND] = (op_route && fields.table_id[1])
-        || (op_acl && !fields.table_id[1]);
-    format_fail[RSN_PREFIX_LEN] = op_route && prefix_len_over;
-    format_fail[RSN_CLASS] = fields.opcode == OP_ACL_INSERT && int'(fields.prefix_len) > CLASS_MAX;
-    format_fail[RSN_SLOT] = (fields.opcode == OP_SLOT_WRITE && slot_outside)
-        || (fields.opcode == OP_BANK_MOVE && bank_outside);
-    format_fail[RSN_DEST] = fields.opcode == OP_BANK_MOVE && fields.dest > BANK_DEST_NONE;
-  end
-
-  // Value beats always start at beat 1, mask beats right after them.
-  always_comb begin
-    case (width_log2)
-      2'd0:    mask_beats = TERN_W'({beat_buf_q[4], beat_buf_q[3], beat_buf_q[2]});
-      2'd1:    mask_beats = TERN_W'({beat_buf_q[5], beat_buf_q[4], beat_buf_q[3]});
-      default: mask_beats = TERN_W'({beat_buf_q[6], beat_buf_q[5], beat_buf_q[4]});
-    endcase
-  end
-
-  // Segment s of the ternary data is bits [80s+79:80s], and group row 0
-  // takes the most significant segment of the entry. Rows past the entry
-  // stay zero, so later stages need not know the width.
-  assign value_segments = TERN_W'({beat_buf_q[3], beat_buf_q[2], beat_buf_q[1]});
-  assign mask_segments  = mask_beats;
-
-  always_comb begin
-    row_value = '0;
-    row_mask  = '0;
-    case (width_log2)
-      2'd0: begin
-        row_value[0] = value_segments[0];
-        row_mask[0]  = mask_segments[0];
-      end
-      2'd1: begin
-        row_value[0] = value_segments[1];
-        row_value[1] = value_segments[0];
-        row_mask[0]  = mask_segments[1];
-        row_mask[1]  = mask_segments[0];
-      end
-      default: begin
-        for (int row = 0; row < MAX_GROUP; row++) begin
-          row_value[row] = value_segments[MAX_GROUP-1-row];
-          row_mask[row]  = mask_segments[MAX_GROUP-1-row];
-        end
-      end
-    endcase
-    if (fields.opcode == OP_ROUTE_INSERT) begin
-      row_value    = '0;
-      row_mask     = '0;
-      row_value[0] = route_value[ROUTE_KEY_W-1:ROW_W];
-      row_mask[0]  = route_mask[ROUTE_KEY_W-1:ROW_W];
-      if (fields.table_id[0]) begin
-        row_value[1] = route_value[ROW_W-1:0];
-        row_mask[1]  = route_mask[ROW_W-1:0];
-      end
-    end
-  end
-
-  // ROUTE ENTRY
-  // A route entry is laid out as the route key: the VRF, the address left
-  // aligned, then zeros. The mask covers the VRF and the first L address
-  // bits. An R4 address is left aligned here already, so the trie key and
-  // the prefix check see both tables alike.
-  assign route_address = fields.table_id[0] ? beat_buf_q[1]
-      : {beat_buf_q[1][V4_ADDR_W-1:0], V4_PAD_W'(0)};
-  assign route_prefix_mask = ~({V6_ADDR_W{1'b1}} >> fields.prefix_len);
-  assign route_value = {fields.vrf, route_address, ROUTE_PAD_W'(0)};
-  assign route_mask = {{VRF_W{1'b1}}, route_prefix_mask, ROUTE_PAD_W'(0)};
-
-  cmd_fields_t fields_q2;
-  logic [1:0] width_log2_q2;
-  logic [NUM_REASONS:1] format_fail_q2;
-  logic op_route_q2;
-  logic op_slot_q2;
-  logic query_outside_q2;
-  logic check_dont_care_q2;
-  logic prefix_len_over_q2;
-  logic [V6_ADDR_W-1:0] route_address_q2;
-  logic [MAX_GROUP-1:0][ROW_W-1:0] row_value_q2;
-  logic [MAX_GROUP-1:0][ROW_W-1:0] row_mask_q2;
-  logic cmd_valid_q2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_valid_q2 <= 1'b0;
-    end else begin
-      cmd_valid_q2 <= cmd_valid_q1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fields_q2          <= '0;
-      width_log2_q2      <= '0;
-      format_fail_q2     <= '0;
-      op_route_q2        <= 1'b0;
-      op_slot_q2         <= 1'b0;
-      query_outside_q2   <= 1'b0;
-      check_dont_care_q2 <= 1'b0;
-      prefix_len_over_q2 <= 1'b0;
-    end else if (cmd_valid_q1) begin
-      fields_q2 <= fields;
-      width_log2_q2 <= width_log2;
-      format_fail_q2 <= format_fail;
-      op_route_q2 <= op_route;
-      op_slot_q2 <= op_slot;
-      query_outside_q2 <= fields.opcode == OP_HIT_QUERY && slot_outside;
-      check_dont_care_q2 <= fields.opcode == OP_ACL_INSERT
-          || (fields.opcode == OP_SLOT_WRITE && fields.flag);
-      prefix_len_over_q2 <= prefix_len_over;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cmd_valid_q1) begin
-      route_address_q2 <= route_address;
-      row_value_q2     <= row_value;
-      row_mask_q2      <= row_mask;
-    end
-  end
-
-  // STAGE 2 WIDE CHECKS AND ROW ENCODING
-  // The row registers hold until the command completes, so the encoded rows
-  // drive the slot operation without a register of their own.
-  logic [MAX_GROUP-1:0] row_dont_care_set;
-  logic [V6_ADDR_W-1:0] address_low_bits;
-  logic prefix_bits_set;
-  logic prefix_bits_fail;
-  logic dont_care_fail;
-  logic [MAX_GROUP-1:0][ROW_W-1:0] row_x;
-  logic [MAX_GROUP-1:0][ROW_W-1:0] row_y;
-
-  always_comb begin
-    for (int row = 0; row < MAX_GROUP; row++) begin
-      row_dont_care_set[row] = |(row_value_q2[row] & ~row_mask_q2[row]);
-    end
-  end
-
-  assign dont_care_fail = check_dont_care_q2 && |row_dont_care_set;
-
-  // Address bits past the prefix of the left-aligned address
-  assign address_low_bits = {V6_ADDR_W{1'b1}} >> fields_q2.prefix_len;
-  assign prefix_bits_set = |(route_address_q2 & address_low_bits);
-  assign prefix_bits_fail = op_route_q2 && prefix_bits_set;
-
-  assign row_x = row_value_q2 & row_mask_q2;
-  assign row_y = ~row_value_q2 & row_mask_q2;
-
-  logic [REASON_W-1:0] format_reason_q3;
-  logic prefix_bits_set_q3;
-  logic cmd_valid_q3;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_valid_q3       <= 1'b0;
-      format_reason_q3   <= RSN_NONE;
-      prefix_bits_set_q3 <= 1'b0;
-    end else begin
-      cmd_valid_q3 <= cmd_valid_q2;
-      if (cmd_valid_q2) begin
-        prefix_bits_set_q3 <= prefix_bits_set;
-        format_reason_q3 <= lowest_reason(
-            format_fail_q2
-            | (NUM_REASONS'(prefix_bits_fail) << (RSN_PREFIX_BITS - 1))
-            | (NUM_REASONS'(dont_care_fail) << (RSN_DONT_CARE - 1))
-        );
-      end
-    end
-  end
+  assign fields_q2          = decoded_q3.fields;
+  assign width_log2_q2      = decoded_q3.width_log2;
+  assign op_route_q2        = decoded_q3.op_route;
+  assign op_slot_q2         = decoded_q3.op_slot;
+  assign query_outside_q2   = decoded_q3.query_outside;
+  assign prefix_len_over_q2 = decoded_q3.prefix_len_over;
+  assign route_address_q2   = decoded_q3.route_address;
+  assign row_x              = decoded_q3.row_x;
+  assign row_y              = decoded_q3.row_y;
+  assign format_reason_q3   = decoded_q3.format_reason;
+  assign prefix_bits_set_q3 = decoded_q3.prefix_bits_set;
 
   // STAGE 3 STATE CHECKS
   // Every earlier command has completed, so the map, the valid counts, the
@@ -503,15 +203,20 @@ module sol_cmd
   assign reason = (format_reason_q3 != RSN_NONE) ? format_reason_q3 : lowest_reason(state_fail);
 
   // DISPATCH
-  status_e                         cpl_status_q;
-  logic           [          31:0] cpl_detail_q;
-  seq_t                            cpl_seq_q;
-  logic           [MOVE_CNT_W-1:0] cpl_moves_q;
-  logic                            cpl_hit_q;
-  logic                            engine_req_ready;
-  logic                            engine_done;
-  engine_result_t                  engine_result;
-  logic                            engine_result_stamped;
+  typedef struct packed {
+    status_e               status;
+    logic [31:0]           detail;
+    seq_t                  seq;
+    logic [MOVE_CNT_W-1:0] moves;
+    logic                  hit;
+  } cpl_info_t;
+
+  cpl_info_t      cpl_q;
+  cpl_info_t      cpl_next;
+  logic           engine_req_ready;
+  logic           engine_done;
+  engine_result_t engine_result;
+  logic           engine_result_stamped;
 
   // The engine of the command's table answers it.
   assign engine_req_ready = route_engine ? cao_cmd_req_ready : plo_cmd_req_ready;
@@ -592,38 +297,43 @@ module sol_cmd
   // A command that writes nothing commits at the first lookup not yet
   // searched, read when its checks are decided. An engine result without
   // a stamp is read the same way when the engine finishes.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpl_status_q <= ST_OK;
-      cpl_detail_q <= '0;
-      cpl_seq_q    <= '0;
-      cpl_moves_q  <= '0;
-      cpl_hit_q    <= 1'b0;
-    end else if (disp_state_q == DISP_CHECK && cmd_valid_q3) begin
-      cpl_status_q <= (reason != RSN_NONE) ? ST_MALFORMED : ST_OK;
-      cpl_detail_q <= 32'(reason);
-      cpl_seq_q    <= writer_cmd_search_seq;
-      cpl_moves_q  <= '0;
-      cpl_hit_q    <= 1'b0;
+  // Every step sets the completion fields through a next value that holds by
+  // default, so no branch leaves a field undefined for the equivalence check.
+  always_comb begin
+    cpl_next = cpl_q;
+    if (disp_state_q == DISP_CHECK && cmd_valid_q3) begin
+      cpl_next.status = (reason != RSN_NONE) ? ST_MALFORMED : ST_OK;
+      cpl_next.detail = 32'(reason);
+      cpl_next.seq    = writer_cmd_search_seq;
+      cpl_next.moves  = '0;
+      cpl_next.hit    = 1'b0;
     end else if (disp_state_q == DISP_OP_WAIT && writer_cmd_resp_valid) begin
-      cpl_seq_q <= writer_cmd_resp.stamp;
+      cpl_next.seq = writer_cmd_resp.stamp;
       if (writer_cmd_resp.status == SOP_SHADOW_ERR) begin
-        cpl_status_q <= ST_SHADOW_ERROR;
-        cpl_detail_q <= {
+        cpl_next.status = ST_SHADOW_ERROR;
+        cpl_next.detail = {
           16'd0, 8'(writer_cmd_resp.err_slot.bank), 8'(writer_cmd_resp.err_slot.row)
         };
       end else begin
-        cpl_hit_q <= fields_q2.opcode == OP_HIT_QUERY && writer_cmd_resp.hit;
+        cpl_next.hit = fields_q2.opcode == OP_HIT_QUERY && writer_cmd_resp.hit;
       end
     end else if (disp_state_q == DISP_MOVE_WAIT && bankmap_cmd_move_done) begin
-      cpl_seq_q <= bankmap_cmd_move_stamp;
+      cpl_next.seq = bankmap_cmd_move_stamp;
     end else if (disp_state_q == DISP_ENGINE_WAIT && engine_done) begin
-      cpl_status_q <= engine_result.status;
-      cpl_detail_q <= engine_result.detail;
-      cpl_seq_q <= engine_result_stamped ? engine_result.commit_seq : writer_cmd_search_seq;
-      cpl_moves_q <= engine_result.moves;
-      cpl_hit_q <= fields_q2.opcode == OP_HIT_QUERY && engine_result.status == ST_OK
+      cpl_next.status = engine_result.status;
+      cpl_next.detail = engine_result.detail;
+      cpl_next.seq = engine_result_stamped ? engine_result.commit_seq : writer_cmd_search_seq;
+      cpl_next.moves = engine_result.moves;
+      cpl_next.hit    = fields_q2.opcode == OP_HIT_QUERY && engine_result.status == ST_OK
           && engine_result.hit;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_q <= '0;
+    end else begin
+      cpl_q <= cpl_next;
     end
   end
 
@@ -753,12 +463,12 @@ module sol_cmd
   always_comb begin
     cpl_entry            = '0;
     cpl_entry.opcode     = fields_q2.opcode;
-    cpl_entry.status     = cpl_status_q;
+    cpl_entry.status     = cpl_q.status;
     cpl_entry.tag        = fields_q2.tag;
-    cpl_entry.commit_seq = cpl_seq_q;
-    cpl_entry.moves      = cpl_moves_q;
-    cpl_entry.hit        = cpl_hit_q;
-    cpl_entry.detail     = cpl_detail_q;
+    cpl_entry.commit_seq = cpl_q.seq;
+    cpl_entry.moves      = cpl_q.moves;
+    cpl_entry.hit        = cpl_q.hit;
+    cpl_entry.detail     = cpl_q.detail;
   end
 
   assign cpl_push = disp_state_q == DISP_COMPLETE && cpl_in_ready;
@@ -788,7 +498,7 @@ module sol_cmd
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_managed_q <= '0;
-    end else if (cpl_push && cpl_status_q == ST_OK && fields_q2.opcode == OP_TABLE_MODE) begin
+    end else if (cpl_push && cpl_q.status == ST_OK && fields_q2.opcode == OP_TABLE_MODE) begin
       table_managed_q[fields_q2.table_id] <= fields_q2.managed;
     end
   end
@@ -796,7 +506,7 @@ module sol_cmd
   // REGISTER UNIT EVENTS
   always_comb begin
     cmd_csr_update = '0;
-    if (cpl_push && cpl_status_q == ST_OK && (op_route_q2 || fields_q2.opcode inside
+    if (cpl_push && cpl_q.status == ST_OK && (op_route_q2 || fields_q2.opcode inside
         {OP_ACL_INSERT, OP_ACL_DELETE, OP_SLOT_WRITE})) begin
       cmd_csr_update[fields_q2.table_id] = 1'b1;
     end
@@ -804,7 +514,7 @@ module sol_cmd
 
   assign cmd_csr_table_managed = table_managed_q;
 
-  assign cmd_csr_error = cpl_push && cpl_status_q != ST_OK;
+  assign cmd_csr_error = cpl_push && cpl_q.status != ST_OK;
   assign cmd_csr_busy = disp_state_q != DISP_IDLE;
 
 endmodule

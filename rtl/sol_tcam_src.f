@@ -14,10 +14,18 @@ sol_prio_bank.sv
 sol_prio.sv
 sol_adram.sv
 sol_result.sv
+sol_cmd_pkg.sv
+sol_cmd_intake.sv
 sol_cmd.sv
 sol_plo_map.sv
 sol_plo.sv
+sol_trie_pkg.sv
+sol_trie_walk.sv
 sol_trie.sv
+sol_cao_pkg.sv
+sol_cao_pool.sv
+sol_cao_seq.sv
+sol_cao_ctrl.sv
 sol_cao_list.sv
 sol_cao_restore.sv
 sol_cao_ops.sv

@@ -1,6 +1,7 @@
 // Path-compressed route trie of both route tables in one node store.
 module sol_trie
   import sol_pkg::*;
+  import sol_trie_pkg::*;
 (
     input  logic              clk,
     input  logic              rst_n,
@@ -18,96 +19,22 @@ module sol_trie
     output chain_len_t  [1:0] trie_cao_root_wt       // R4, R6: longest chain
 );
 
-  localparam int DEPTH_W = $clog2(TRIE_DEPTH + 1);
-  localparam int KEY_MSB = ROUTE_TRIE_W - 1;
-  localparam int CHUNK_W = 14;
-  localparam int NUM_CHUNKS = (ROUTE_TRIE_W + CHUNK_W - 1) / CHUNK_W;
-  localparam int CHUNK_IDX_W = $clog2(CHUNK_W);
+  localparam int DEPTH_W = TRIE_DEPTH_W;
   localparam int NODE_COUNT_W = NODE_W + 1;
-  localparam int KEY_BITS = 1 << TRIE_LEN_W;
+  localparam int KEY_BITS = TRIE_KEY_BITS;
+  localparam int KEY_MSB = ROUTE_TRIE_W - 1;
 
   typedef logic [DEPTH_W-1:0] depth_t;
   typedef logic [NODE_COUNT_W-1:0] node_count_t;
 
-  typedef enum logic [4:0] {
-    T_IDLE,
-    T_TARGET_READ,
-    T_TARGET_WAIT,
-    T_TARGET_LOAD,
-    T_READ,
-    T_COMPARE,
-    T_DECIDE,
-    T_RESPOND,
-    T_NODE_READ,
-    T_NODE_WAIT,
-    T_NODE_RESPOND,
-    T_SPLIT_CHUNK,
-    T_SPLIT_COUNT,
-    T_SPLIT_KEY,
-    T_ALLOC,
-    T_ALLOC_WAIT,
-    T_ALLOC_TAKE,
-    T_UP_NEXT,
-    T_UP_READ,
-    T_UP_WAIT,
-    T_UP_COMPUTE,
-    T_UP_WRITE,
-    T_NEW_Q,
-    T_NEW_B,
-    T_NEW_WRITE,
-    T_ROOT
-  } state_e;
-
-  // Leading key bits as a mask
-  function automatic trie_key_t length_mask(trie_len_t len);
-    return ~({ROUTE_TRIE_W{1'b1}} >> len);
-  endfunction
-
-  // The heavier child gives wt and wt_ptr (the left one on a tie), the
-  // child with the larger hcld_pos gives hcld.
-  function automatic trie_summary_t own_summary(logic is_prefix, trie_summary_t [1:0] child);
-    trie_summary_t summary;
-    logic heavy;
-    logic high;
-    heavy = !child[0].valid || (child[1].valid && child[1].wt > child[0].wt);
-    high = !child[0].valid || (child[1].valid && child[1].hcld_pos > child[0].hcld_pos);
-    summary = '0;
-    summary.valid = child[0].valid || child[1].valid;
-    summary.wt = chain_len_t'(is_prefix);
-    if (child[heavy].valid) begin
-      summary.wt = summary.wt + child[heavy].wt;
-      summary.wt_ptr = child[heavy].wt_ptr;
-    end
-    if (child[high].valid) begin
-      summary.hcld_ptr = child[high].hcld_ptr;
-      summary.hcld_pos = child[high].hcld_pos;
-    end
-    return summary;
-  endfunction
-
-  // A prefix node shows itself, a branch node its own fields.
-  function automatic trie_summary_t export_summary(logic is_prefix, route_pos_t pos,
-                                                   trie_summary_t [1:0] child, node_id_t id);
-    trie_summary_t summary;
-    summary = own_summary(is_prefix, child);
-    summary.valid = 1'b1;
-    summary.node = id;
-    if (is_prefix) begin
-      summary.wt_ptr   = id;
-      summary.hcld_ptr = id;
-      summary.hcld_pos = pos;
-    end
-    return summary;
-  endfunction
-
-  state_e     state_q;
+  trie_state_e state_q;
 
   // NODE STORE
-  logic       ram_en;
-  logic       ram_we;
-  node_id_t   ram_addr;
-  trie_node_t ram_wdata;
-  trie_node_t ram_rdata;
+  logic        ram_en;
+  logic        ram_we;
+  node_id_t    ram_addr;
+  trie_node_t  ram_wdata;
+  trie_node_t  ram_rdata;
 
   sol_ram_1p #(
       .DEPTH(NUM_NODES),
@@ -151,23 +78,30 @@ module sol_trie
     end
   end
 
+  // Key of the command, or of the target node
+  logic      key_load;
+  trie_key_t key_next;
+  trie_len_t len_next;
+  logic      mask_load;
+  trie_len_t mask_len;
+
+  assign key_load  = cmd_accept || state_q == T_TARGET_WAIT;
+  assign key_next  = cmd_accept ? cao_trie_cmd.key : ram_rdata.key;
+  assign len_next  = cmd_accept ? cao_trie_cmd.len : ram_rdata.len;
+  assign mask_load = cmd_accept || state_q == T_TARGET_LOAD;
+  assign mask_len  = cmd_accept ? cao_trie_cmd.len : len_q;
+
   always_ff @(posedge clk) begin
-    if (cmd_accept) begin
-      key_q <= cao_trie_cmd.key;
-      len_q <= cao_trie_cmd.len;
-    end else if (state_q == T_TARGET_WAIT) begin
-      key_q <= ram_rdata.key;
-      len_q <= ram_rdata.len;
+    if (key_load) begin
+      key_q <= key_next;
+      len_q <= len_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cmd_accept) begin
-      key_mask_q <= length_mask(cao_trie_cmd.len);
-      key_bit_q  <= length_mask(cao_trie_cmd.len) ^ length_mask(cao_trie_cmd.len + 1'b1);
-    end else if (state_q == T_TARGET_LOAD) begin
-      key_mask_q <= length_mask(len_q);
-      key_bit_q  <= length_mask(len_q) ^ length_mask(len_q + 1'b1);
+    if (mask_load) begin
+      key_mask_q <= length_mask(mask_len);
+      key_bit_q  <= length_mask(mask_len) ^ length_mask(mask_len + 1'b1);
     end
   end
 
@@ -183,10 +117,8 @@ module sol_trie
   endfunction
 
   always_ff @(posedge clk) begin
-    if (cmd_accept) begin
-      key_by_index_q <= key_by_index(cao_trie_cmd.key);
-    end else if (state_q == T_TARGET_WAIT) begin
-      key_by_index_q <= key_by_index(ram_rdata.key);
+    if (key_load) begin
+      key_by_index_q <= key_by_index(key_next);
     end
   end
 
@@ -196,7 +128,10 @@ module sol_trie
   chain_len_t    [1:0] root_wt_q;
   logic                table_sel;
   logic                root_write;
+  // verilator lint_off UNUSEDSIGNAL
+  // The root takes only the node and the weight of the summary.
   trie_summary_t       up_carry_q;  // summary the next level up takes
+  // verilator lint_on UNUSEDSIGNAL
 
   assign table_sel = cmd_q.table_r6;
   assign root_write = state_q == T_ROOT;
@@ -223,8 +158,10 @@ module sol_trie
   end
 
   // DESCENT
-  // One level takes three cycles: read, compare the key under both length
-  // masks with the branch bit picked, then decide and step to the child.
+  // One level takes two cycles. The first registers the compare of the key
+  // under both length masks and the branch bit, straight from the RAM. The
+  // second decides and reads the child at once, so the RAM address comes
+  // from registers through the child select only.
   node_id_t                       current_q;
   trie_node_t                     record_q;
   trie_key_t                      diff_q;
@@ -263,23 +200,25 @@ module sol_trie
     end
   end
 
+  // Descent start: the root, and an empty stack
+  logic descent_start;
+  logic step;
+
+  assign descent_start = cmd_accept || state_q == T_TARGET_LOAD;
+  assign step = push && !stop;
+
   always_ff @(posedge clk) begin
-    if (cmd_accept) begin
-      current_q <= root_node_q[cao_trie_cmd.table_r6];
-    end else if (state_q == T_TARGET_LOAD) begin
-      current_q <= root_node_q[table_sel];
-    end else if (state_q == T_DECIDE && !stop) begin
-      current_q <= next_node;
+    if (descent_start || step) begin
+      current_q <= step ? next_node
+          : root_node_q[cmd_accept ? cao_trie_cmd.table_r6 : table_sel];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       depth_q <= '0;
-    end else if (cmd_accept || state_q == T_TARGET_LOAD) begin
-      depth_q <= '0;
-    end else if (push) begin
-      depth_q <= depth_q + 1'b1;
+    end else if (descent_start || push) begin
+      depth_q <= push ? depth_q + 1'b1 : '0;
     end
   end
 
@@ -290,22 +229,27 @@ module sol_trie
     end
   end
 
+  // Place of the key, decided at the last level
+  trie_place_e place_next;
+
+  always_comb begin
+    place_next = place_q;
+    if (descent_start || !match) begin
+      place_next = PLACE_LEAF;
+    end else if (same_len_q) begin
+      place_next = PLACE_EXACT;
+    end else if (!shorter_q) begin
+      place_next = PLACE_ABOVE;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       place_q <= PLACE_LEAF;
       split_q <= 1'b0;
-    end else if (cmd_accept || state_q == T_TARGET_LOAD) begin
-      place_q <= PLACE_LEAF;
-      split_q <= 1'b0;
-    end else if (state_q == T_DECIDE) begin
-      if (!match) begin
-        place_q <= PLACE_LEAF;
-        split_q <= 1'b1;
-      end else if (same_len_q) begin
-        place_q <= PLACE_EXACT;
-      end else if (!shorter_q) begin
-        place_q <= PLACE_ABOVE;
-      end
+    end else if (descent_start || push) begin
+      place_q <= place_next;
+      split_q <= !descent_start && (split_q || !match);
     end
   end
 
@@ -354,17 +298,17 @@ module sol_trie
     if (!rst_n) begin
       free_valid_q <= 1'b0;
       free_head_q  <= '0;
-      bump_q       <= '0;
-    end else if (alloc_take) begin
-      if (free_valid_q) begin
-        free_valid_q <= alloc_link_valid_q;
-        free_head_q  <= alloc_link_node_q;
-      end else begin
-        bump_q <= bump_q + 1'b1;
-      end
-    end else if (free_push) begin
-      free_valid_q <= 1'b1;
-      free_head_q  <= free_node;
+    end else if ((alloc_take && free_valid_q) || free_push) begin
+      free_valid_q <= alloc_take ? alloc_link_valid_q : 1'b1;
+      free_head_q  <= alloc_take ? alloc_link_node_q : free_node;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bump_q <= '0;
+    end else if (alloc_take && !free_valid_q) begin
+      bump_q <= bump_q + 1'b1;
     end
   end
 
@@ -381,241 +325,59 @@ module sol_trie
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_second_q <= 1'b0;
-    end else if (cmd_accept) begin
-      alloc_second_q <= 1'b0;
-    end else if (alloc_take) begin
-      alloc_second_q <= 1'b1;
+    end else if (cmd_accept || alloc_take) begin
+      alloc_second_q <= alloc_take;
     end
   end
 
-  // SPLIT
-  // The new branch node sits at the first bit where the key and the node
-  // it passes differ, found per chunk and then across chunks.
-  logic      [NUM_CHUNKS-1:0]                  chunk_any_q;
-  logic      [NUM_CHUNKS-1:0][CHUNK_IDX_W-1:0] chunk_zeros_q;
-  trie_len_t                                   split_len_q;
-  trie_key_t                                   split_key_q;
-  logic                                        split_bit_q;  // key bit under the new branch node
+  // WALK
+  node_id_t   up_node_q;
+  node_id_t   write_node_q;
+  trie_node_t write_record_q;
+  logic       free_q;
+  depth_t     level_q;  // levels left to rewrite
+  depth_t     create_level_q;  // new nodes go in when level_q reaches it
+  logic       create_pending_q;
+  logic       creating_branch_q;
 
-  always_ff @(posedge clk) begin
-    if (state_q == T_SPLIT_CHUNK) begin
-      for (int chunk = 0; chunk < NUM_CHUNKS; chunk++) begin
-        chunk_any_q[chunk]   <= 1'b0;
-        chunk_zeros_q[chunk] <= '0;
-        for (int bit_index = CHUNK_W - 1; bit_index >= 0; bit_index--) begin
-          if (chunk * CHUNK_W + bit_index < ROUTE_TRIE_W
-              && diff_q[KEY_MSB-(chunk*CHUNK_W+bit_index)]) begin
-            chunk_any_q[chunk]   <= 1'b1;
-            chunk_zeros_q[chunk] <= CHUNK_IDX_W'(bit_index);
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == T_SPLIT_COUNT) begin
-      split_len_q <= '0;
-      for (int chunk = NUM_CHUNKS - 1; chunk >= 0; chunk--) begin
-        if (chunk_any_q[chunk]) begin
-          split_len_q <= TRIE_LEN_W'(chunk * CHUNK_W) + TRIE_LEN_W'(chunk_zeros_q[chunk]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == T_SPLIT_KEY) begin
-      split_key_q <= key_q & length_mask(split_len_q);
-      split_bit_q <= key_by_index_q[split_len_q];
-    end
-  end
-
-  // WALK UP
-  // Levels are rewritten from the bottom of the stack to the root. Each
-  // level takes the summary of the level below, and a branch node left with
-  // one child or none is spliced out.
-  depth_t        level_q;  // levels left to rewrite
-  depth_t        create_level_q;  // new nodes go in when level_q reaches it
-  logic          create_pending_q;
-  logic          creating_branch_q;
-  logic          carry_valid_q;  // up_carry_q replaces the child on the path
-  node_id_t      up_node_q;
-  logic          up_dir_q;
-  logic          up_bottom_q;
-  trie_node_t    up_record;
-  trie_node_t    write_record_q;
-  node_id_t      write_node_q;
-  logic          up_free;
-  logic          up_splice;
-  logic          up_edit;
-  logic          free_q;
-  trie_summary_t new_q_summary_q;
-  trie_node_t    new_record;
-  node_id_t      new_node;
-  trie_summary_t up_only_child;
-
-  assign up_edit = cao_trie_edit_valid && cao_trie_edit.node == up_node_q;
-  assign trie_cao_edit_take = state_q == T_UP_COMPUTE && up_edit;
-
-  always_comb begin
-    up_record = record_q;
-    if (carry_valid_q) begin
-      up_record.child[up_dir_q] = up_carry_q;
-    end
-    if (up_bottom_q && walk_insert && place_q == PLACE_EXACT) begin
-      up_record.is_prefix = 1'b1;
-      up_record.pos = cmd_q.pos;
-    end
-    if (up_bottom_q && walk_delete) begin
-      up_record.is_prefix = 1'b0;
-      up_record.pos = '0;
-    end
-    if (up_edit) begin
-      up_record.pos = cao_trie_edit.pos;
-    end
-  end
-
-  assign up_free = !up_record.is_prefix && !up_record.child[0].valid && !up_record.child[1].valid;
-  assign up_splice = !up_record.is_prefix && (up_record.child[0].valid != up_record.child[1].valid);
-  assign up_only_child = up_record.child[0].valid ? up_record.child[0] : up_record.child[1];
-
-  // New nodes: the route, then the branch node of a split
-  always_comb begin
-    new_record = '0;
-    new_node   = new_q_node_q;
-    if (state_q == T_NEW_B) begin
-      new_node = new_b_node_q;
-      new_record.key = split_key_q;
-      new_record.len = split_len_q;
-      new_record.child[split_bit_q] = new_q_summary_q;
-      new_record.child[!split_bit_q] = up_carry_q;
-    end else begin
-      new_record.key = key_q;
-      new_record.len = len_q;
-      new_record.is_prefix = 1'b1;
-      new_record.pos = cmd_q.pos;
-      if (place_q == PLACE_ABOVE) begin
-        new_record.child[node_bit_q] = up_carry_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == T_UP_NEXT) begin
-      up_node_q <= stack_node_q[level_q-1'b1];
-      up_dir_q <= stack_dir_q[level_q-1'b1];
-      up_bottom_q <= level_q == depth_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    case (state_q)
-      T_UP_COMPUTE: begin
-        write_node_q   <= up_node_q;
-        write_record_q <= up_record;
-        if (up_free || up_splice) begin
-          write_record_q <= '0;
-          write_record_q.child[0].valid <= free_valid_q;
-          write_record_q.child[0].node <= free_head_q;
-        end
-      end
-      T_NEW_Q, T_NEW_B: begin
-        write_node_q   <= new_node;
-        write_record_q <= new_record;
-      end
-      default: ;
-    endcase
-  end
+  sol_trie_walk u_walk (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .trie_walk_state          (state_q),
+      .trie_walk_insert         (walk_insert),
+      .trie_walk_delete         (walk_delete),
+      .trie_walk_pos            (cmd_q.pos),
+      .trie_walk_place          (place_q),
+      .trie_walk_split          (split_q),
+      .trie_walk_key            (key_q),
+      .trie_walk_len            (len_q),
+      .trie_walk_key_by_index   (key_by_index_q),
+      .trie_walk_diff           (diff_q),
+      .trie_walk_node_bit       (node_bit_q),
+      .trie_walk_record         (record_q),
+      .trie_walk_stack_node     (stack_node_q),
+      .trie_walk_stack_dir      (stack_dir_q),
+      .trie_walk_depth          (depth_q),
+      .trie_walk_free_valid     (free_valid_q),
+      .trie_walk_free_head      (free_head_q),
+      .trie_walk_new_q_node     (new_q_node_q),
+      .trie_walk_new_b_node     (new_b_node_q),
+      .cao_walk_edit_valid      (cao_trie_edit_valid),
+      .cao_walk_edit            (cao_trie_edit),
+      .walk_cao_edit_take       (trie_cao_edit_take),
+      .walk_trie_carry          (up_carry_q),
+      .walk_trie_up_node        (up_node_q),
+      .walk_trie_write_node     (write_node_q),
+      .walk_trie_write_record   (write_record_q),
+      .walk_trie_free           (free_q),
+      .walk_trie_level          (level_q),
+      .walk_trie_create_level   (create_level_q),
+      .walk_trie_create_pending (create_pending_q),
+      .walk_trie_creating_branch(creating_branch_q)
+  );
 
   assign free_push = state_q == T_UP_WRITE && free_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      creating_branch_q <= 1'b0;
-    end else if (state_q == T_NEW_Q) begin
-      creating_branch_q <= 1'b0;
-    end else if (state_q == T_NEW_B) begin
-      creating_branch_q <= 1'b1;
-    end
-  end
   assign free_node = write_node_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_q <= 1'b0;
-    end else if (state_q == T_UP_COMPUTE) begin
-      free_q <= up_free || up_splice;
-    end else if (state_q == T_NEW_Q || state_q == T_NEW_B) begin
-      free_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      carry_valid_q <= 1'b0;
-      up_carry_q <= '0;
-      new_q_summary_q <= '0;
-    end else begin
-      case (state_q)
-        T_RESPOND: begin
-          carry_valid_q <= 1'b0;
-          up_carry_q <= '0;
-        end
-        T_UP_COMPUTE: begin
-          carry_valid_q <= 1'b1;
-          if (up_free) begin
-            up_carry_q <= '0;
-          end else if (up_splice) begin
-            up_carry_q <= up_only_child;
-          end else begin
-            up_carry_q <=
-                export_summary(up_record.is_prefix, up_record.pos, up_record.child, up_node_q);
-          end
-        end
-        T_NEW_Q: begin
-          carry_valid_q <= 1'b1;
-          new_q_summary_q <= export_summary(
-              new_record.is_prefix, new_record.pos, new_record.child, new_node
-          );
-          if (!split_q) begin
-            up_carry_q <=
-                export_summary(new_record.is_prefix, new_record.pos, new_record.child, new_node);
-          end
-        end
-        T_NEW_B: begin
-          up_carry_q <=
-              export_summary(new_record.is_prefix, new_record.pos, new_record.child, new_node);
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // New nodes go in under the last level above the key: at once for a new
-  // leaf, after the covered or diverging node otherwise.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      level_q <= '0;
-      create_level_q <= '0;
-      create_pending_q <= 1'b0;
-    end else begin
-      case (state_q)
-        T_RESPOND: begin
-          level_q <= depth_q;
-          create_pending_q <= walk_insert && place_q != PLACE_EXACT;
-          create_level_q <= (place_q == PLACE_LEAF && !split_q) ? depth_q : depth_q - 1'b1;
-        end
-        T_UP_WRITE: level_q <= level_q - 1'b1;
-        T_NEW_WRITE: begin
-          if (!split_q || creating_branch_q) begin
-            create_pending_q <= 1'b0;
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
 
   // LIVE NODES
   always_ff @(posedge clk or negedge rst_n) begin
@@ -648,6 +410,10 @@ module sol_trie
         ram_addr = cmd_q.node;
       end
       T_READ:  ram_en = 1'b1;
+      T_DECIDE: begin
+        ram_en   = !stop;
+        ram_addr = next_node;
+      end
       T_ALLOC: begin
         ram_en   = free_valid_q;
         ram_addr = free_head_q;
@@ -691,32 +457,35 @@ module sol_trie
     end
   end
 
+  // Descent answer, or the fields of one node
+  trie_resp_t descent_resp;
+  trie_resp_t node_resp;
+
+  always_comb begin
+    descent_resp.place = place_q;
+    descent_resp.node = current_q;
+    descent_resp.is_prefix = place_q == PLACE_EXACT && record_q.is_prefix;
+    descent_resp.pos = record_q.pos;
+    descent_resp.below = place_below;
+    descent_resp.new_node = (place_q == PLACE_EXACT) ? current_q : peek_node;
+    node_resp.place = PLACE_EXACT;
+    node_resp.node = cmd_q.node;
+    node_resp.is_prefix = record_q.is_prefix;
+    node_resp.pos = record_q.pos;
+    node_resp.below = own_summary(record_q.is_prefix, record_q.child);
+    node_resp.new_node = cmd_q.node;
+  end
+
   always_ff @(posedge clk) begin
-    case (state_q)
-      T_RESPOND: begin
-        trie_cao_resp.place <= place_q;
-        trie_cao_resp.node <= current_q;
-        trie_cao_resp.is_prefix <= place_q == PLACE_EXACT && record_q.is_prefix;
-        trie_cao_resp.pos <= record_q.pos;
-        trie_cao_resp.below <= place_below;
-        trie_cao_resp.new_node <= (place_q == PLACE_EXACT) ? current_q : peek_node;
-      end
-      T_NODE_RESPOND: begin
-        trie_cao_resp.place <= PLACE_EXACT;
-        trie_cao_resp.node <= cmd_q.node;
-        trie_cao_resp.is_prefix <= record_q.is_prefix;
-        trie_cao_resp.pos <= record_q.pos;
-        trie_cao_resp.below <= own_summary(record_q.is_prefix, record_q.child);
-        trie_cao_resp.new_node <= cmd_q.node;
-      end
-      default: ;
-    endcase
+    if (state_q == T_RESPOND || state_q == T_NODE_RESPOND) begin
+      trie_cao_resp <= (state_q == T_RESPOND) ? descent_resp : node_resp;
+    end
   end
 
   // STATE
-  logic   need_alloc;
-  logic   more_alloc;
-  state_e state_next;
+  logic need_alloc;
+  logic more_alloc;
+  trie_state_e state_next;
 
   assign need_alloc = walk_insert && place_q != PLACE_EXACT;
   assign more_alloc = split_q && !alloc_second_q;
@@ -740,7 +509,7 @@ module sol_trie
       T_TARGET_LOAD: state_next = root_valid_q[table_sel] ? T_READ : T_RESPOND;
       T_READ: state_next = T_COMPARE;
       T_COMPARE: state_next = T_DECIDE;
-      T_DECIDE: state_next = stop ? T_RESPOND : T_READ;
+      T_DECIDE: state_next = stop ? T_RESPOND : T_COMPARE;
       T_RESPOND: begin
         if (cmd_q.op != TRIE_WALK) begin
           state_next = T_IDLE;

@@ -1,0 +1,61 @@
+// Controller states and visit modes of the route engine.
+package sol_cao_pkg;
+
+  typedef enum logic [5:0] {
+    C_IDLE,
+    C_START,
+    C_DESCEND,
+    C_DESCEND_WAIT,
+    C_DECIDE,
+    C_HCN_READ,
+    C_HCN_WAIT,
+    C_WT_READ,
+    C_WT_WAIT,
+    C_SIDE,
+    C_EDGE_CHECK,
+    C_EDGE_WAIT,
+    C_RIPPLE,
+    C_RIPPLE_DESCEND,
+    C_RIPPLE_WAIT,
+    C_LOAD,
+    C_CHECK,
+    C_COMMIT,
+    C_MOVE,
+    C_FINAL,
+    C_SINGLE,
+    C_DRAIN,
+    C_POOL,
+    C_FINISH,
+    C_WALK_ROUTE,
+    C_WALK_ROUTE_WAIT,
+    C_WALK_MOVES,
+    C_WALK_MOVES_WAIT,
+    C_RESTORE,
+    C_RESTORE_WAIT,
+    C_RESTORE_READ,
+    C_RESTORE_READ_WAIT,
+    C_HOP
+  } cao_state_e;
+
+  typedef enum logic [1:0] {
+    KIND_INSERT,
+    KIND_DELETE,
+    KIND_QUERY
+  } kind_e;
+
+  typedef enum logic [1:0] {
+    VISIT_NONE,
+    VISIT_ANCESTORS,  // insert: above-pool ancestors listed, both sides counted
+    VISIT_RIPPLE,     // ancestors of the pool edge short of the hole
+    VISIT_RESTORE     // members of the restore chain
+  } visit_mode_e;
+
+  // Side counts of LC(q) on either side of the pool
+  typedef struct packed {
+    logic [sol_pkg::CHAIN_W-1:0] ancestors_above;
+    logic [sol_pkg::CHAIN_W-1:0] ancestors_below;
+    logic [sol_pkg::CHAIN_W-1:0] chain_above;
+    logic [sol_pkg::CHAIN_W-1:0] chain_below;
+  } side_counts_t;
+
+endpackage
