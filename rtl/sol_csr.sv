@@ -168,10 +168,8 @@ module sol_csr
     end else begin
       case (axil_state_q)
         AXIL_IDLE: begin
-          if (write_take) begin
-            axil_state_q <= AXIL_WRITE;
-          end else if (read_take) begin
-            axil_state_q <= AXIL_READ_DECODE;
+          if (write_take || read_take) begin
+            axil_state_q <= write_take ? AXIL_WRITE : AXIL_READ_DECODE;
           end
         end
         AXIL_WRITE:       axil_state_q <= AXIL_WRITE_RESP;
@@ -184,18 +182,24 @@ module sol_csr
     end
   end
 
+  // The two takes never coincide. Each register is loaded by a plain mux
+  // rather than an else-if chain, which the equivalence reference would
+  // close with an x arm.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       axil_addr_q  <= '0;
+      axil_wfull_q <= 1'b0;
+    end else if (write_take || read_take) begin
+      axil_addr_q  <= write_take ? s_axil_awaddr : s_axil_araddr;
+      axil_wfull_q <= write_take && (s_axil_wstrb == 4'hF);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       axil_wdata_q <= '0;
-      axil_wfull_q <= 1'b0;
     end else if (write_take) begin
-      axil_addr_q  <= s_axil_awaddr;
       axil_wdata_q <= s_axil_wdata;
-      axil_wfull_q <= (s_axil_wstrb == 4'hF);
-    end else if (read_take) begin
-      axil_addr_q  <= s_axil_araddr;
-      axil_wfull_q <= 1'b0;
     end
   end
 
@@ -558,6 +562,7 @@ module sol_csr
   logic [31:0] rd_map_q;
   logic [31:0] rd_count_q;
   logic [31:0] rd_table_cnt_q;
+  logic [NUM_TABLES-1:0][3:0][31:0] table_cnt_words;  // word 3 of each table reads zero
   logic [31:0] rd_misc_q;
   logic [6:0]  rd_region_q;
   logic [31:0] rd_data_q;
@@ -577,19 +582,28 @@ module sol_csr
   function automatic logic [15:0] slot_word(slot_t slot);
     return {8'(slot.bank), 8'(slot.row)};
   endfunction
-  logic [31:0] map_word;
-  logic [3:0]  map_index;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TABLES; t++) begin
+      table_cnt_words[t] = {32'd0, table_cnt_q[t]};
+    end
+  end
+
+  localparam int MAP_SLOTS = 64;  // four entries in each of 16 words
+
+  logic            [         31:0] map_word;
+  logic            [          3:0] map_index;
+  bank_map_entry_t [MAP_SLOTS-1:0] map_slots;  // unassigned past the last bank
 
   assign map_index = axil_addr_q[5:2];
+  assign map_slots = $bits(map_slots)'(bankmap_csr_map);
 
   always_comb begin
     map_word = '0;
     for (int i = 0; i < 4; i++) begin
-      if (4 * int'(map_index) + i < NUM_BANKS) begin
-        map_word[8*i+7] = bankmap_csr_map[4*map_index+i].assigned;
-        map_word[8*i+5+:2] = bankmap_csr_map[4*map_index+i].table_id;
-        map_word[8*i+:4] = 4'(bankmap_csr_map[4*map_index+i].rank);
-      end
+      map_word[8*i+7] = map_slots[{map_index, 2'(i)}].assigned;
+      map_word[8*i+5+:2] = map_slots[{map_index, 2'(i)}].table_id;
+      map_word[8*i+:4] = 4'(map_slots[{map_index, 2'(i)}].rank);
     end
   end
 
@@ -635,8 +649,7 @@ module sol_csr
       rd_hit_q <= hit_q[32*addr_hit_word+:32];
       rd_map_q <= map_word;
       rd_count_q <= 32'(writer_valid_count[BANK_W'(axil_addr_q[2+:BANK_W])]);
-      rd_table_cnt_q <= (axil_addr_q[3:2] == 2'd3) ? 32'd0 :
-                        table_cnt_q[axil_addr_q[5:4]][axil_addr_q[3:2]];
+      rd_table_cnt_q <= table_cnt_words[axil_addr_q[5:4]][axil_addr_q[3:2]];
       rd_misc_q <= misc_value;
       rd_region_q[REGION_PROFILE] <= addr_is_profile;
       rd_region_q[REGION_RANGE] <= addr_is_range;

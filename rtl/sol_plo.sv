@@ -158,6 +158,17 @@ module sol_plo
   assign class_first_bound = BOUND_IDX_W'(class_q) + BOUND_IDX_W'(!class_upper);
 
   // BOUNDS
+  // A bound index can name more bounds than there are. The bound is picked
+  // by compare, so an index past the last bound reads zero.
+  function automatic position_t bound_at(bounds_t bounds, logic [BOUND_IDX_W-1:0] index);
+    bound_at = '0;
+    for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
+      if (index == BOUND_IDX_W'(bound)) begin
+        bound_at = bounds[bound];
+      end
+    end
+  endfunction
+
   bounds_t [NUM_ACL_TABLES-1:0] bound_q;
   bounds_t                      bound_sel;
   logic    [    NUM_BOUNDS-1:0] bound_in_range;
@@ -313,8 +324,8 @@ module sol_plo
   position_t class_end;
   position_t first_dst_position_q;  // destination of the first move
 
-  assign class_start = bound_sel[class_first_bound];
-  assign class_end   = bound_sel[class_first_bound+1'b1];
+  assign class_start = bound_at(bound_sel, class_first_bound);
+  assign class_end   = bound_at(bound_sel, class_first_bound + 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,8 +426,8 @@ module sol_plo
   always_ff @(posedge clk) begin
     if (walk_active_q) begin
       walk1_class_q <= walk_class_q;
-      walk1_start_q <= bound_sel[walk_first_bound];
-      walk1_end_q   <= bound_sel[walk_first_bound+1'b1];
+      walk1_start_q <= bound_at(bound_sel, walk_first_bound);
+      walk1_end_q   <= bound_at(bound_sel, walk_first_bound + 1'b1);
     end
   end
 
@@ -657,12 +668,9 @@ module sol_plo
     if (!rst_n) begin
       list_index_q <= '0;
       move_total_q <= '0;
-    end else if (state_q == ST_SETUP) begin
+    end else if (state_q == ST_SETUP || (state_q == ST_CHECK && checks_clean)) begin
       list_index_q <= '0;
-      move_total_q <= '0;
-    end else if (state_q == ST_CHECK && checks_clean) begin
-      list_index_q <= '0;
-      move_total_q <= list_count_q;
+      move_total_q <= (state_q == ST_SETUP) ? '0 : list_count_q;
     end else if (issue && (state_q == ST_CHECK || state_q == ST_MOVE)) begin
       list_index_q <= list_index_q + 1'b1;
     end

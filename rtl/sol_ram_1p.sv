@@ -86,6 +86,7 @@ module sol_ram_1p #(
     // rdata is defined only in the cycle after a read.
     logic [COL_TILES*TILE_WIDTH-1:0] wdata_padded;
     logic [ROW_TILES-1:0][COL_TILES*TILE_WIDTH-1:0] tile_rdata;
+    logic [(1<<ROW_SEL_W)-1:0][COL_TILES*TILE_WIDTH-1:0] slot_rdata;  // zero past the last tile
     logic [ROW_SEL_W-1:0] row_sel;
     logic [ROW_SEL_W-1:0] row_sel_q;
 
@@ -191,7 +192,10 @@ module sol_ram_1p #(
       end
     end
 
-    assign rdata = WIDTH'(tile_rdata[row_sel_q]);
+    // The read mux spans every value of row_sel_q, so an address past the
+    // last tile reads zero rather than past the end of the tile array.
+    assign slot_rdata = $bits(slot_rdata)'(tile_rdata);
+    assign rdata = WIDTH'(slot_rdata[row_sel_q]);
 
   end
 

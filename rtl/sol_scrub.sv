@@ -180,8 +180,9 @@ module sol_scrub
   // REFRESH REQUESTS
   // Confirmed banks are requested lowest first. A cleared enable holds the
   // remaining banks, but a request already raised stays up until accepted.
-  bank_idx_t repair_bank;
-  logic      refresh_load;
+  bank_idx_t                 repair_bank;
+  logic                      refresh_load;
+  logic      [NUM_BANKS-1:0] repair_next;
 
   always_comb begin
     repair_bank = '0;
@@ -193,13 +194,22 @@ module sol_scrub
   assign refresh_load = sweep_q == SWEEP_REPAIR && repair_q != '0 && csr_scrub_bank_en &&
       (!scrub_writer_refresh_valid || writer_scrub_refresh_ready);
 
+  // The load and the clear fall in different sweep states. The next value
+  // holds by default, so the equivalence reference gets no x arm.
+  always_comb begin
+    repair_next = repair_q;
+    if (sweep_q == SWEEP_SECOND && result_valid_q) begin
+      repair_next = confirmed;
+    end else if (refresh_load) begin
+      repair_next[repair_bank] = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       repair_q <= '0;
-    end else if (sweep_q == SWEEP_SECOND && result_valid_q) begin
-      repair_q <= confirmed;
-    end else if (refresh_load) begin
-      repair_q[repair_bank] <= 1'b0;
+    end else begin
+      repair_q <= repair_next;
     end
   end
 
@@ -241,10 +251,8 @@ module sol_scrub
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fix_timer_q <= '0;
-    end else if (fix_raise) begin
-      fix_timer_q <= FIX_TIMER_W'(SCRUB_FIX_INTERVAL - 1);
-    end else if (fix_timer_q != '0) begin
-      fix_timer_q <= fix_timer_q - 1'b1;
+    end else if (fix_raise || fix_timer_q != '0) begin
+      fix_timer_q <= fix_raise ? FIX_TIMER_W'(SCRUB_FIX_INTERVAL - 1) : fix_timer_q - 1'b1;
     end
   end
 
@@ -255,10 +263,11 @@ module sol_scrub
       scrub_csr_shadow_pass <= 1'b0;
     end else begin
       scrub_csr_shadow_pass <= fix_accept && quad_q == LAST_QUAD;
-      if (fix_raise) begin
-        scrub_writer_fix_valid <= 1'b1;
-      end else if (fix_accept) begin
-        scrub_writer_fix_valid <= 1'b0;
+      // A raise needs the request down and an accept needs it up.
+      if (fix_raise || fix_accept) begin
+        scrub_writer_fix_valid <= fix_raise;
+      end
+      if (fix_accept) begin
         quad_q <= (quad_q == LAST_QUAD) ? '0 : quad_q + 1'b1;
       end
     end
