@@ -320,6 +320,20 @@ fv_writer_MOD = test_harness
 fv_writer_PYDIR = dv/formal
 fv_writer_DEFS = +define+SOL_CFG_PROOF
 
+TESTS += fv_route
+fv_route_TOP = sol_fv_route
+fv_route_F = dv/formal/sim.f
+fv_route_MOD = test_harness
+fv_route_PYDIR = dv/formal
+fv_route_DEFS = +define+SOL_CFG_PROOF
+
+TESTS += fv_route_fail
+fv_route_fail_TOP = sol_fv_route
+fv_route_fail_F = dv/formal/sim.f
+fv_route_fail_MOD = test_harness
+fv_route_fail_PYDIR = dv/formal
+fv_route_fail_DEFS = +define+SOL_CFG_PROOF +define+SOL_FV_ROUTE_CHECK_FAIL
+
 # ROUTE ENGINE AT THE TOP
 TESTS += top_route
 top_route_TOP = sol_tcam_top

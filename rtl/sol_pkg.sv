@@ -8,6 +8,10 @@ package sol_pkg;
   localparam int NUM_BANKS = 1;
   localparam int BANK_ROWS = 8;
   localparam int ROW_W = 4;
+  // Route trie key of one VRF bit and four address bits, both families
+  localparam int VRF_W = 1;
+  localparam int V4_ADDR_W = 4;
+  localparam int V6_ADDR_W = 4;
 `elsif SOL_CFG_LAYOUT
   localparam int NUM_BANKS = 2;
   localparam int BANK_ROWS = 64;
@@ -41,9 +45,11 @@ package sol_pkg;
   localparam int ACL_KEY_W = 4 * ROW_W;
   localparam int ROUTE_KEY_BYTES = 20;
   localparam int ACL_KEY_BYTES = 40;
+`ifndef SOL_CFG_PROOF
   localparam int VRF_W = 12;
   localparam int V4_ADDR_W = 32;
   localparam int V6_ADDR_W = 128;
+`endif
   localparam int L4_PORT_W = 16;
   localparam int NUM_RANGES = 16;  // comparators on each L4 port field
   localparam int BYTE_SEL_W = 6;

@@ -1,4 +1,12 @@
 [tasks]
+route_order route_fast check
+route_keep route_fast check
+route_commit route_fast check
+route_move_cap route_fast check
+route_done route_fast check
+route_idle route_fast check
+route_fail route_failing check
+route_cover route_fast
 writer_progress writer_zero check
 writer_order writer_zero check
 writer_bank writer_keys check
@@ -38,6 +46,22 @@ shadow_cover: mode cover
 shadow_cover: depth 10
 writer_cover: mode cover
 writer_cover: depth 20
+route_order: mode bmc
+route_order: depth 30
+route_keep: mode bmc
+route_keep: depth 24
+route_commit: mode bmc
+route_commit: depth 30
+route_move_cap: mode bmc
+route_move_cap: depth 28
+route_done: mode bmc
+route_done: depth 28
+route_idle: mode bmc
+route_idle: depth 26
+route_fail: mode bmc
+route_fail: depth 22
+route_cover: mode cover
+route_cover: depth 20
 
 [engines]
 bank_prio: abc pdr
@@ -53,6 +77,14 @@ result_cover: smtbmc yices
 lookup_cover: smtbmc yices
 shadow_cover: smtbmc yices
 writer_cover: smtbmc yices
+route_order: abc bmc3
+route_keep: abc bmc3
+route_commit: abc bmc3
+route_move_cap: abc bmc3
+route_done: abc bmc3
+route_idle: abc bmc3
+route_fail: abc bmc3
+route_cover: smtbmc yices
 
 [script]
 # The row storage sits behind clock gates, which the proof turns into enables.
@@ -70,6 +102,13 @@ writer_zero: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL sol_pk
 writer_keys: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_KEYS sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
 writer_ad_data: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_AD sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
 writer_full: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_KEYS -D SOL_FV_DATA_AD sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
+# The route engine's files come from the source list, so that a split of
+# its modules needs no change here. The fast writer takes every operation at
+# once and answers it in the next cycle, which reaches further into the
+# second command within the depth. route_fail keeps the writer's free pace
+# and lets any CHECK fail.
+route_fast: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_FAST_WRITER -F rtl/sol_tcam_src.f sol_fv_route.sv --top sol_fv_route
+route_failing: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_CHECK_FAIL -F rtl/sol_tcam_src.f sol_fv_route.sv --top sol_fv_route
 prep -flatten
 bank_prio: formalff -declockgate
 bank_prio_cover: formalff -declockgate
@@ -80,6 +119,13 @@ writer_progress: chformal -assert -remove c:writer_bank_write_of_op c:writer_mov
 writer_order: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_ad_write_delay c:writer_init_clears c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet
 writer_bank: chformal -assert -remove c:writer_bank_equals_model c:writer_ad_write_delay c:writer_hit_op_delay c:writer_response_order c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet
 writer_ad: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_hit_op_delay c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_clears c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet c:u_writer.u_shadow.shadow_access_ok
+route_order: chformal -assert -remove c:route_no_loss c:route_no_ghost c:route_one_copy c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_done_bound c:route_pool_run c:route_distance
+route_keep: chformal -assert -remove c:route_chain_order c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_done_bound c:route_pool_run c:route_distance
+route_commit: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_move_cap c:route_done_bound c:route_pool_run c:route_distance
+route_move_cap: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_op_form c:route_commit_once c:route_status c:route_move_count c:route_done_bound c:route_pool_run c:route_distance
+route_done: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_pool_run c:route_distance
+route_idle: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_done_bound
+route_fail: chformal -assert -remove c:route_done_bound c:route_distance
 check: chformal -cover -remove
 
 [files]
@@ -103,3 +149,6 @@ sol_fv_lookup.sv
 sol_fv_shadow_model.sv
 sol_fv_shadow.sv
 sol_fv_writer.sv
+sol_fv_route.sv
+route_fast: ../../rtl
+route_failing: ../../rtl

@@ -18,9 +18,23 @@
 ../../rtl/sol_shadow.sv
 ../../rtl/sol_slot_writer.sv
 ../../rtl/sol_slot_writer_chk.sv
+../../rtl/sol_trie_pkg.sv
+../../rtl/sol_trie_walk.sv
+../../rtl/sol_trie.sv
+../../rtl/sol_trie_chk.sv
+../../rtl/sol_cao_pkg.sv
+../../rtl/sol_cao_pool.sv
+../../rtl/sol_cao_seq.sv
+../../rtl/sol_cao_ctrl.sv
+../../rtl/sol_cao_list.sv
+../../rtl/sol_cao_restore.sv
+../../rtl/sol_cao_ops.sv
+../../rtl/sol_cao.sv
+../../rtl/sol_cao_chk.sv
 sol_fv_bank_prio.sv
 sol_fv_result.sv
 sol_fv_lookup.sv
 sol_fv_shadow_model.sv
 sol_fv_shadow.sv
 sol_fv_writer.sv
+sol_fv_route.sv

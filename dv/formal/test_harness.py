@@ -341,6 +341,63 @@ class WriterRepairStream(Writer):
         dut.hit_bit.value = 0
 
 
+# ROUTE ENGINE
+class Route(Harness):
+    """Route commands on R4 over a small key space, mostly VRF 0 and short
+    prefixes, so that chains form and the table fills and drains."""
+
+    KINDS = (0, 1, 2)
+    KIND_WEIGHTS = (4, 3, 1)
+
+    def after_reset(self):
+        # Half of the runs keep to the routes under 00/2, so that chains of
+        # four and five form in the eight slots.
+        self.narrow = self.rng.random() < 0.5
+
+    def idle(self):
+        dut = self.dut
+        for name in ("cmd_valid", "cmd_kind", "cmd_vrf", "cmd_len", "cmd_addr", "cmd_hit_clear",
+                     "op_ready", "answer", "check_fail", "query_hit"):
+            getattr(dut, name).value = 0
+
+    def drive(self):
+        dut = self.dut
+        rng = self.rng
+        kind = rng.choices(self.KINDS, weights=self.KIND_WEIGHTS)[0]
+        dut.cmd_valid.value = int(rng.random() < 0.5)
+        dut.cmd_kind.value = kind
+        dut.cmd_vrf.value = int(rng.random() < 0.2)
+        dut.cmd_len.value = rng.choices(range(8), weights=(2, 3, 4, 4, 3, 1, 1, 1))[0]
+        dut.cmd_addr.value = rng.getrandbits(len(dut.cmd_addr))
+        if self.narrow:
+            dut.cmd_vrf.value = 0
+            dut.cmd_addr.value = rng.getrandbits(2)
+        if kind != 0 and rng.random() < 0.7:
+            self.live_route()
+        dut.cmd_hit_clear.value = rng.getrandbits(1)
+        dut.op_ready.value = int(rng.random() < 0.7)
+        dut.answer.value = int(rng.random() < 0.6)
+        dut.check_fail.value = int(rng.random() < 0.02)
+        dut.query_hit.value = rng.getrandbits(1)
+
+    def live_route(self):
+        """Names a route of the harness record, so that deletes and queries
+        mostly find their key."""
+        dut = self.dut
+        addr_bits = len(dut.cmd_addr)
+        tree = (2 << addr_bits) - 1
+        record = int(dut.record_q.value)
+        live = [index for index in range(len(dut.record_q)) if record >> index & 1]
+        if not live:
+            return
+        vrf, index = divmod(self.rng.choice(live), tree)
+        length = (index + 1).bit_length() - 1
+        top = index + 1 - (1 << length)
+        dut.cmd_vrf.value = vrf
+        dut.cmd_len.value = length
+        dut.cmd_addr.value = top << (addr_bits - length)
+
+
 # TESTS
 # One test module serves every harness, so only the matching tests are declared.
 HARNESSES = {
@@ -349,7 +406,9 @@ HARNESSES = {
     "sol_fv_lookup": (Lookup, 400),
     "sol_fv_shadow": (Shadow, None),
     "sol_fv_writer": (Writer, 500),
+    "sol_fv_route": (Route, 5000),
 }
+ROUTE_CYCLES = 30000
 
 TOPLEVEL = os.environ.get("COCOTB_TOPLEVEL", "")
 
@@ -360,7 +419,8 @@ if TOPLEVEL in HARNESSES:
     async def random_stimulus(dut):
         harness = harness_class(dut)
         await harness.start()
-        await harness.run(reset_every=reset_every)
+        cycles = ROUTE_CYCLES if TOPLEVEL == "sol_fv_route" else CYCLES
+        await harness.run(cycles=cycles, reset_every=reset_every)
 
 if TOPLEVEL == "sol_fv_writer":
 
