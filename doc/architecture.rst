@@ -28,7 +28,9 @@ Block diagram
    s_axis_cmd --> sol_cmd ---+--> sol_slot_writer (shadow store) -------+
                      |   ^                 ^
    m_axis_cpl <------+   |                 | refresh and shadow-fix requests
-                      sol_plo          sol_scrub <-- bank read ports
+               sol_plo  sol_cao        sol_scrub <-- bank read ports
+                          |
+                       sol_trie (node store)
 
 Units
 -----
@@ -63,6 +65,12 @@ Units
      - bank map, BANK_MOVE at a sequence boundary, per-stage map copies
    * - ``sol_plo``
      - ACL placement over 64 priority classes, rule map
+   * - ``sol_cao``
+     - route placement by CAO_OPT for both route tables: case and side
+       choice, move list, ripple, restore hop, pool registers
+   * - ``sol_trie``
+     - the path-compressed tries of both route tables in one node store:
+       descent, path stack, bookkeeping walks, node allocation
    * - ``sol_scrub``
      - bank row parity sweep and shadow-store sweep, repair requests
    * - ``sol_csr``
@@ -77,10 +85,6 @@ a FIFO. Each RAM wrapper has a behavioral model for simulation and maps to
 the PDK's macros for synthesis under ``SOL_MACROS``. Assertions sit in bound
 checker modules named after their unit with a ``_chk`` suffix.
 
-The route trie and the route engine are not built yet. Their place is
-fixed: like ``sol_plo``, the route engine takes checked commands from
-``sol_cmd`` and issues slot operations through it to the writer. The
-algorithm it will run is in placement.rst.
 
 Lookup pipe
 -----------
@@ -310,7 +314,110 @@ count and, for HIT_QUERY, the hit bit. While an engine works, ``sol_cmd``
 passes that engine's slot operations to the writer and the responses back,
 so the writer still sees one issuer at a time.
 
+Route engine
+------------
+
+``sol_cao`` places the routes of R4 and R6 when they are managed. It runs
+CAO_OPT as placement.rst gives it, as a sequence of slot operations through
+``sol_cmd`` to the writer, with the same engine interface as ``sol_plo``. Like
+the ACL engine it works in entry positions of its table and turns a position
+into a slot through the committed bank map when it issues an operation. Each
+route table keeps ``pool_first`` and ``pool_end`` in registers, reset to the
+whole table whenever the map of the table changes.
+
+The trie. ``sol_trie`` holds one path-compressed binary trie per route table
+in one node store, a one-port RAM of ``2 * NUM_ROWS`` nodes (8,192 at the
+release size, 256 in the layout build) behind ``sol_ram_1p``. The trie key of
+a route is its VRF followed by its address, left aligned in 140 bits, with a
+length of 12 plus the prefix length. A node record holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - field
+     - content
+   * - ``key``, ``len``
+     - the node's key bits (zero past ``len``) and length
+   * - ``is_prefix``, ``pos``
+     - a stored route and its table position
+   * - ``child[0]``, ``child[1]``
+     - per child a summary: the child node, its ``wt``, ``wt_ptr``,
+       ``hcld_ptr`` and ``hcld_pos``, as the child exports them
+       (placement.rst, Route trie)
+
+A node's own ``wt``, ``wt_ptr``, ``hcld_ptr`` and ``hcld_pos`` are computed
+from its record when it is read, so a change below a node rewrites only the
+child summary that changed. The table roots are registers. Free nodes are
+linked through their first child field, and allocation takes the head of that
+list or, while it is empty, the next never-used node, so the store needs no
+clear. A delete frees the route's node when it has no children and splices it
+out when it has one, and a branch node left with one child is spliced out
+too, so the store holds at most ``2n - 1`` nodes for ``n`` routes. The
+checker asserts that bound for each table.
+
+The trie answers three requests from the engine. A descent reads one node per
+step into a register path stack, reporting every prefix ancestor with its
+position and weight, and ends with the place of the key: a node that holds
+it, an edge above a node that the key covers, or a new leaf. A read returns
+one node's fields, which the engine uses to follow ``hcld_ptr`` and
+``wt_ptr`` chains. A walk descends to the deepest node a command touched and
+then rewrites the path upwards, one node per level, with new positions,
+prefix flags and child summaries. A descent step takes two cycles. The first
+registers the compare of the key under the node's length mask and the branch
+bit from the RAM output, and the second makes the decision and reads the
+chosen child in the same cycle.
+
+Insert. The engine descends to ``q``. A present key gets one AD_WRITE. With an
+empty pool the insert fails with TABLE_FULL. Otherwise the descent has listed
+the above-pool ancestors (Case I). Without them the engine follows
+``hcld_ptr`` from the place of ``q`` while the members lie below the pool
+(Case II), then follows ``wt_ptr`` below the place of ``q`` for the side
+choice. It CHECKs every move source, issues the moves back to back and
+writes ``q`` (the commit). The trie bookkeeping follows: one walk for ``q``
+and one for the moved chain.
+
+Delete. The engine descends to ``q``, CHECKs the owner of the pool edge on
+the hole's side, and reads the ripple chain: ``hcld_ptr`` from the edge owner
+above the pool, or a second descent to the edge owner for its ancestors below
+it. It CHECKs the ripple's sources, invalidates ``q`` (the commit), issues the
+ripple and the closing INVALIDATE of a stale copy, and walks the trie. The
+restore chain is then read and at most one restore hop is made (placement.rst,
+Restore). A delete whose route sits at the pool edge skips the edge check,
+so it never fails on its own shadow word.
+
+Commit latency, in cycles from the engine taking the command, with ``d`` the
+trie levels read, ``d_p`` the depth of the pool-edge owner, ``k`` the moves,
+``h`` and ``w`` the ``hcld_ptr`` and ``wt_ptr`` members read, and ``R`` the
+writer's answer delay (about 6):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - command
+     - latency
+   * - insert
+     - about ``2d + 5(h + w) + 2k + R + 11``
+   * - delete, hole above the pool
+     - about ``2d + 6k + 2R + 16``
+   * - delete, hole below the pool
+     - about ``2d + 2d_p + k + 2R + 22``
+
+``sol_cmd`` adds about four cycles. The generated tables are 15 to 25 levels
+deep, well inside both targets. A delete below the pool in an IPv4 trie 45
+levels deep, with the route and the pool-edge owner both 43 levels down,
+commits about 206 cycles after its last beat, inside the 256-cycle target.
+
+Bookkeeping. An insert's completion is queued when its commit is answered,
+and its trie walks follow. A delete's completion waits for its walks and its
+restore hop, because the hop is decided from the rewritten trie and its move
+is counted in the completion. Either way the engine's idle output stays low
+until the last walk has finished, and ``sol_cmd`` holds the next command's
+last beat until then.
+
 Bank moves of managed tables. A bank joins, leaves or changes rank in a
-managed table only while the table holds no entry (reason 16 otherwise).
+managed table, route or ACL, only while the table holds no entry (reason 16
+otherwise).
 The splice and slide of a bank into a table that holds entries are not built
 yet.

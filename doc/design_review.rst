@@ -9,9 +9,7 @@ written (D1 to D10). The ordering model (ordering_model.rst) found the cases
 M1 to M5. Every finding below was checked against the plan, and the plan now
 carries its fix or the reason for none.
 
-Tests are named as ``test set: test`` from ``dv/tests.mk``. "Waits for" names
-a unit that is not built yet; its test is listed in the README's known
-issues.
+Tests are named as ``test set: test`` from ``dv/tests.mk``.
 
 Architecture
 ------------
@@ -40,24 +38,25 @@ Architecture
      - An empty bank at the pool's edge leaves a managed table while the pool
        bound still names it, or joins outside the stored bounds.
      - BANK_MOVE recomputes pool and class bounds through the new map.
-     - Waits for the placement engines. Today BANK_MOVE takes only empty
-       banks and no table can be managed.
+     - ``top_acl: acl_commands`` (empty managed tables take and lose banks,
+       then fill); bank moves of managed tables that hold entries are
+       refused (reason 16), a listed known issue
    * - R3
      - serious
      - A move chain stops halfway on an uncorrectable shadow source and
        leaves an entry duplicated.
      - Every move source is checked before the first write (CHECK), and a
        corrected source is written back (M5).
-     - ``writer: injected_shadow_errors``, ``make model`` (M5); the chain
-       itself waits for the engines
+     - ``writer: injected_shadow_errors``, ``make model`` (M5),
+       ``cao: test_shadow_errors``, ``top_route: route_shadow_error``
    * - R4
      - serious
      - A reset with live ACL rules leaves the rule map valid, so a later
        insert rewrites an unowned slot.
      - The initialization clears every bank row and shadow word (1,024
        cycles at full size), and the rule map with them.
-     - ``top_reset: reset_in_traffic``, ``writer: init_sweep_and_no_early_service``;
-       the rule map waits for the ACL engine
+     - ``top_reset: reset_in_traffic``, ``writer: init_sweep_and_no_early_service``,
+       ``top_route: route_reset_mid_command``
    * - R5
      - serious
      - SLOT_WRITE into an empty bank and BANK_MOVE of that bank, both checked
@@ -71,8 +70,8 @@ Architecture
        commit target.
      - The last beat is accepted only when the previous command is done, so
        acceptance starts execution.
-     - ``cmd: test_busy_holds_last_beat``; the latency targets wait for the
-       engines
+     - ``cmd: test_busy_holds_last_beat``, ``top_route_latency: route_latency``,
+       ``top_acl: acl_fill_a4``
    * - R7
      - moderate
      - The old copy of a moved entry keeps winning, so a hit bit copied at
@@ -83,13 +82,15 @@ Architecture
    * - R8
      - serious
      - Deleting P8 then P16 leaves P28 over the distance bound.
-     - The engine restores the bound after the ripple.
-     - Waits for the route engine (see S2)
+     - The engine restores the bound after the ripple with one hop across
+       the pool (placement.rst, Restore).
+     - ``top_route: route_r8``, ``cao: test_r8_hop``
    * - R9
      - moderate
      - An update of a present route in a full table fails TABLE_FULL.
      - Presence is decided before free space.
-     - Waits for the engines
+     - ``top_route: route_full_table``, ``cao: test_full_table``,
+       ``top_acl: acl_fill_a4``
    * - R10
      - moderate
      - Sixteen profiles as a RAM would need a second read port.
@@ -126,17 +127,19 @@ Second review
      - Deleting a /8 and then a /12 above 256 separate chains leaves every
        /28 over the distance bound, so restoring it needs at least 256 moves
        against a chain-length bound of about five.
-     - None yet. The requirements ask for both bounds, and they conflict.
-     - Known issue, waits for the route engine and a decision on the
-       requirements
+     - The move cap is the chain length ``L``, and the distance invariant is
+       restored by at most one hop per delete. The invariant lapses in this
+       case, which never changes an answer, and the README lists it.
+     - ``top_route: route_s2`` (lapse reported), ``dv/placement`` expected
+       failure and hardware-mode count
    * - S3
      - moderate
      - Software cannot tell which route or rule a hit bit belongs to, and a
        scan races with moves.
      - HIT_QUERY reads and optionally clears one entry's bit in order with
        commands.
-     - ``top_errors: hit_bits`` (raw form); the key and rule-id forms wait
-       for the engines
+     - ``top_errors: hit_bits`` (raw form), ``top_acl: acl_commands``
+       (rule-id form), ``top_route: route_hit_query_after_move`` (route form)
    * - S4
      - moderate
      - An uncorrectable associated-data word is never repaired although the
@@ -358,6 +361,123 @@ route engine. Each is an expected failure in ``dv/placement``.
      - The CHECK set of a delete covers 32 sources, and the bound is stated
        per command type.
      - ``plo`` unit tests
+
+Route engine review
+-------------------
+
+The change of plan for the route engine (the move cap with the distance
+invariant kept where it can be, the shared trie node store, bank moves of
+managed tables) was reviewed by a reviewer who got the requirements, the
+plan and the placement note (T1 to T5). The engine's own rules (positions
+in the trie, the side choice over ``LC(q)``, one restore hop from the pool
+edge) were then reviewed the same way (U1 to U6).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 36 28 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - T1
+     - serious
+     - A delete frees only a branch node with no prefix and no children. A
+       flap of 10.0.0.1/32 next to 10.0.0.0/32 leaves a /31 branch with one
+       child each time, so about 410 flaps at 95% full exhaust the 8,192-node
+       store while slots are free.
+     - A delete also splices out a branch node left with one child, so the
+       store holds at most 2n - 1 nodes. The checker asserts the bound.
+     - ``cao: test_route_flap``, ``cao: test_node_store_fill``,
+       ``top_route_fill: route_flap``, node bound in ``sol_trie_chk``
+   * - T2
+     - serious
+     - 5-bit keys, 8 slots. Insert 00000/5 to 0/1, delete the /5 and then
+       the /4. A restore hop copies 000/3 into the last pool slot, and the
+       ripple of its old slot only moves the pool bound, leaving a valid
+       copy inside the pool that answers after 000/3 is deleted.
+     - A ripple whose hole still holds a copy ends with an INVALIDATE of it,
+       on both sides of the pool.
+     - ``cao: test_t2_no_stale_copy``, ``top_route: route_t2``,
+       ``dv/placement`` (hardware T2)
+   * - T3
+     - serious
+     - An insert fills the last free slot and leaves a prefix over the
+       distance bound. A restore hop into an empty pool overwrites a live
+       entry or copies an entry onto itself.
+     - No restore hop while the pool is empty, and no insert restores.
+     - ``top_route_fill: route_fill_short_prefix_last``,
+       ``cao: test_fill_orders``
+   * - T4
+     - serious
+     - Checking every move source of a delete before its commit puts the
+       descent, the ripple walk and every hop's walk ahead of the commit:
+       842 cycles against 640 for IPv6.
+     - Only the descent, the edge owner and the ripple's sources are read
+       before the commit. The restore hop follows, checked just before it
+       runs and skipped on a shadow error.
+     - ``cao: test_shadow_errors``,
+       ``top_route_repair: shadow_error_on_restore_hop``,
+       ``top_route_repair: deep_trie_delete_latency_r4``
+   * - T5
+     - serious
+     - A rank change of an empty bank in a managed table can put the free
+       bank behind the entries, outside the pool, so inserts fail with 256
+       rows free.
+     - In a managed table a rank change is a leave followed by a splice at
+       the pool. Until the splice is built, reason 16 refuses every bank move
+       of a managed table that holds entries.
+     - ``top_tables``, reason 16 cases; the splice waits for the bank
+       reassignment work (README known issues)
+   * - U1
+     - serious
+     - In a path-compressed trie no node may stand at ``q``. Insert 01/2
+       (slot 0), 0/1 (slot 3), then /0 into 4 slots. Read literally, Case II
+       finds no node, writes /0 into slot 1, and keys 000 and 001 answer /0.
+     - When ``q`` lies on the edge above node ``n``, Case II and the side
+       choice start from ``n`` (``n`` itself when it is a prefix). The result
+       is MOVE(3, 2), then WRITE(3, /0).
+     - ``cao: test_insert_cases`` (Case II over 0/1)
+   * - U2
+     - moderate
+     - A delete whose hole is below the pool descends to ``q`` and then to
+       the edge owner ``p`` before its commit. Both 45 levels deep at 3
+       cycles a level give 288 cycles against 256.
+     - None in this release. The generated tables stay far below that depth,
+       and the tests report the trie depth with the latency.
+     - ``top_route_repair: deep_trie_delete_latency_r4``
+   * - U3
+     - moderate
+     - Counting ``LC(q)`` misses ``x`` in Case II. A six-slot sequence ends
+       with /0 over the distance bound where counting ``LC(x)`` keeps it.
+     - None. ``LC(x)`` with ``q`` added needs a walk of a trie that does not
+       exist yet. The lapse never changes an answer, and the tests count it.
+     - ``dv/placement`` hardware-mode lapse counts
+   * - U4
+     - moderate
+     - With the shadow word of the pool-edge route uncorrectable, every
+       delete above the pool fails its edge check, including the delete of
+       that route itself.
+     - When the deleted route is the edge, the engine skips the edge check,
+       and a delete never fails on its own entry's word.
+     - ``cao: test_shadow_errors`` (own word at the pool edge)
+   * - U5
+     - moderate
+     - A managed route table that holds one route cannot give away a bank
+       that lies wholly in its pool (reason 16), and a full table can never
+       gain a bank.
+     - None in this release. Bank moves of managed tables that hold entries
+       are a listed known issue.
+     - README known issues
+   * - U6
+     - minor
+     - After a delete ripples 01/2 into the slot of 00/2, HIT_QUERY of 01/2
+       could return the deleted route's bit.
+     - Not a fault of the design. The writer clears the destination's bit at
+       every WRITE, first MOVE and INVALIDATE, and ORs in a retired source's
+       bit.
+     - ``top_route: route_hit_query_after_move``
 
 Proofs
 ------

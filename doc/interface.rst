@@ -472,8 +472,8 @@ earlier command left. A command that fails a check changes nothing.
      - ACL insert to a live rule id with another class
      - ACL_INSERT (state)
    * - 15
-     - managed mode is not available for route tables in this release
-     - TABLE_MODE with managed set
+     - not used (reserved)
+     - none
    * - 16
      - the bank would join, leave or change rank in a managed table that
        holds entries
@@ -506,9 +506,9 @@ bank is empty, no lookup answer changes.
 TABLE_MODE
 ~~~~~~~~~~
 
-Sets a table that owns no banks to raw or managed. Managed mode of the two
-route tables (the route engine) is not available in this release and is
-refused with reason 15. The ACL tables can be managed.
+Sets a table that owns no banks to raw or managed. Every table can be
+managed: the route tables by the route engine and the ACL tables by the ACL
+engine.
 
 HIT_QUERY
 ~~~~~~~~~
@@ -516,7 +516,9 @@ HIT_QUERY
 Returns the hit bit of one entry in the completion and, when ``clear`` is
 set, clears it. A query of an invalid raw entry is OK and returns its bit.
 In a managed ACL table the entry is named by its rule id, and a dead id or
-an id of the other table fails with KEY_MISSING. The bit reports whether any lookup with a sequence number
+an id of the other table fails with KEY_MISSING. In a managed route table it
+is named by prefix length, VRF and address (beat 1), and an absent route
+fails with KEY_MISSING. The bit reports whether any lookup with a sequence number
 below ``commit_seq`` won this entry since the bit was last cleared. A lookup
 at ``commit_seq`` or later sets it again after the clear.
 
@@ -552,11 +554,58 @@ acceptance of its last beat.
 ROUTE_INSERT, ROUTE_DELETE
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These need a managed route table and so complete MALFORMED (reason 10) in
-this release. Their formats and checks are fixed above. In managed mode an
-insert of a key that is present only rewrites its associated data, presence
-being decided before free space, and an insert of a new key into a full
-table fails with TABLE_FULL and no moves.
+These need a managed route table (reason 10 otherwise). A route is named by
+its VRF, prefix length and address, and the table keeps the routes of every
+VRF. A lookup's route result is the longest matching prefix of the lookup's
+VRF in the route table, because the engine keeps every route ahead of the
+routes that cover it in table order (chain-ancestor order).
+
+- ROUTE_INSERT of a key that is present rewrites its next hop at one commit
+  with no moves, even in a full table. The hit bit is kept.
+- ROUTE_INSERT of a new key into a table with a free entry adds the route
+  and completes OK with the number of moves it made.
+- ROUTE_INSERT of a new key into a table with no free entry or no bank fails
+  with TABLE_FULL and no moves. A table accepts routes until every entry of
+  its banks holds one.
+- ROUTE_DELETE of a present key removes the route. Its commit is the
+  invalidation of the route's entry, and the moves that return the freed
+  entry to the pool follow it, so they are counted in the completion but
+  never change an answer. An absent key fails with KEY_MISSING.
+- A move source in the shadow store that is uncorrectable fails an insert,
+  or a delete before its commit, with SHADOW_ERROR before any write, with
+  the first failing slot in the detail. A delete never fails on the shadow
+  word of the route it removes, and a delete that has committed always
+  completes OK. When the source of its restore hop (below) is uncorrectable,
+  the hop is skipped, the slot is reported in the detail, and the
+  shadow-error counter and interrupt cause 2 record it as for any failed
+  check.
+
+Moves. Let ``L`` be the number of routes on the longest chain of the
+table before or after the command, where a chain is a sequence of routes of
+one VRF each covering the next. A route command makes at most ``L`` moves.
+When the distance bound below held before the command, an insert or a
+delete's ripple needs at most ``floor(L/2) + 1``. A delete can add one
+restore hop of one move when the bound allows it.
+
+Distance bound. The placement follows CAO_OPT (Shah and Gupta, Fast
+incremental updates on Ternary-CAMs for routing lookups and packet
+classification, section III-B). Its invariant says that every prefix ``p``
+is stored with at most ``D/2`` prefixes between ``p`` and a free entry, where
+``D`` is the length of ``LC(p)``, the longest chain through ``p``. The engine
+keeps this for the chains an insert shifts and restores it by one hop after
+a delete when the hop is next to the pool. It lapses in three known cases,
+which never affect an answer: a delete of an ancestor shared by several
+chains (each chain needs its own hop), an insert of a new short prefix above
+several chains, and a violator whose hop source is not next to the pool.
+The README's known issues give the sequences and the tests count the lapses.
+
+Latency targets: an IPv4 route insert or delete commits within 256 cycles of
+the acceptance of its last beat and an IPv6 one within 640. The commit of
+a delete waits for the trie descent, the read of the route next to the
+pool, the ripple chain and the checks of its sources, so its latency grows
+with the depth of the trie (about 2 to 3 cycles per level). The trie
+bookkeeping of a command runs after its completion is queued, and the next
+command's last beat waits for it (``s_axis_cmd_tready`` stays low).
 
 Hit bits
 --------

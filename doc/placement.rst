@@ -116,7 +116,10 @@ The descent to ``q`` comes first. If ``q`` is a prefix node, the engine issues
 ``AD_WRITE(slot, data)`` and stops, even in a full table. Otherwise, if the
 pool is empty, the insert fails with TABLE_FULL and no operation.
 
-The case is then fixed by the descent:
+In the path-compressed trie of the engine no node may stand at ``q``. When
+``q`` lies on the edge above a node ``n``, the node at ``q`` below means
+``n``, taken as its own highest and heaviest prefix-child when it is a
+prefix node. The case is then fixed by the descent:
 
 - Case I, forced above. Some prefix ancestor of ``q`` lies above the pool.
   ``q`` must go above its nearest ancestor.
@@ -153,11 +156,21 @@ in Case I and the below-pool ``HCN(q)`` members in Case II.
 
 Side choice. The first moved node (``r`` or ``ck``), or ``q`` itself when no
 move is needed, is the node ``x`` that can cross the pool. The engine counts
-the members of ``LC(x)``, with ``q`` already added, that lie above and below
-the pool, leaving out ``x`` (``q`` counts on the side its case puts it).
-``x`` goes to the side with fewer members: ``m1`` (and ``pool_first`` is
-incremented) for above, ``m2`` (and ``pool_end`` is decremented) for below. On
-a tie ``x`` stays on its own side, and an unforced ``q`` goes to ``m1``.
+the members of ``LC(q)`` as it will be after the insert, leaving out ``x``:
+the prefix ancestors of ``q`` from the descent path, ``q`` itself on the side
+its case puts it (above in Case I, below in Case II), and the ``wt_ptr``
+chain below the place of ``q`` in the trie before the insert (below the
+branch node that becomes ``q``, or below the node that ``q`` is inserted
+above, and nothing for a new leaf). ``x`` goes to the side with fewer
+members: ``m1`` (and ``pool_first`` is incremented) for above, ``m2`` (and
+``pool_end`` is decremented) for below. On a tie ``x`` stays on its own side,
+and an unforced ``q`` goes to ``m1``.
+
+We count ``LC(q)`` rather than ``LC(x)`` because every member of it is on the
+descent path or on one ``wt_ptr`` walk of the trie as it stands before the
+insert. ``LC(x)`` with ``q`` added would need the walk of a trie that does
+not exist yet. The placement model keeps the ``LC(x)`` rule as its default
+and runs the engine's rule as its hardware mode.
 
 Trie updates follow the operations. ``q`` is marked a prefix at its final slot,
 and each moved node gets its new slot. Every such change walks its path as
@@ -204,24 +217,39 @@ for entries that did not move. In the R8 case, ``P28``, ``P24`` and ``P20``
 end above the pool with nothing of their chain below it, and ``P28`` has two
 chain members between it and the pool on a chain of three.
 
-After the ripple the engine restores the invariant by hops across the pool:
+The engine makes at most one restore hop per delete, after the ripple and
+the trie bookkeeping, so it decides from fresh trie fields. It looks at one
+chain ``C``: the prefix ancestors of the deleted route's place, root first,
+followed by the node that now stands there when it is a prefix (the child
+that took the deleted route's place when its node was spliced out) and the
+``wt_ptr`` chain below that node (below the deleted route's branch node when
+it was kept, nothing when it was freed). Member ``p`` at index
+``i`` of ``C`` has ``D(p) = i + wt(p)``. Above the pool ``B(p)`` is the number
+of members before ``p`` in ``C`` that lie above the pool, and below the pool
+it is the number of members after ``p`` that lie below it. The first member
+with ``2 * B(p) > D(p)`` is the violator.
 
-- A violator above the pool. Its root-most above-pool prefix ancestor ``r``
-  (the violator itself when it has none) is copied with ``MOVE(slot(r), m2)``
-  and ``pool_end`` is decremented. ``r`` now precedes all of its ancestors
-  and follows all of its descendants. Its old slot holds a stale copy and is
-  returned to the pool by the above-pool ripple, which ends in
-  ``INVALIDATE`` when the slot is next to the pool.
-- A violator below the pool. Its deepest below-pool descendant ``d`` (it has
-  no prefix-child below the pool) is copied with ``MOVE(slot(d), m1)`` and
-  ``pool_first`` is incremented. Its old slot is returned by the below-pool
-  ripple.
+- A violator above the pool. The mover ``r`` is the first above-pool member
+  of ``C``. When ``r`` is in ``pool_first - 1``, the pool is not empty and the
+  command stays within the move cap, the engine checks ``r``'s shadow word,
+  issues ``MOVE(slot(r), m2)`` and decrements ``pool_end``, then
+  ``INVALIDATE(pool_first - 1)`` and decrements ``pool_first``.
+- A violator below the pool. The mover ``d`` is the last below-pool member of
+  ``C``. When ``d`` is in ``pool_end``, the pool is not empty and the command
+  stays within the cap, it issues ``MOVE(slot(d), m1)``, increments
+  ``pool_first``, then ``INVALIDATE(pool_end)`` and increments ``pool_end``.
+- Otherwise there is no hop, and the invariant lapses until a later command
+  repairs it.
 
-The engine repeats until no prefix violates. A hop costs one move plus the
-ripple of its old slot. The model checks every stored prefix for a violator
-after each hop. We have not found a bounded set of prefixes that the engine
-could check instead, and the S2 case below shows that no bounded number of
-hops is enough.
+The hop keeps chain-ancestor order. Above the pool every descendant of ``r``
+lies in a lower slot, and every ancestor of ``r`` lies below the pool because
+``r`` is the first above-pool member of its own root path. So ``r`` in
+``m2`` still follows its descendants and precedes its ancestors. The case
+below the pool is the mirror image. A hop whose shadow check fails is
+skipped, because the delete has already committed.
+
+The placement model's default restore repeats hops until no prefix in the
+table violates the invariant, and its hardware mode runs the rule above.
 
 Invariants and bounds
 ---------------------
@@ -250,9 +278,10 @@ After every command the model also checks:
   largest number of below-pool descendants of ``p`` that lie on one chain.
   The invariant is ``2 * B(p) <= D(p)``. Because every chain through ``p`` is
   counted, this implies the reading with the members of ``LC(p)`` alone.
-- The move bound. A command issues at most ``floor(L / 2) + 1`` ``MOVE``
-  operations, where ``L`` is the longest chain of the trie before or after
-  the command.
+- The move cap. A command issues at most ``L`` ``MOVE`` operations, where
+  ``L`` is the longest chain of the trie before or after the command. When
+  the distance invariant held before it, an insert or a ripple issues at most
+  ``floor(L / 2) + 1``.
 
 The document says that an update takes fewer than ``D/2`` movements. That
 cannot hold for ``D = 2``, because a prefix with one ancestor above the pool
@@ -337,6 +366,30 @@ ACL, random, 32 slots, 8 classes, 3,000 commands,      pass, at most 4 moves
 seeds 0 to 2
 =====================================================  ============================
 
+The hardware mode (``RouteTable(..., side_rule="new_key", restore="one_hop")``,
+``HARDWARE`` in ``dv/placement/cao.py``) runs the engine's side choice and
+restore hop. It raises an error on any command over the move cap ``L``, and
+counts, without failing, the commands that end with a prefix over the
+distance bound anywhere in the table, the violators that got no hop, and the
+commands over ``floor(L / 2) + 1`` moves.
+
+=====================================  ========  ==================================
+hardware-mode run                      commands  lapses counted
+=====================================  ========  ==================================
+sample set to depth 6, 4-bit keys      39,669    none
+all 3-bit prefixes to depth 3          3,247     none
+random, seed 0                         1,000     distance 14
+random, seed 1                         1,000     distance 34, no hop 1, over
+                                                 ``floor(L / 2) + 1`` moves 1
+random, seed 2                         1,000     distance 18, no hop 2
+random, seed 3                         1,000     distance 19, no hop 2
+=====================================  ========  ==================================
+
+A command that leaves a violation counts again on every later command while
+the violation stays, so the distance counts are counts of commands, not of
+prefixes. The move cap held in every run, with at most 3 moves. Every missed
+hop was a hop source that was not next to the pool.
+
 The R8 sequence in a 5-bit space (insert 0/1, 00/2, 000/3, 0000/4, 00000/5,
 then delete 0/1 and 00/2) ends with one restore hop and one move, within the
 bound. The exhaustive route runs are too small to reach the conflicts below.
@@ -344,9 +397,11 @@ bound. The exhaustive route runs are too small to reach the conflicts below.
 Known conflicts
 ---------------
 
-These cases break the distance invariant or the move bound. Each one is a
-strict expected failure in the tests, so the suite reports it until the plan
-changes.
+These cases break the distance invariant, or the tighter move bound of
+``floor(L / 2) + 1``, in the model's default mode. Each one is a strict
+expected failure of that mode in the tests. The engine keeps the move cap of
+``L`` instead and leaves the invariant to lapse in these cases, which never
+changes an answer. The hardware-mode runs count the lapses and report them.
 
 Restore across several chains (S2). In a 5-bit space with 16 slots, insert
 /0, 0/1, 000/3, 001/3, 010/3, 011/3, 0000/4, 0010/4, 0100/4, 0110/4, 00000/5,

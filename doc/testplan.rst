@@ -260,7 +260,7 @@ Tests
    * - ``acl_commands``
      - ``test_top_acl``
      - TABLE_MODE on all four tables, bank moves of empty managed tables,
-       TABLE_FULL with no bank, reasons 6, 7, 10, 12, 13, 14, 15 and 16,
+       TABLE_FULL with no bank, reasons 6, 7, 10, 12, 13, 14 and 16,
        KEY_MISSING for dead ids and ids of the other table, HIT_QUERY by rule
        id with and without clear, replace clearing the hit bit, tables
        emptied and their banks given back, under a lookup every cycle
@@ -278,6 +278,61 @@ Tests
      - ``test_top_acl_layout``
      - the fill test on the 2 x 64 build, A4 over both banks
 
+   * - ``route_full_table``, ``route_corner_lengths``
+     - ``test_top_route``
+     - a table filled to its last entry, an insert that finds it full with
+       no moves, a rewrite in the full table; /0, /32, /128 and a /0 per
+       VRF as the default route
+   * - ``route_delete_next_to_pool``, ``route_r8``, ``route_s2``, ``route_t2``
+     - ``test_top_route``
+     - the delete of the prefix next to the pool on the longest chain, the
+       R8 sequence with its restore hop, the S2 sequence with its distance
+       lapse reported, and the T2 sequence with no stale copy answering
+   * - ``route_same_key_back_to_back``, ``route_hit_query_after_move``
+     - ``test_top_route``
+     - insert and delete of one key in consecutive commands, HIT_QUERY of a
+       route that moved between its hits
+   * - ``route_shadow_error``, ``route_reset_mid_command``
+     - ``test_top_route``
+     - SHADOW_ERROR on a move source with nothing changed, a reset while a
+       route command runs and an access on every port in the first cycle
+       after it
+   * - ``route_random_trace``
+     - ``test_top_route``
+     - a generated BGP-like trace on IPv4 and IPv6 tables of several VRFs
+   * - ``route_fill_orders``, ``route_fill_short_prefix_last``, ``route_flap``
+     - ``test_top_route_fill``
+     - R4 and R6 filled to every entry shortest first, longest first and at
+       random, a last insert of a short prefix over several chains, and
+       insert and delete of sibling /32s 2,000 times at 95% full
+   * - ``route_latency``
+     - ``test_top_route_latency``
+     - generated tables 95% full with chains up to six, IPv4 and IPv6, ACL
+       updates interleaved, completions held back, a lookup every cycle;
+       commit latency against 256 and 640 cycles, moves and distance lapses
+       reported
+   * - ``scrub_repair_of_moving_route``, ``refresh_of_rippling_route``
+     - ``test_top_route_repair``
+     - a parity repair of a route that an insert is moving, an
+       associated-data refresh of a route that a delete's ripple moves
+   * - ``shadow_error_on_restore_hop``
+     - ``test_top_route_repair``
+     - an uncorrectable shadow word on the restore hop's source: the delete
+       completes OK, the hop is skipped and the error reported
+   * - ``deep_trie_delete_latency_r4``, ``deep_trie_delete_latency_r6``
+     - ``test_top_route_repair``
+     - deletes in tries 45 and 52 levels deep, with the depth and latency
+       reported against the targets
+
+Every route test turns on the bank-write monitor. After every bank write
+it checks chain-ancestor order in each managed route table and that no
+route is lost or valid twice except the one being copied, and after every
+route command it counts the prefixes over the distance bound.
+
+The route engine has a unit testbench of its own (``dv/cao``), which drives
+``sol_cao`` with a model of the slot writer and compares every operation
+with the placement model's hardware mode (``dv/placement``).
+
 The model and generator have their own unit tests (``dv/model/test_*.py``
 and ``dv/gen/test_gen.py``), run with pytest.
 
@@ -294,7 +349,19 @@ Cover points
      - every opcode and unknown opcodes against OK, MALFORMED, TABLE_FULL and
        KEY_MISSING, where the opcode can reach the status
    * - ``top.cmd.reason``
-     - reasons 1 to 16
+     - reasons 1 to 14 and 16
+   * - ``top.route.opcode_x_status``
+     - ROUTE_INSERT, ROUTE_DELETE and HIT_QUERY on a managed route table
+       against every status they can reach
+   * - ``top.route.case``
+     - a present-key rewrite, Case I, Case II and an unforced insert, and
+       deletes with the hole above and below the pool
+   * - ``top.route.insert_moves``, ``top.route.delete_moves``
+     - successful updates with no move, one, and two or more
+   * - ``top.route.hit_query``
+     - a route HIT_QUERY returning 0 and 1
+   * - ``top.route.winner``
+     - a route winner in R4 and in R6
    * - ``top.acl.opcode_x_status``
      - ACL_INSERT, ACL_DELETE and HIT_QUERY on a managed table against every
        status they can reach
@@ -323,11 +390,14 @@ Cover points
 Not covered yet
 ---------------
 
-- SHADOW_ERROR from an uncorrectable move source of a managed table, because
-  the model does not know which slots a move reads.
-- An uncorrectable shadow word met by an associated-data refresh, and
-  ``REFRESH_DROP_CNT`` beyond its reset value.
-- A scrub repair of an entry that a managed table is moving.
+- SHADOW_ERROR from an uncorrectable move source of a managed ACL table,
+  because the model does not know which slots a move reads. For routes the
+  tests predict the moved slots with the placement model and cover it.
+- An uncorrectable shadow word met by an associated-data refresh.
+- A scrub repair of an ACL rule that the ACL engine is moving (the route
+  case is covered).
+- A restore hop refused by the move cap, which no generated or random
+  stream reached.
 - Sequence numbers past 2\ :sup:`32`.
 - Reads of ``BANK_MAP``, ``VALID_COUNT`` and ``TABLE_MODES`` while commands
   run.
