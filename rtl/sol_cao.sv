@@ -266,72 +266,100 @@ module sol_cao
   assign side_below_count = (CHAIN_W + 1)'(ancestors_below_q) + (CHAIN_W + 1)'(chain_below_q)
       + (CHAIN_W + 1)'(forced_below_q && !forced_above_q);
 
+  logic  start;
+  logic  descent_answer;
+  logic  side_above_next;
+  kind_e kind_next;
+
+  assign start = state_q == C_START;
+  assign descent_answer = state_q == C_DESCEND_WAIT && read_answer;
+  assign side_above_next = side_above_count < side_below_count
+      || (side_above_count == side_below_count && !(forced_below_q && !forced_above_q));
+
+  always_comb begin
+    case (request_q.opcode)
+      OP_ROUTE_INSERT: kind_next = KIND_INSERT;
+      OP_ROUTE_DELETE: kind_next = KIND_DELETE;
+      default: kind_next = KIND_QUERY;
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kind_q <= KIND_QUERY;
+    end else if (start) begin
+      kind_q <= kind_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       single_q <= 1'b0;
+    end else if (start || state_q == C_DECIDE) begin
+      single_q <= !start && decide_single;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       forced_above_q <= 1'b0;
       forced_below_q <= 1'b0;
+    end else if (start || descent_answer) begin
+      forced_above_q <= descent_answer && (list_count != '0 || (list_append && visit_valid));
+      forced_below_q <= descent_answer && trie_resp.below.valid
+          && trie_resp.below.hcld_pos >= pool_end;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       hole_above_q <= 1'b0;
+    end else if (descent_answer || state_q == C_HOP) begin
+      hole_above_q <= descent_answer ? trie_resp.pos < pool_first : hop_above;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       side_above_q <= 1'b1;
+    end else if (state_q == C_SIDE) begin
+      side_above_q <= side_above_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       list_forward_q <= 1'b1;
-    end else begin
-      case (state_q)
-        C_START: begin
-          case (request_q.opcode)
-            OP_ROUTE_INSERT: kind_q <= KIND_INSERT;
-            OP_ROUTE_DELETE: kind_q <= KIND_DELETE;
-            default: kind_q <= KIND_QUERY;
-          endcase
-          single_q <= 1'b0;
-          forced_above_q <= 1'b0;
-          forced_below_q <= 1'b0;
-          list_forward_q <= 1'b1;
-        end
-        C_DESCEND_WAIT: begin
-          if (read_answer) begin
-            forced_above_q <= list_count != '0 || (list_append && visit_valid);
-            forced_below_q <= trie_resp.below.valid && trie_resp.below.hcld_pos >= pool_end;
-            hole_above_q   <= trie_resp.pos < pool_first;
-          end
-        end
-        C_DECIDE: begin
-          single_q <= decide_single;
-          list_forward_q <= kind_q != KIND_INSERT || forced_above_q;
-        end
-        C_SIDE: begin
-          side_above_q <= side_above_count < side_below_count
-              || (side_above_count == side_below_count && !(forced_below_q && !forced_above_q));
-        end
-        C_RIPPLE: list_forward_q <= !hole_above_q;
-        C_HOP: begin
-          hole_above_q   <= hop_above;
-          list_forward_q <= 1'b1;
-        end
-        default:  ;
-      endcase
+    end else if (state_q inside {C_START, C_DECIDE, C_RIPPLE, C_HOP}) begin
+      list_forward_q <= (state_q == C_DECIDE) ? kind_q != KIND_INSERT || forced_above_q
+          : (state_q == C_RIPPLE) ? !hole_above_q : 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    case (state_q)
-      C_START: longest_q <= root_wt[request_r6];
-      C_DESCEND_WAIT: begin
-        if (read_answer) begin
-          route_node_q <= trie_resp.new_node;
-          route_pos_q  <= trie_resp.pos;
-          edge_pos_q   <= (trie_resp.pos < pool_first) ? pool_first - 1'b1 : pool_end;
-        end
-      end
-      C_SIDE: begin
-        first_dst_q <= (side_above_count < side_below_count
-            || (side_above_count == side_below_count && !(forced_below_q && !forced_above_q)))
+    if (start) begin
+      longest_q <= root_wt[request_r6];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (descent_answer) begin
+      route_node_q <= trie_resp.new_node;
+      route_pos_q  <= trie_resp.pos;
+      edge_pos_q   <= (trie_resp.pos < pool_first) ? pool_first - 1'b1 : pool_end;
+    end
+  end
+
+  // First destination: the side's pool edge, the hole, or the hop's edge
+  always_ff @(posedge clk) begin
+    if (state_q inside {C_SIDE, C_RIPPLE, C_HOP}) begin
+      if (state_q == C_RIPPLE) begin
+        first_dst_q <= route_pos_q;
+      end else begin
+        first_dst_q <= ((state_q == C_SIDE) ? side_above_next : !hop_above)
             ? pool_first : pool_end - 1'b1;
       end
-      C_RIPPLE: first_dst_q <= route_pos_q;
-      C_HOP: first_dst_q <= hop_above ? pool_end - 1'b1 : pool_first;
-      default: ;
-    endcase
+    end
   end
 
   // OPERATION ISSUE
@@ -466,10 +494,8 @@ module sol_cao
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       move_total_q <= '0;
-    end else if (state_q == C_START) begin
-      move_total_q <= '0;
-    end else if (issue && state_q == C_MOVE) begin
-      move_total_q <= move_total_q + 1'b1;
+    end else if (start || (issue && state_q == C_MOVE)) begin
+      move_total_q <= start ? '0 : move_total_q + 1'b1;
     end
   end
 
@@ -507,10 +533,8 @@ module sol_cao
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hop_q <= 1'b0;
-    end else if (state_q == C_START) begin
-      hop_q <= 1'b0;
-    end else if (state_q == C_HOP && hop_go) begin
-      hop_q <= 1'b1;
+    end else if (start || (state_q == C_HOP && hop_go)) begin
+      hop_q <= !start;
     end
   end
 

@@ -60,16 +60,13 @@ module sol_cao_list
   end
 
   // READS
-  // Every read is a plain mux over the entries, and an index past the end
-  // reads zero. Only the issue and edit registers sample such an index, and
-  // never for an entry that is used.
+  // Every read is an AND-OR mux over the entries. An index past the end
+  // reads zero, and no user takes that value.
   function automatic node_id_t node_at(node_id_t [MAX_LIST-1:0] nodes, list_idx_t index);
     node_id_t node;
     node = '0;
     for (int entry = 0; entry < MAX_LIST; entry++) begin
-      if (index == LIST_IDX_W'(entry)) begin
-        node = nodes[entry];
-      end
+      node = node | (nodes[entry] & {NODE_W{index == LIST_IDX_W'(entry)}});
     end
     return node;
   endfunction
@@ -78,9 +75,7 @@ module sol_cao_list
     route_pos_t pos;
     pos = '0;
     for (int entry = 0; entry < MAX_LIST; entry++) begin
-      if (index == LIST_IDX_W'(entry)) begin
-        pos = positions[entry];
-      end
+      pos = pos | (positions[entry] & {ROUTE_POS_W{index == LIST_IDX_W'(entry)}});
     end
     return pos;
   endfunction
@@ -112,10 +107,13 @@ module sol_cao_list
     end
   end
 
+  route_pos_t load_pos;
+
+  assign load_pos = pos_at(pos_q, issue_slot('0, cao_list_forward, count_q));
+
   always_ff @(posedge clk) begin
     if (cao_list_load || cao_list_step) begin
-      list_cao_source_pos <= cao_list_load ? pos_at(pos_q, issue_slot('0, cao_list_forward, count_q))
-          : next_pos_q;
+      list_cao_source_pos <= cao_list_load ? load_pos : next_pos_q;
       next_pos_q <= pos_at(pos_q, issue_slot(prefetch_index, cao_list_forward, count_q));
     end
   end

@@ -190,33 +190,47 @@ module sol_cao_seq
   end
 
   // Side counts of LC(q)
+  logic count_start;
+  logic ancestor_count;
+  logic chain_count;
+  logic chain_above;
+
+  assign count_start = state_q == C_START;
+  assign ancestor_count = state_q == C_DESCEND_WAIT && visit_valid
+      && visit_mode_q == VISIT_ANCESTORS;
+  assign chain_count = state_q == C_WT_WAIT && read_answer
+      && !(forced_below_q && trie_resp.node == skip_node_q);
+  assign chain_above = trie_resp.pos < pool_first;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ancestors_above_q <= '0;
+    end else if (count_start || (ancestor_count && visit_above)) begin
+      ancestors_above_q <= count_start ? '0 : ancestors_above_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       ancestors_below_q <= '0;
+    end else if (count_start || (ancestor_count && !visit_above)) begin
+      ancestors_below_q <= count_start ? '0 : ancestors_below_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       chain_above_q <= '0;
+    end else if (count_start || (chain_count && chain_above)) begin
+      chain_above_q <= count_start ? '0 : chain_above_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       chain_below_q <= '0;
-    end else if (state_q == C_START) begin
-      ancestors_above_q <= '0;
-      ancestors_below_q <= '0;
-      chain_above_q <= '0;
-      chain_below_q <= '0;
-    end else begin
-      if (state_q == C_DESCEND_WAIT && visit_valid && visit_mode_q == VISIT_ANCESTORS) begin
-        if (visit_above) begin
-          ancestors_above_q <= ancestors_above_q + 1'b1;
-        end else begin
-          ancestors_below_q <= ancestors_below_q + 1'b1;
-        end
-      end
-      if (state_q == C_WT_WAIT && read_answer && !(forced_below_q && trie_resp.node == skip_node_q))
-          begin
-        if (trie_resp.pos < pool_first) begin
-          chain_above_q <= chain_above_q + 1'b1;
-        end else begin
-          chain_below_q <= chain_below_q + 1'b1;
-        end
-      end
+    end else if (count_start || (chain_count && !chain_above)) begin
+      chain_below_q <= count_start ? '0 : chain_below_q + 1'b1;
     end
   end
 

@@ -82,14 +82,10 @@ module sol_trie
   logic      key_load;
   trie_key_t key_next;
   trie_len_t len_next;
-  logic      mask_load;
-  trie_len_t mask_len;
 
-  assign key_load  = cmd_accept || state_q == T_TARGET_WAIT;
-  assign key_next  = cmd_accept ? cao_trie_cmd.key : ram_rdata.key;
-  assign len_next  = cmd_accept ? cao_trie_cmd.len : ram_rdata.len;
-  assign mask_load = cmd_accept || state_q == T_TARGET_LOAD;
-  assign mask_len  = cmd_accept ? cao_trie_cmd.len : len_q;
+  assign key_load = cmd_accept || state_q == T_TARGET_WAIT;
+  assign key_next = cmd_accept ? cao_trie_cmd.key : ram_rdata.key;
+  assign len_next = cmd_accept ? cao_trie_cmd.len : ram_rdata.len;
 
   always_ff @(posedge clk) begin
     if (key_load) begin
@@ -98,10 +94,13 @@ module sol_trie
     end
   end
 
+  // The masks are decoded from len_q in the first read of a descent, by
+  // which time it holds the length of the command or of the target node.
+  // That keeps cmd_accept off the decoders.
   always_ff @(posedge clk) begin
-    if (mask_load) begin
-      key_mask_q <= length_mask(mask_len);
-      key_bit_q  <= length_mask(mask_len) ^ length_mask(mask_len + 1'b1);
+    if (state_q == T_READ) begin
+      key_mask_q <= length_mask(len_q);
+      key_bit_q  <= length_mask(len_q) ^ length_mask(len_q + 1'b1);
     end
   end
 
@@ -203,14 +202,15 @@ module sol_trie
   // Descent start: the root, and an empty stack
   logic descent_start;
   logic step;
+  node_id_t root_node;
 
   assign descent_start = cmd_accept || state_q == T_TARGET_LOAD;
   assign step = push && !stop;
+  assign root_node = cmd_accept ? root_node_q[cao_trie_cmd.table_r6] : root_node_q[table_sel];
 
   always_ff @(posedge clk) begin
     if (descent_start || step) begin
-      current_q <= step ? next_node
-          : root_node_q[cmd_accept ? cao_trie_cmd.table_r6 : table_sel];
+      current_q <= step ? next_node : root_node;
     end
   end
 

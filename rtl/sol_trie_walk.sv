@@ -208,10 +208,8 @@ module sol_trie_walk
     stack_node = '0;
     stack_dir  = 1'b0;
     for (int level = 0; level < TRIE_DEPTH; level++) begin
-      if (up_level == TRIE_DEPTH_W'(level)) begin
-        stack_node = stack_node_q[level];
-        stack_dir  = stack_dir_q[level];
-      end
+      stack_node = stack_node | (stack_node_q[level] & {NODE_W{up_level == TRIE_DEPTH_W'(level)}});
+      stack_dir  = stack_dir | (stack_dir_q[level] && up_level == TRIE_DEPTH_W'(level));
     end
   end
 
@@ -228,7 +226,7 @@ module sol_trie_walk
   logic       write_new;
   trie_node_t free_record;
 
-  assign write_new = state_q == T_NEW_Q || state_q == T_NEW_B;
+  assign write_new  = state_q == T_NEW_Q || state_q == T_NEW_B;
   assign write_load = state_q == T_UP_COMPUTE || write_new;
 
   always_comb begin
@@ -270,8 +268,9 @@ module sol_trie_walk
   assign carry_clear = state_q == T_RESPOND;
   assign carry_load = carry_clear || state_q == T_UP_COMPUTE || state_q == T_NEW_B
       || (state_q == T_NEW_Q && !split_q);
-  assign new_summary = export_summary(new_record.is_prefix, new_record.pos, new_record.child,
-                                      new_node);
+  assign new_summary = export_summary(
+      new_record.is_prefix, new_record.pos, new_record.child, new_node
+  );
 
   always_comb begin
     up_summary = export_summary(up_record.is_prefix, up_record.pos, up_record.child, up_node_q);
@@ -311,7 +310,7 @@ module sol_trie_walk
   logic walk_start;
   logic create_done;
 
-  assign walk_start = state_q == T_RESPOND;
+  assign walk_start  = state_q == T_RESPOND;
   assign create_done = state_q == T_NEW_WRITE && (!split_q || creating_branch_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
