@@ -166,7 +166,6 @@ module sol_cao_seq
       C_RIPPLE: begin
         append_node = edge_owner_q;
         append_pos  = edge_pos_q;
-        list_clear  = 1'b1;
         list_append = hole_above_q;
       end
       C_RIPPLE_WAIT: begin
