@@ -14,6 +14,13 @@ from check_results import check  # noqa: E402
 
 
 # COVERAGE FILES
+def types_only(source):
+    """True for a package that declares no function, task or process."""
+    code = re.sub(r"//.*", "", source.read_text(errors="replace"))
+    return (re.search(r"^\s*package\b", code, re.M) is not None
+            and re.search(r"\b(function|task|always\w*|initial|assign)\b", code) is None)
+
+
 def read_points(path):
     """Return (fields, count) of every point of a Verilator coverage file."""
     points = []
@@ -217,11 +224,17 @@ def main():
 
     # LINES AND BRANCHES
     files = tally(kept)
+    rows_types_only = []
     whole = [entry["pattern"] for entry in exclusions if entry["first"] is None]
     for source in sorted((ROOT / "rtl").glob("*.sv")):
         name = str(source.relative_to(ROOT))
-        if name not in measured and not any(fnmatch.fnmatch(name, pattern) for pattern in whole):
-            problems.append(f"{name} has no coverage point in any run")
+        if name in measured or any(fnmatch.fnmatch(name, pattern) for pattern in whole):
+            continue
+        # A package of types and constants alone holds nothing to execute.
+        if types_only(source):
+            rows_types_only.append(name)
+            continue
+        problems.append(f"{name} has no coverage point in any run")
     rows = [f"{'file':<32} {'lines':>15} {'branches':>15}"]
     totals = [0, 0, 0, 0]
     for name in sorted(files):
@@ -234,6 +247,8 @@ def main():
     rows.append(f"{'total':<32} {totals[0]:>5}/{totals[1]:<5}{line_percent:5.1f}% "
                 f"{totals[2]:>5}/{totals[3]:<5}{branch_percent:5.1f}%")
     rows.append(f"{dropped} points excluded by {len(exclusions)} entries")
+    for name in rows_types_only:
+        rows.append(f"{name} declares types only and has no coverage point")
     if line_percent < args.min:
         problems.append(f"line coverage {line_percent:.1f}% is below {args.min:g}%")
     if branch_percent < args.min:
