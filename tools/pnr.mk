@@ -14,7 +14,7 @@ PNR_EXE     ?= $(shell command -v laypnr)
 # are one module, laid out once. The reset synchronizer and the bank write
 # decode stay in the top and are not laid out.
 PNR_UNITS ?= sol_keybld sol_tcam_bank sol_prio sol_adram sol_result sol_cmd \
-             sol_plo sol_bankmap sol_scrub sol_slot_writer sol_csr
+             sol_plo sol_cao sol_bankmap sol_scrub sol_slot_writer sol_csr
 
 # Units run PNR_JOBS at a time, each flow on its share of the cores.
 PNR_JOBS    ?= 2
