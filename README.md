@@ -18,7 +18,10 @@ between two commands.
             counters, profiles)                                             init clear)
                                                                                  ▲ slot operations
   s_axis_cmd ──► sol_cmd ──────────────────────────────────────────────────────┤
-  m_axis_cpl ◄──  (checks, dispatch, completions) ◄──► sol_plo (ACL placement) ─┘
+  m_axis_cpl ◄──  (checks, dispatch, completions) ◄──► sol_plo (ACL placement) ─┤
+                                                  ◄──► sol_cao (route placement)┘
+                                                            ▲
+                                                        sol_trie (node store)
 ```
 
 ## Features
@@ -30,7 +33,13 @@ between two commands.
 - Four tables (IPv4 and IPv6 routes, IPv4 and IPv6 ACLs) with 1, 2 or 4 rows
   per entry, banks assigned to tables at run time by BANK_MOVE.
 - Ordered commands with a commit sequence number in every completion:
-  SLOT_WRITE, BANK_MOVE, TABLE_MODE, HIT_QUERY, ACL_INSERT and ACL_DELETE.
+  ROUTE_INSERT, ROUTE_DELETE, ACL_INSERT, ACL_DELETE, SLOT_WRITE,
+  BANK_MOVE, TABLE_MODE and HIT_QUERY.
+- Hitless route placement by CAO_OPT in both route tables: a
+  path-compressed trie per table in one SRAM node store, Case I and Case II
+  inserts with the free pool in the middle, the delete ripple and one
+  restore hop, at most L moves per update (L the longest chain), a
+  present key's next hop rewritten even in a full table.
 - Hitless ACL placement over 64 priority classes with the free pool between
   the upper and lower classes (PLO_OPT generalized to classes), rules named
   by 12-bit rule ids.
@@ -55,7 +64,8 @@ It runs `make lint` (Verilator -Wall and slang on both shipped builds),
 `make elab` (the synthesis tool's elaboration checks), `make mutants`,
 `make formal` (SymbiYosys proofs at 1 bank of 8 rows of 4 bits),
 `make coverage` (every test set again on Verilator for line, branch and
-cover-point coverage) and `make test`. Other targets: `make model` (the Murphi ordering models, outside
+cover-point coverage) and `make test`. Other targets: `make synth`, `make pnr` (layout, proofs and netlist runs of
+the layout build, outside CI, see syn/README.rst), `make model` (the Murphi ordering models, outside
 CI), `make test-NAME` for one test set. The tool commands and versions are in
 tools/README.rst.
 
@@ -71,31 +81,56 @@ tools/README.rst.
 | result latency | 16 cycles at one lookup per cycle, under commands | `make test` (top_latency) |
 | initialization clear | 1,024 cycles at the release size | `make test` (writer) |
 | worst ACL insert, 31 moves, repairs waiting | commits 124 cycles after the engine takes it (target 384 from the last beat) | `make test` (plo_writer) |
+| route update latency, generated tables 95% full with chains up to six (R4 243 routes in one bank, R6 242 in two), lookups every cycle, ACL updates interleaved, completions held back | R4 worst 78, mean 42 cycles (target 256); R6 worst 70, mean 42 cycles (target 640); worst 3 moves, mean 0.3 | `make test` (top_route_latency) |
+| route delete latency in deep tries | R4 at trie depth 45, the deepest an IPv4 trie can be: worst 206 cycles (target 256); R6 at depth 52: worst 238 cycles (target 640) | `make test` (top_route_repair) |
+| route tables filled through the engine | every entry of an R4 and an R6 table filled in three orders, then TABLE_FULL with no moves | `make test` (top_route_fill) |
+| distance bound over the generated traces | no prefix over the bound in the latency runs; S2 leaves 4 prefixes over it by one | `make test` (top_route_latency, top_route) |
 | bank parity sweep | about 1,016 cycles per pass at the release size (limit 20,000) | `make test` (top_scrub) |
-| synthesis, release | about 1.57 million cells, +20 ps estimated slack at 400 MHz | `make synth` |
-| synthesis, layout build | 176,955 cells, 37,870 um2, +1 ps estimated slack at 400 MHz | `make synth` |
-| line and branch coverage of rtl/ | 100.0% lines, 99.5% branches, every cover point hit | `make coverage` |
-| mutants | 28 killed, 2 waived of 30 drawn | `make mutants` |
-| formal proofs | bank and merge, result latency and writer progress proved unbounded; writer ordering, lookup path and shadow store bounded at 10 to 32 cycles | `make formal` |
+| synthesis, release, RTL with the route engine | about 1.61 million cells, 499,606 um2, +21 ps estimated slack at 400 MHz | `make synth` |
+| synthesis, layout build, RTL with the route engine | 209,174 cells, 45,535 um2, +6 ps estimated slack at 400 MHz | `make synth` |
+| layout, layout build by unit, RTL with the route engine | 267,073 cells, 50,739 um2 in 12 units (sol_cao included); worst setup slack +480.0 ps at WC, worst hold slack +15.8 ps at BC; every net routed, no router DRC violation | `make pnr` |
+| routed netlists against the RTL with the route engine | every unit proved equal, no x of the RTL taken as any value | `make pnr` |
+| synthesized netlist of the layout build, RTL with the route engine | `layout_smoke` passes; every control output known from reset on, started from X | `make pnr` |
+| line and branch coverage of rtl/ | 100.0% lines, 98.7% branches, every cover point hit | `make coverage` |
+| mutants | 32 killed, 2 waived of 34 drawn (one more drawn in the route engine left the table when its redundant line was removed) | `make mutants` |
+| formal proofs | bank and merge, result latency and writer progress proved unbounded; writer ordering, lookup path and shadow store bounded at 10 to 32 cycles; route engine (chain-ancestor order, nothing lost or duplicated, one commit per command, move cap, free pool one run) bounded at 22 to 30 cycles, with the distance bound holding in every state reached | `make formal` |
 | ordering models | no error; every naive variant gives its counterexample | `make model` |
 
 ## Known issues
 
-- The route trie and the CAO_OPT engine are not built. ROUTE_INSERT and
-  ROUTE_DELETE complete MALFORMED (reason 10), TABLE_MODE to managed on a
-  route table is refused (reason 15), and the route update latency targets
-  and the route placement invariants are not measured. The HIT_QUERY form
-  that names a route is not built either.
-- Restoring the CAO_OPT distance bound after a delete can need far more moves
-  than the chain-length bound allows, and an insert of a new root over
-  several chains breaks the bound too (doc/design_review.rst, S2 and P1 to
-  P3). The two requirements conflict and need a decision before the route
-  engine. The placement model keeps these cases as expected failures.
-- A bank cannot join or leave a managed table that holds entries (reason 16),
-  because the splice and slide are not built.
+- The CAO_OPT distance bound (every prefix within D/2 chain members of the
+  pool) is kept for the chains an insert shifts and restored by at most one
+  hop after a delete. It lapses, with no effect on any answer, in three
+  cases (doc/placement.rst, Known conflicts): a delete of an ancestor shared
+  by several chains (S2: in a 5-bit space insert /0, 0/1, 000/3, 001/3,
+  010/3, 011/3, 0000/4, 0010/4, 0100/4, 0110/4, 00000/5, 00100/5, 01000/5,
+  01100/5, then delete /0 and 0/1), an insert of a new short prefix above
+  several chains (the same prefixes inserted longest first), and a violator
+  whose hop source is not next to the pool. The move cap of L moves per
+  update always holds.
+- The side choice counts LC(q) rather than LC(x), which loses the balance in
+  some Case II inserts (doc/design_review.rst, U3).
+- A bank cannot join, leave or change rank in a managed table, route or ACL,
+  that holds entries (reason 16), because the splice and slide are not built
+  (doc/design_review.rst, T5 and U5).
 - A second shadow upset between a source's CHECK and its MOVE has no defined
   outcome (doc/design_review.rst, E5).
-- The layout (make pnr), the equivalence check and the netlist simulation are
-  not run.
-- The shadow-store write path has little timing margin: the last synthesis
-  estimate met 400 MHz by 20 ps.
+- The route engine's proofs (`make formal`) are bounded at 22 to 30 cycles,
+  about one command from reset, so they never reach a move, a ripple or a
+  hop. The completion bound is not proved. The same properties run as
+  assertions over 30,000 random cycles in simulation (fv_route).
+- The trie's register path stack and the move list are sized for the
+  longest IPv6 path and chain, about 5,300 flops at the release size.
+- The reference model predicts SHADOW_ERROR of a managed ACL table only
+  where no move reads a faulty word, so that case is tested in the ACL
+  engine's unit testbench alone.
+- The layout build is laid out unit by unit (`make pnr`), because it is far
+  above 40,000 cells. A path between two units is timed as two halves under
+  the port budgets of syn/sol_tcam.sdc, and the reset synchronizer and bank
+  write decode of the top are not laid out.
+- The shadow-store write data path of the slot writer has little timing
+  margin at the release size: +21 ps on the synthesis estimate after buffer
+  repair, and -270 ps before it (`make synth`, syn/README.rst). Its SECDED
+  encoder drives the write data of every shadow macro from the commit
+  stage. Registering the encoded word needs one more writer stage with its
+  read-after-write check, which is not built.
