@@ -603,7 +603,7 @@ Latency targets: an IPv4 route insert or delete commits within 256 cycles of
 the acceptance of its last beat and an IPv6 one within 640. The commit of
 a delete waits for the trie descent, the read of the route next to the
 pool, the ripple chain and the checks of its sources, so its latency grows
-with the depth of the trie (about 2 to 3 cycles per level). The trie
+with the depth of the trie (two cycles per level). The trie
 bookkeeping of a command runs after its completion is queued, and the next
 command's last beat waits for it (``s_axis_cmd_tready`` stays low).
 
