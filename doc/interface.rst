@@ -604,8 +604,10 @@ the acceptance of its last beat and an IPv6 one within 640. The commit of
 a delete waits for the trie descent, the read of the route next to the
 pool, the ripple chain and the checks of its sources, so its latency grows
 with the depth of the trie (two cycles per level). The trie
-bookkeeping of a command runs after its completion is queued, and the next
-command's last beat waits for it (``s_axis_cmd_tready`` stays low).
+bookkeeping of an insert runs after its completion is queued, while a
+delete's completion follows its bookkeeping and restore hop. The next
+command's last beat waits for the bookkeeping either way
+(``s_axis_cmd_tready`` stays low).
 
 Hit bits
 --------
