@@ -269,16 +269,25 @@ package sol_pkg;
 
   typedef enum logic [1:0] {
     SOP_OK         = 2'd0,
-    SOP_SHADOW_ERR = 2'd1
+    SOP_SHADOW_ERR = 2'd1,
+    SOP_SKIPPED    = 2'd2   // command-port operation behind a failed MOVE, nothing written
   } slot_status_e;
 
   typedef struct packed {
     slot_status_e status;
+    logic         moved;    // a MOVE that wrote its destination
     seq_t         stamp;    // first lookup that sees the operation
     logic         hit;      // SOP_HIT_QUERY
     slot_t        err_slot; // SOP_SHADOW_ERR
     owner_t       owner;    // SOP_CHECK: owner of the checked source
   } slot_resp_t;
+
+  // Bank move bookkeeping of one engine's two tables (index 0 R4 or A4,
+  // 1 R6 or A6): stored positions from pool_end on move by one bank
+  typedef struct packed {
+    logic [1:0] en;
+    logic [1:0] grow;  // 1: plus one bank of entries, 0: minus one
+  } renumber_t;
 
   // Shadow word of one row
   typedef struct packed {
