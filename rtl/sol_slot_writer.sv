@@ -12,6 +12,8 @@ module sol_slot_writer
     input  slot_op_t                                 cmd_writer_op,
     output logic                                     writer_cmd_resp_valid,
     output slot_resp_t                               writer_cmd_resp,
+    output logic                                     writer_cmd_squash,
+    input  logic                                     cmd_writer_squash_clear,
     input  logic                                     adram_writer_refresh_valid,
     output logic                                     writer_adram_refresh_ready,
     input  slot_t                                    adram_writer_refresh_slot,
@@ -172,6 +174,7 @@ module sol_slot_writer
   logic read_advance;
   logic query_wait_q;
   logic query_done;
+  logic query_skipped;
 
   assign repair_valid = {
     scrub_writer_fix_valid, scrub_writer_refresh_valid, adram_writer_refresh_valid
@@ -328,7 +331,7 @@ module sol_slot_writer
       commit_valid_q <= decode_valid_q;
       if (engine_grant && cmd_writer_op.op == SOP_HIT_QUERY) begin
         query_wait_q <= 1'b1;
-      end else if (query_done) begin
+      end else if (query_done || query_skipped) begin
         query_wait_q <= 1'b0;
       end
     end
@@ -392,6 +395,38 @@ module sol_slot_writer
   assign commit_source = shadow_source(commit_op.op, commit_op.dst, commit_op.src);
   assign read_failed = shadow_double != '0;
 
+  // SQUASH
+  // After a command-port MOVE fails on its source, every later command-port
+  // operation is skipped until the clear pulse, including those already in
+  // the pipe, because the rest of a move chain would overwrite that source.
+  // The skip is registered on entry to the commit stage, so it gates the
+  // write enables with one gate and stays off the shadow write data.
+  logic squash_set;
+  logic squash_next;
+  logic commit_skip_q;  // the operation in commit is skipped
+  logic commit_live;  // the operation in commit may write
+
+  assign squash_set = commit && commit_q.engine && op_is_move && read_failed && !commit_skip_q;
+  assign squash_next = squash_set || (writer_cmd_squash && !cmd_writer_squash_clear);
+  assign commit_live = commit && !commit_skip_q;
+  assign query_skipped = commit && commit_skip_q && op_is_query;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writer_cmd_squash <= 1'b0;
+    end else if (squash_set || cmd_writer_squash_clear) begin
+      writer_cmd_squash <= squash_set;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_skip_q <= 1'b0;
+    end else if (decode_valid_q) begin
+      commit_skip_q <= decode_q.engine && squash_next;
+    end
+  end
+
   always_comb begin
     first_failed_row = '0;
     for (int row = MAX_GROUP - 1; row >= 0; row--) begin
@@ -433,21 +468,21 @@ module sol_slot_writer
   assign dst_base = commit_op.dst;
   assign op_group = group_mask(commit_op.width_log2);
 
-  assign do_bank = commit && (op_is_write || op_is_invalidate ||
+  assign do_bank = commit_live && (op_is_write || op_is_invalidate ||
       ((op_is_move || op_is_refresh) && !read_failed));
   // A CHECK that corrects its source writes it back in its own commit.
   // Otherwise a second upset before the move would make the word
   // uncorrectable after the command has passed its checks.
-  assign do_write_back = commit && !read_failed && (op_is_fix || op_is_check) &&
+  assign do_write_back = commit_live && !read_failed && (op_is_fix || op_is_check) &&
       shadow_single != '0;
-  assign do_shadow = do_write_back || (commit && (op_is_write || op_is_invalidate ||
+  assign do_shadow = do_write_back || (commit_live && (op_is_write || op_is_invalidate ||
       ((op_is_move || op_is_refresh || op_is_ad_write) && !read_failed)));
-  assign do_ad = commit && (op_is_write ||
+  assign do_ad = commit_live && (op_is_write ||
       ((op_is_move || op_is_refresh || op_is_ad_write) && !read_failed));
-  assign do_hit = commit && (op_is_write || op_is_invalidate || op_is_query ||
+  assign do_hit = commit_live && (op_is_write || op_is_invalidate || op_is_query ||
       (op_is_move && !read_failed));
-  assign do_error = commit && op_reads_shadow && read_failed;
-  assign do_fixed = do_write_back || (commit && !read_failed && op_is_refresh &&
+  assign do_error = commit_live && op_reads_shadow && read_failed;
+  assign do_fixed = do_write_back || (commit_live && !read_failed && op_is_refresh &&
       shadow_single != '0);
 
   // The row selects are decoded a stage early, so that their wide fan-out
@@ -654,7 +689,7 @@ module sol_slot_writer
     if (!rst_n) begin
       effect_query_q <= 1'b0;
     end else begin
-      effect_query_q <= commit && op_is_query;
+      effect_query_q <= commit_live && op_is_query;
     end
   end
 
@@ -666,9 +701,10 @@ module sol_slot_writer
 
   // RESPONSE
   // An operation answers in the cycle of its bank write, and a HIT_QUERY
-  // once its hit bit has come back.
+  // once its hit bit has come back. A skipped HIT_QUERY answers at once.
   logic resp_query_q;
   slot_status_e resp_status_q;
+  logic resp_moved_q;
   logic resp_hit_q;
   slot_t resp_err_slot_q;
   owner_t resp_owner_q;
@@ -678,7 +714,8 @@ module sol_slot_writer
       writer_cmd_resp_valid <= 1'b0;
       resp_query_q <= 1'b0;
     end else begin
-      writer_cmd_resp_valid <= (commit && commit_q.engine && !op_is_query) || query_done;
+      writer_cmd_resp_valid <= (commit && commit_q.engine && (!op_is_query || commit_skip_q)) ||
+          query_done;
       resp_query_q <= query_done;
     end
   end
@@ -686,11 +723,19 @@ module sol_slot_writer
   always_ff @(posedge clk) begin
     if (query_done) begin
       resp_status_q   <= SOP_OK;
+      resp_moved_q    <= 1'b0;
       resp_hit_q      <= csr_writer_hit_bit;
+      resp_err_slot_q <= '0;
+      resp_owner_q    <= '0;
+    end else if (commit && commit_skip_q) begin
+      resp_status_q   <= SOP_SKIPPED;
+      resp_moved_q    <= 1'b0;
+      resp_hit_q      <= 1'b0;
       resp_err_slot_q <= '0;
       resp_owner_q    <= '0;
     end else if (commit) begin
       resp_status_q   <= (op_reads_shadow && read_failed) ? SOP_SHADOW_ERR : SOP_OK;
+      resp_moved_q    <= op_is_move && !read_failed;
       resp_hit_q      <= 1'b0;
       resp_err_slot_q <= (op_reads_shadow && read_failed) ? error_slot : '0;
       resp_owner_q    <= (op_is_check && !read_failed) ? shadow_rows[0].owner : '0;
@@ -699,6 +744,7 @@ module sol_slot_writer
 
   always_comb begin
     writer_cmd_resp.status = resp_status_q;
+    writer_cmd_resp.moved = resp_moved_q;
     writer_cmd_resp.stamp = resp_query_q ? query_stamp_q : search_seq_next;
     writer_cmd_resp.hit = resp_hit_q;
     writer_cmd_resp.err_slot = resp_err_slot_q;

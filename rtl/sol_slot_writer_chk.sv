@@ -11,6 +11,8 @@ module sol_slot_writer_chk
     input slot_op_t                                 cmd_writer_op,
     input logic                                     writer_cmd_resp_valid,
     input slot_resp_t                               writer_cmd_resp,
+    input logic                                     writer_cmd_squash,
+    input logic                                     cmd_writer_squash_clear,
     input logic                                     adram_writer_refresh_valid,
     input logic                                     writer_adram_refresh_ready,
     input slot_t                                    adram_writer_refresh_slot,
@@ -26,8 +28,15 @@ module sol_slot_writer_chk
     input hit_op_t                                  writer_csr_hit_op,
     input logic        [NUM_BANKS-1:0][ROW_IDX_W:0] writer_valid_count,
     input logic                                     writer_init_done,
+    input logic                                     writer_csr_shadow_err,
+    input logic                                     writer_csr_shadow_fixed,
+    input logic        [          2:0]              writer_csr_inject_used,
     input logic                                     init_active,
     input logic                                     commit,
+    input logic                                     commit_engine,
+    input logic                                     commit_skip,
+    input logic                                     commit_move_written,
+    input logic                                     commit_move_failed,
     input logic                                     effect_ad,
     input hit_op_e                                  effect_hit,
     input logic                                     shadow_read_en,
@@ -314,6 +323,62 @@ module sol_slot_writer_chk
       check_commit |=> !writer_bank_write.en && !effect_ad && effect_hit == HIT_NONE)
   else $error("check wrote more than the shadow store");
 
+  // SQUASH
+  squash_set :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_move_failed |=> writer_cmd_squash)
+  else $error("failed MOVE did not set the squash");
+
+  squash_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !writer_cmd_squash ##1 writer_cmd_squash |-> $past(
+      commit_move_failed
+  ))
+  else $error("squash set without a failed MOVE");
+
+  squash_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writer_cmd_squash && !cmd_writer_squash_clear |=> writer_cmd_squash)
+  else $error("squash dropped without a clear");
+
+  squash_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_writer_squash_clear && !commit_move_failed |=> !writer_cmd_squash)
+  else $error("squash still set after its clear");
+
+  skip_of_squash :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit |-> commit_skip == (commit_engine && writer_cmd_squash))
+  else $error("skip %0d with squash %0d", $sampled(commit_skip), $sampled(writer_cmd_squash));
+
+  skip_writes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && commit_skip |-> !shadow_write_en && writer_csr_inject_used == '0 ##1
+      !writer_bank_write.en && !effect_ad && effect_hit == HIT_NONE &&
+      !writer_csr_shadow_err && !writer_csr_shadow_fixed ##1 $stable(
+      writer_valid_count
+  ))
+  else $error("skipped operation wrote");
+
+  skip_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && commit_skip |=> writer_cmd_resp_valid &&
+      writer_cmd_resp.status == SOP_SKIPPED && !writer_cmd_resp.moved)
+  else $error("skipped operation not answered SKIPPED");
+
+  skipped_in_squash :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writer_cmd_resp_valid && writer_cmd_resp.status == SOP_SKIPPED |-> $past(
+      writer_cmd_squash
+  ))
+  else $error("SKIPPED answer outside a squash");
+
+  moved_of_move :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writer_cmd_resp_valid |-> writer_cmd_resp.moved == $past(
+      commit_move_written
+  ))
+  else $error("moved bit %0d does not match the MOVE", writer_cmd_resp.moved);
+
   // DELAYED WRITES
   ad_after_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -366,6 +431,8 @@ bind sol_slot_writer sol_slot_writer_chk u_sol_slot_writer_chk (
     .cmd_writer_op             (cmd_writer_op),
     .writer_cmd_resp_valid     (writer_cmd_resp_valid),
     .writer_cmd_resp           (writer_cmd_resp),
+    .writer_cmd_squash         (writer_cmd_squash),
+    .cmd_writer_squash_clear   (cmd_writer_squash_clear),
     .adram_writer_refresh_valid(adram_writer_refresh_valid),
     .writer_adram_refresh_ready(writer_adram_refresh_ready),
     .adram_writer_refresh_slot (adram_writer_refresh_slot),
@@ -381,8 +448,15 @@ bind sol_slot_writer sol_slot_writer_chk u_sol_slot_writer_chk (
     .writer_csr_hit_op         (writer_csr_hit_op),
     .writer_valid_count        (writer_valid_count),
     .writer_init_done          (writer_init_done),
+    .writer_csr_shadow_err     (writer_csr_shadow_err),
+    .writer_csr_shadow_fixed   (writer_csr_shadow_fixed),
+    .writer_csr_inject_used    (writer_csr_inject_used),
     .init_active               (init_active_q),
     .commit                    (commit),
+    .commit_engine             (commit_q.engine),
+    .commit_skip               (commit_skip_q),
+    .commit_move_written       (commit_live && commit_q.engine && op_is_move && !read_failed),
+    .commit_move_failed        (squash_set),
     .effect_ad                 (ad_pipe_q[0].en),
     .effect_hit                (hit_pipe_q[0].op),
     .shadow_read_en            (shadow_read_en),
@@ -392,7 +466,7 @@ bind sol_slot_writer sol_slot_writer_chk u_sol_slot_writer_chk (
     .shadow_write_slot         (init_active_q ? init_slot : dst_base),
     .shadow_write_width_log2   (init_active_q ? 2'd2 : commit_op.width_log2),
     .search_valid              (keybld_writer_search_valid_q5),
-    .check_commit              (commit && op_is_check),
+    .check_commit              (commit && op_is_check && !commit_skip_q),
     .shadow_corrected          (shadow_single != '0),
     .shadow_failed             (read_failed)
 );

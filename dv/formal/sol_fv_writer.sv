@@ -109,6 +109,8 @@ module sol_fv_writer
       .cmd_writer_op                (cmd_writer_op),
       .writer_cmd_resp_valid        (writer_cmd_resp_valid),
       .writer_cmd_resp              (writer_cmd_resp),
+      .writer_cmd_squash            (),
+      .cmd_writer_squash_clear      (1'b0),
       .adram_writer_refresh_valid   (adram_refresh_valid),
       .writer_adram_refresh_ready   (writer_adram_refresh_ready),
       .adram_writer_refresh_slot    (slot_t'{bank: '0, row: adram_refresh_row}),
@@ -613,13 +615,14 @@ module sol_fv_writer
 
   // A response answers the oldest open engine operation. A bank operation
   // answers no earlier than its bank write, a HIT_QUERY after its hit
-  // operation.
+  // operation. The model has no uncorrectable word, so no MOVE fails and
+  // nothing is skipped.
   always_comb begin
     response_ok = 1'b1;
     stamp_ok = 1'b1;
     if (response) begin
       response_ok = engine_count_q != '0 && writer_cmd_resp.status == SOP_OK
-          && writer_cmd_resp.err_slot == '0
+          && writer_cmd_resp.moved == (engine_head.op == SOP_MOVE) && writer_cmd_resp.err_slot == '0
           && writer_cmd_resp.owner == (engine_head.op == SOP_CHECK ? engine_head.owner : '0)
           && (engine_head.op == SOP_HIT_QUERY || !writer_cmd_resp.hit);
       if (writes_bank(engine_head.op)) begin

@@ -1,3 +1,5 @@
+import random
+
 import cocotb
 from writer_bench import PACE_OPS, PACE_WINDOW, PORTS, WriterBench
 from writer_model import (
@@ -13,6 +15,7 @@ from writer_model import (
     SOP_REFRESH,
     SOP_SHADOW_ERR,
     SOP_SHADOW_FIX,
+    SOP_SKIPPED,
     SOP_WRITE,
     Inject,
     Op,
@@ -639,6 +642,17 @@ async def read_after_write_every_mix(dut):
     raise_on_accept(bench, lambda accept: accept.op.kind == SOP_INVALIDATE and accept.op.dst == quads[1],
                     lambda accept: [(0, "scrub_fix", quads[1])])
     await bench.drain()
+
+    # A shadow fix that falls due right ahead of an AD_WRITE of its quad.
+    # Random streams can miss this pair, because a failed MOVE skips the
+    # operations behind it.
+    await flip_all()
+    first_check = at(cfg, 3, 0)
+    bench.send(*[Op(SOP_CHECK, src=at(cfg, 3, 4 * index)) for index in range(PACE_OPS)],
+               Op(SOP_AD_WRITE, dst=quads[0], width_log2=2, ad=rng.getrandbits(24)))
+    raise_on_accept(bench, lambda accept: accept.op.kind == SOP_CHECK and accept.op.src == first_check,
+                    lambda accept: [(0, "scrub_fix", quads[0])])
+    await bench.drain()
     bench.check()
     met = hazards_met(bench)
     missing = [(OP_NAMES[older], OP_NAMES[younger]) for older in SHADOW_WRITERS for younger in SHADOW_READERS
@@ -700,6 +714,147 @@ async def arbiter_bound_under_stream(dut):
             f"cycle {later[second].cycle}: slow engine operation ahead of waiting {sorted(waiting - between)}"
     dut._log.info(f"ports served between slow engine operations: {sorted(set(served))}")
     assert len(PORTS) in served
+
+
+# MOVE-SOURCE UPSET
+async def break_word(bench, slot):
+    """Two upsets in one shadow word, in separate cycles, so that it reads uncorrectable."""
+    cfg = bench.cfg
+    for bit in bench.rng.sample(range(INJECT_BITS, cfg.shadow_code_w), 2):
+        bench.upset(slot, bit)
+        await bench.run(1)
+    await bench.run(2)
+
+
+def statuses(events):
+    return [event.value["status"] for event in events]
+
+
+@cocotb.test()
+async def move_source_upset_squash(dut):
+    """A MOVE that fails on its source skips the rest of the command, while refreshes still run."""
+    bench = WriterBench(dut, seed=25)
+    cfg = bench.cfg
+    rng = bench.rng
+    bench.auto_clear = None
+    set_tables(bench, [2] * cfg.num_banks)
+    slots = [at(cfg, 14, 2 * index) for index in range(8)]
+    free = at(cfg, 14, 40)
+    bench.send(*[entry(bench, slot, 1) for slot in slots])
+    await bench.start()
+    await bench.drain()
+
+    # The second word of the first source fails. A refreshed pair and a
+    # checked pair have one flip each.
+    failed = slots[0] + 1
+    refreshed = [slots[6], slots[7]]
+    await break_word(bench, failed)
+    bench.upset(slots[7], rng.randrange(INJECT_BITS, cfg.shadow_code_w))
+    await bench.run(1)
+    bench.upset(slots[4], rng.randrange(INJECT_BITS, cfg.shadow_code_w))
+    await bench.run(2)
+    kept = [slot + row for slot in slots + [free] if slot not in refreshed for row in range(2)]
+    before = {slot: bench.shadow_code(slot) for slot in kept}
+    counts = bench.counts[-1]
+    hit_ops = len(bench.hit_ops)
+    shadow_errors = len(bench.shadow_errors)
+    fixes = len(bench.shadow_fixes)
+
+    # A ripple as the engine streams it, then more of the command back to back
+    first = len(bench.accepts)
+    bench.send(
+        move(slots[0], free, 1),
+        move(slots[1], slots[0], 1, retire_to=free),
+        move(slots[2], slots[1], 1, retire_to=slots[0]),
+        entry(bench, slots[2], 1, retire_to=slots[1]),
+        Op(SOP_INVALIDATE, dst=slots[3], width_log2=1),
+        Op(SOP_CHECK, src=slots[4], width_log2=1),
+        Op(SOP_AD_WRITE, dst=slots[4], width_log2=1, ad=0x123),
+        Op(SOP_HIT_QUERY, dst=slots[5], width_log2=1, hit_clear=1),
+        move(slots[5], slots[3], 1),
+        Op(SOP_CHECK, src=slots[5], width_log2=1),
+    )
+    raise_on_accept(bench, lambda accept: accept.op.kind == SOP_MOVE and accept.op.src == slots[0],
+                    lambda accept: [(6, "adram", refreshed[0]), (7, "scrub_refresh", refreshed[1]),
+                                    (8, "scrub_fix", refreshed[0])])
+    await bench.drain()
+    answers = bench.responses[-10:]
+    assert statuses(answers) == [SOP_SHADOW_ERR] + [SOP_SKIPPED] * 9, f"answers {statuses(answers)}"
+    assert answers[0].value["err_slot"] == failed
+    taken = [accept.cycle for accept in bench.accepts[first:] if accept.source == "engine"]
+    assert taken[2] < answers[0].cycle, \
+        f"operations taken in cycles {taken}, none in the pipe when the MOVE failed in cycle {answers[0].cycle - 1}"
+    assert not any(event.value["moved"] for event in answers)
+    assert all(bench.squash[answers[0].cycle - 1:]), "squash fell without a clear"
+    assert not any(bench.squash[:answers[0].cycle - 1]), "squash set before the failed MOVE answered"
+
+    # Nothing of the command was written, and every repair was
+    assert {slot: bench.shadow_code(slot) for slot in kept} == before, "a skipped operation wrote the shadow store"
+    assert bench.counts[-1] == counts
+    assert len(bench.hit_ops) == hit_ops
+    assert len(bench.shadow_errors) == shadow_errors + 1
+    repairs = [accept for accept in bench.accepts[first:] if accept.source != "engine"]
+    assert len(repairs) == 3 and all(bench.squash[accept.cycle - 1] for accept in repairs), \
+        f"repairs in cycles {[accept.cycle for accept in repairs]} not all inside the squash"
+    assert len(bench.shadow_fixes) == fixes + 1, "the refresh in the squash did not correct its word"
+
+    # Refreshes after the stream, still inside the squash
+    for slot in refreshed:
+        bench.request("adram", slot)
+    await bench.drain()
+    assert bench.squash[-1]
+
+    # After the clear the command port works again, until the same source fails again
+    bench.clear_squash()
+    await bench.run(3)
+    assert not bench.squash[-1]
+    bench.send(move(slots[1], at(cfg, 14, 44), 1), entry(bench, slots[3], 1),
+               Op(SOP_CHECK, src=slots[4], width_log2=1), move(slots[0], free, 1),
+               move(slots[6], slots[3], 1), Op(SOP_CHECK, src=slots[6], width_log2=1))
+    await bench.drain()
+    answers = bench.responses[-6:]
+    assert statuses(answers) == [SOP_OK, SOP_OK, SOP_OK, SOP_SHADOW_ERR, SOP_SKIPPED, SOP_SKIPPED], \
+        f"answers {statuses(answers)}"
+    assert [event.value["moved"] for event in answers] == [1, 0, 0, 0, 0, 0]
+    assert len(bench.shadow_fixes) == fixes + 2, "the CHECK after the clear did not write back its word"
+    bench.clear_squash()
+    await bench.run(3)
+    bench.send(move(slots[6], slots[3], 1))
+    await bench.drain()
+    assert bench.responses[-1].value["status"] == SOP_OK and bench.responses[-1].value["moved"] == 1
+    bench.check()
+
+
+@cocotb.test()
+async def squash_clear_boundary(dut):
+    """Operations that commit up to the clear cycle are skipped, those after it are not."""
+    bench = WriterBench(dut, seed=26)
+    cfg = bench.cfg
+    bench.auto_clear = None
+    set_tables(bench, [0] * cfg.num_banks)
+    source = at(cfg, 15, 10)
+    bench.send(entry(bench, source, 0))
+    await bench.start()
+    await bench.drain()
+    await break_word(bench, source)
+
+    # The clear lands in the commit cycle of the third WRITE, four cycles
+    # after it is taken, since a WRITE reads nothing and never waits.
+    bench.send(move(source, at(cfg, 15, 11), 0))
+    await bench.drain()
+    assert bench.squash[-1]
+    writes = [entry(bench, at(cfg, 15, 20 + index), 0) for index in range(6)]
+    first = len(bench.accepts)
+    bench.accept_hooks.append(
+        lambda accept: bench.clear_squash(accept.cycle + 4) if len(bench.accepts) == first + 3 else None)
+    bench.send(*writes)
+    await bench.drain()
+    cycles = [accept.cycle for accept in bench.accepts[first:]]
+    assert cycles == list(range(cycles[0], cycles[0] + 6)), f"WRITEs taken in cycles {cycles}"
+    assert statuses(bench.responses[-6:]) == [SOP_SKIPPED] * 3 + [SOP_OK] * 3, \
+        f"answers {statuses(bench.responses[-6:])}"
+    assert not bench.squash[-1]
+    bench.check()
 
 
 # RESET
@@ -792,6 +947,8 @@ async def random_operations(dut):
     bench.inject_after_accept = random_inject
     bench.accept_hooks.append(maintenance)
     bench.search = lambda cycle: rng.random() < 0.6
+    clear_rng = random.Random(7)
+    bench.auto_clear = lambda: clear_rng.randrange(1, 12)
 
     ops = [random_op() for _ in range(RANDOM_OPS)]
     await bench.start()
@@ -808,5 +965,6 @@ async def random_operations(dut):
     engine_ops = sum(1 for accept in bench.accepts if accept.source == "engine")
     statuses = [event.value["status"] for event in bench.responses]
     dut._log.info(f"{engine_ops} engine ops, {len(bench.accepts) - engine_ops} maintenance, "
-                  f"{statuses.count(1)} shadow errors reported, {len(bench.shadow_fixes)} fixes")
+                  f"{statuses.count(SOP_SHADOW_ERR)} shadow errors reported, {statuses.count(SOP_SKIPPED)} "
+                  f"skipped in {len(bench.clears)} squashes, {len(bench.shadow_fixes)} fixes")
     assert engine_ops == RANDOM_OPS

@@ -16,6 +16,7 @@ from writer_model import (
     SOP_HIT_QUERY,
     SOP_SHADOW_ERR,
     SOP_SHADOW_FIX,
+    SOP_SKIPPED,
     Config,
     Inject,
     Op,
@@ -95,6 +96,11 @@ class WriterBench:
         self.bank_map = [{"assigned": 1, "table_id": 0, "rank": 0} for _ in range(self.cfg.num_banks)]
         self.accept_hooks = []  # callables(accept)
         self.pending_upsets = []
+        self.clear_cycles = set()
+        # The testbench plays the command unit: a set squash is cleared this
+        # many cycles after it is first seen, or never when None.
+        self.auto_clear = lambda: 1
+        self.squash_seen = False
 
         # Logs
         self.search_through = []
@@ -109,6 +115,8 @@ class WriterBench:
         self.shadow_errors = []
         self.shadow_fixes = []
         self.upsets = []
+        self.clears = []
+        self.squash = []
         self.inject_pulses = {kind: [] for kind in INJECT_KINDS}
         self.counts = []
         self.search_seq = []
@@ -158,6 +166,10 @@ class WriterBench:
     # REQUESTS
     def send(self, *ops):
         self.engine_queue.extend(ops)
+
+    def clear_squash(self, cycle=None):
+        """Pulse the squash clear in a cycle, by default the next one."""
+        self.clear_cycles.add(self.cycle + 1 if cycle is None else cycle)
 
     def request(self, port, slot, earliest=0):
         self.maint_queue[port].append(Request(earliest, slot))
@@ -237,6 +249,12 @@ class WriterBench:
 
         dut.bankmap_writer_map.value = cfg.pack_map(self.bank_map)
 
+        clear = int(not in_reset and cycle in self.clear_cycles)
+        self.clear_cycles.discard(cycle)
+        dut.cmd_writer_squash_clear.value = clear
+        if clear:
+            self.clears.append(cycle)
+
     # SAMPLE
     def word(self, handle, name, fields):
         """Unpack a struct whose first field is an enable that guards the rest."""
@@ -289,7 +307,15 @@ class WriterBench:
                 assert not value.is_resolvable or int(value) == 0, f"cycle {cycle}: {name} high in reset"
             self.counts.append(None)
             self.search_seq.append(None)
+            self.squash.append(0)
+            self.squash_seen = False
             return
+
+        squash = self.bit(dut.writer_cmd_squash, "squash")
+        self.squash.append(squash)
+        if squash and not self.squash_seen and self.auto_clear is not None:
+            self.clear_squash(cycle + self.auto_clear())
+        self.squash_seen = bool(squash)
 
         bank_write = self.word(dut.writer_bank_write, "bank write", cfg.bank_write_fields)
         if bank_write["en"]:
@@ -403,7 +429,7 @@ class WriterBench:
             marks = []
             if preview.bank_write is not None:
                 marks.append(head("bank write"))
-            if engine and op.kind != SOP_HIT_QUERY:
+            if engine and (op.kind != SOP_HIT_QUERY or preview.status == SOP_SKIPPED):
                 marks.append(head("response"))
             if preview.shadow_err is not None:
                 marks.append(head("shadow error"))
@@ -422,6 +448,7 @@ class WriterBench:
         self.timeline = []  # accept, operation, commit cycle, effects
         self.latencies = []
         upsets = deque(self.upsets)
+        clears = deque(self.clears)
         for index, accept in enumerate(self.accepts):
             if failures and len(failures) > 20:
                 break
@@ -438,11 +465,22 @@ class WriterBench:
             if log is not None:
                 log(tag)
 
+            # A clear counts for commits after its cycle, and an engine
+            # operation commits in the cycle before its answer.
+            if engine and head("response") is not None:
+                while clears and clears[0] < head("response") - 1:
+                    clears.popleft()
+                    model.squash = False
+
             # Injection fields are read in the commit cycle. An operation with
             # nothing to see writes nothing, so it uses none.
             commit = commit_of(op, model.preview(op, engine), engine)
             inject = self.inject_seen[commit - 1] if commit is not None else Inject()
             effects = model.execute(op, inject, engine)
+            if effects.squash_set:
+                # The set wins over a clear in the same cycle
+                while clears and commit is not None and clears[0] <= commit:
+                    clears.popleft()
             if commit is not None:
                 if commit <= accept.cycle:
                     fail(f"{tag}: commits in cycle {commit}, not after its accept")
@@ -502,10 +540,12 @@ class WriterBench:
                         fail(f"{tag}: status {seen['status']}, expected {effects.status}")
                     if seen["owner"] != effects.owner:
                         fail(f"{tag}: owner {seen['owner']}, expected {effects.owner}")
+                    if seen["moved"] != effects.moved:
+                        fail(f"{tag}: moved {seen['moved']}, expected {effects.moved}")
                     if effects.status == SOP_SHADOW_ERR and seen["err_slot"] != effects.err_slot:
                         fail(f"{tag}: error slot {describe_slot(cfg, seen['err_slot'])}, "
                              f"expected {describe_slot(cfg, effects.err_slot)}")
-                    if op.kind == SOP_HIT_QUERY:
+                    if op.kind == SOP_HIT_QUERY and effects.status != SOP_SKIPPED:
                         if hit_event is not None:
                             if seen["hit"] != self.hit_bits[hit_event.cycle - 1]:
                                 fail(f"{tag}: hit {seen['hit']}, the hit bit was {self.hit_bits[hit_event.cycle - 1]}")

@@ -12,6 +12,7 @@ OP_NAMES = ["WRITE", "MOVE", "INVALIDATE", "AD_WRITE", "REFRESH", "CHECK", "HIT_
 
 SOP_OK = 0
 SOP_SHADOW_ERR = 1
+SOP_SKIPPED = 2
 
 HIT_NONE = 0
 HIT_QUERY = 1
@@ -49,7 +50,10 @@ class Config:
             ("valid", MAX_GROUP), ("x", lanes), ("y", lanes), ("ad", AD_W), ("owner", OWNER_W),
             ("hit_clear", 1), ("retire_moved", 1), ("moved_to", self.slot_w),
         ]
-        self.resp_fields = [("status", 2), ("stamp", SEQ_W), ("hit", 1), ("err_slot", self.slot_w), ("owner", OWNER_W)]
+        self.resp_fields = [
+            ("status", 2), ("moved", 1), ("stamp", SEQ_W), ("hit", 1), ("err_slot", self.slot_w),
+            ("owner", OWNER_W),
+        ]
         self.bank_write_fields = [
             ("en", 1), ("slot", self.slot_w), ("width_log2", 2), ("valid", MAX_GROUP),
             ("x", lanes), ("y", lanes), ("parity_invert", 1),
@@ -173,23 +177,28 @@ class Effects:
     hit_op: dict = None
     respond: bool = False
     status: int = SOP_OK
+    moved: int = 0
     err_slot: int = 0
     owner: int = 0
     shadow_err: int = None
     fixed: bool = False
     inject_used: set = field(default_factory=set)
     stored: tuple = None  # shadow group written, as base and width
+    squash_set: bool = False
 
 
 class WriterModel:
     """Shadow store, valid counts and the effects of each operation.
 
     Injected flips land in the first word of the group written, and a word
-    with one flip reads back corrected while two flips make it uncorrectable."""
+    with one flip reads back corrected while two flips make it uncorrectable.
+    An engine MOVE with an uncorrectable source sets the squash, and every
+    engine operation after it is skipped until the squash is cleared."""
 
     def __init__(self, cfg):
         self.cfg = cfg
         self.words = [Word() for _ in range(cfg.num_banks * cfg.bank_rows)]
+        self.squash = False
 
     def upset(self, slot):
         self.words[self.cfg.flat(slot)].flips += 1
@@ -247,13 +256,18 @@ class WriterModel:
     def preview(self, op, engine=True):
         """Effects of an operation with no injection, leaving the store as it was."""
         words = list(self.words)
+        squash = self.squash
         effects = self.execute(op, Inject(), engine)
         self.words = words
+        self.squash = squash
         return effects
 
     def execute(self, op, inject, engine=True):
         cfg = self.cfg
         effects = Effects(respond=engine)
+        if engine and self.squash:
+            effects.status = SOP_SKIPPED
+            return effects
         width = op.width_log2
         dst = cfg.base(op.dst, width)
         src = cfg.base(op.src, width)
@@ -276,7 +290,11 @@ class WriterModel:
             words, failed = self.read(src, width)
             if failed is not None:
                 self.fail(src, failed, effects)
+                if engine:
+                    self.squash = True
+                    effects.squash_set = True
             else:
+                effects.moved = 1
                 self.bank_write(dst, width, words, inject, effects)
                 self.ad_write(dst, words[0].ad, inject, effects)
                 self.store(dst, width, words, inject, effects)
