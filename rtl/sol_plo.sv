@@ -14,9 +14,16 @@ module sol_plo
     input  logic                 cmd_plo_op_ready,
     output slot_op_t             plo_cmd_op,
     input  logic                 cmd_plo_resp_valid,
+    // The moved bit of an answer only counts moves in sol_cmd.
+    // verilator lint_off UNUSEDSIGNAL
     input  slot_resp_t           cmd_plo_resp,
+    // verilator lint_on UNUSEDSIGNAL
     input  bank_map_t            bankmap_plo_map,
-    input  logic           [1:0] cmd_plo_table_reset,     // A4, A6
+    input  logic                 cmd_plo_renumber_valid,
+    input  renumber_t            cmd_plo_renumber,
+    output logic                 plo_cmd_renumber_busy,
+    output route_pos_t     [1:0] plo_cmd_pool_first,      // A4, A6
+    output route_pos_t     [1:0] plo_cmd_pool_end,        // A4, A6
     output logic           [1:0] plo_cmd_table_used       // A4, A6
 );
 
@@ -31,7 +38,6 @@ module sol_plo
   localparam int MAX_MOVES = HALF_CLASSES;
   localparam int LIST_IDX_W = $clog2(MAX_MOVES);
   localparam int LIST_COUNT_W = LIST_IDX_W + 1;
-  localparam int BANK_COUNT_W = $clog2(NUM_BANKS + 1);
   localparam logic [31:0] REASON_OTHER_CLASS = 32'd14;
   localparam int MAX_IN_FLIGHT = 8;  // operations issued and not yet answered
   localparam int IN_FLIGHT_W = $clog2(MAX_IN_FLIGHT + 1);
@@ -41,9 +47,6 @@ module sol_plo
   typedef logic [CLASS_W-1:0] class_t;
   typedef logic [RULE_ID_W-1:0] rule_id_t;
   typedef logic [LIST_COUNT_W-1:0] list_count_t;
-
-  localparam class_t LAST_UPPER_CLASS = class_t'(HALF_CLASSES - 1);
-  localparam class_t FIRST_LOWER_CLASS = class_t'(HALF_CLASSES);
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -114,8 +117,8 @@ module sol_plo
   logic              request_a6;
   logic        [1:0] request_width_log2;
 
-  assign plo_cmd_req_ready = ready_q;
-  assign request_accept = cmd_plo_req_valid && ready_q;
+  assign plo_cmd_req_ready = ready_q && !plo_cmd_renumber_busy;
+  assign request_accept = cmd_plo_req_valid && plo_cmd_req_ready;
 
   always_ff @(posedge clk) begin
     if (request_accept) begin
@@ -125,25 +128,6 @@ module sol_plo
 
   assign request_a6 = request_q.table_id == TBL_A6;
   assign request_width_log2 = table_width_log2(request_q.table_id);
-
-  // TABLE SIZES
-  logic      [NUM_ACL_TABLES-1:0][BANK_COUNT_W-1:0] bank_count;
-  position_t [NUM_ACL_TABLES-1:0]                   entry_count;
-
-  always_comb begin
-    for (int index = 0; index < NUM_ACL_TABLES; index++) begin
-      table_e table_id;
-      table_id = acl_table(1'(index));
-      bank_count[index] = '0;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (bankmap_plo_map[bank].assigned && bankmap_plo_map[bank].table_id == table_id) begin
-          bank_count[index] = bank_count[index] + 1'b1;
-        end
-      end
-      entry_count[index] = position_t'(bank_count[index]) <<
-          (ROW_IDX_W - int'(table_width_log2(table_id)));
-    end
-  end
 
   // DECISION STATE
   kind_e                       kind_q;
@@ -171,49 +155,29 @@ module sol_plo
 
   bounds_t [NUM_ACL_TABLES-1:0] bound_q;
   bounds_t                      bound_sel;
-  logic    [    NUM_BOUNDS-1:0] bound_in_range;
   logic                         bound_increment_q;
-  bounds_t                      bound_plus;
-  bounds_t                      bound_minus;
   logic                         bound_update;
   logic                         update_q;  // FINISH of a successful insert or delete
+  logic                         commit_skipped_q;
 
   assign bound_sel = bound_q[request_a6];
   assign bound_update = update_q;
 
-  always_comb begin
-    for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
-      bound_plus[bound]  = bound_sel[bound] + 1'b1;
-      bound_minus[bound] = bound_sel[bound] - 1'b1;
-    end
-  end
-
-  // Bounds between the class and the pool
-  always_comb begin
-    for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
-      if (class_upper) begin
-        bound_in_range[bound] = bound > int'(class_q) && bound <= POOL_START;
-      end else begin
-        bound_in_range[bound] = bound >= POOL_END && bound <= int'(class_q) + 1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bound_q <= '0;
-    end else begin
-      for (int index = 0; index < NUM_ACL_TABLES; index++) begin
-        for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
-          if (cmd_plo_table_reset[index]) begin
-            bound_q[index][bound] <= (bound <= POOL_START) ? '0 : entry_count[index];
-          end else if (bound_update && request_a6 == 1'(index) && bound_in_range[bound]) begin
-            bound_q[index][bound] <= bound_increment_q ? bound_plus[bound] : bound_minus[bound];
-          end
-        end
-      end
-    end
-  end
+  sol_plo_bounds #(
+      .POSITION_W(POSITION_W)
+  ) u_bounds (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .plo_bounds_renumber_valid(cmd_plo_renumber_valid),
+      .plo_bounds_renumber      (cmd_plo_renumber),
+      .plo_bounds_update        (bound_update),
+      .plo_bounds_table_a6      (request_a6),
+      .plo_bounds_class         (class_q),
+      .plo_bounds_increment     (bound_increment_q),
+      .bounds_plo_bound         (bound_q),
+      .bounds_plo_pool_first    (plo_cmd_pool_first),
+      .bounds_plo_pool_end      (plo_cmd_pool_end)
+  );
 
   // LIVE RULE COUNTS
   position_t [NUM_ACL_TABLES-1:0] live_count_q;
@@ -234,13 +198,18 @@ module sol_plo
   end
 
   // RULE MAP
+  logic      request_read;
+  logic      map_probe_en;
+  rule_id_t  map_probe_id;
   logic      map_read_en;
+  rule_id_t  map_read_id;
   logic      map_live;
   logic      map_table_a6;
   class_t    map_class;
   position_t map_position;
   logic      map_write_en;
   rule_id_t  map_write_id;
+  logic      map_write_table_a6;
   class_t    map_write_class;
   position_t map_write_position;
   logic      update_valid_q;  // a moved rule's new position
@@ -249,33 +218,101 @@ module sol_plo
   position_t update_position_q;
   position_t commit_position_q;
   logic      finish_insert;
+  logic      scan_probe_en;
+  rule_id_t  scan_probe_id;
+  logic      scan_read_en;
+  rule_id_t  scan_id;
+  logic      scan_write_en;
+  logic      scan_write_table_a6;
+  class_t    scan_write_class;
+  position_t scan_write_position;
 
-  assign map_read_en = state_q == ST_READ;
+  // The scan owns the map while it runs, and the engine is idle then.
+  assign request_read  = state_q == ST_READ;
   assign finish_insert = bound_update && kind_q == KIND_INSERT;
-  assign map_write_en = update_valid_q || finish_insert;
-  assign map_write_id = update_valid_q ? update_id_q : request_q.rule_id;
-  assign map_write_class = update_valid_q ? update_class_q : class_q;
-  assign map_write_position = update_valid_q ? update_position_q : commit_position_q;
+  assign map_probe_en  = request_read || scan_probe_en;
+  assign map_probe_id  = plo_cmd_renumber_busy ? scan_probe_id : request_q.rule_id;
+  assign map_read_en   = request_read || scan_read_en;
+  assign map_read_id   = plo_cmd_renumber_busy ? scan_id : request_q.rule_id;
+
+  always_comb begin
+    map_write_en = update_valid_q || finish_insert || scan_write_en;
+    if (plo_cmd_renumber_busy) begin
+      map_write_id = scan_id;
+      map_write_table_a6 = scan_write_table_a6;
+      map_write_class = scan_write_class;
+      map_write_position = scan_write_position;
+    end else if (update_valid_q) begin
+      map_write_id = update_id_q;
+      map_write_table_a6 = request_a6;
+      map_write_class = update_class_q;
+      map_write_position = update_position_q;
+    end else begin
+      map_write_id = request_q.rule_id;
+      map_write_table_a6 = request_a6;
+      map_write_class = class_q;
+      map_write_position = commit_position_q;
+    end
+  end
 
   sol_plo_map #(
       .POSITION_W(POSITION_W)
   ) u_map (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .plo_map_read_en       (map_read_en),
-      .plo_map_read_id       (request_q.rule_id),
+      .plo_map_probe_en      (map_probe_en),
+      .plo_map_probe_id      (map_probe_id),
       .map_plo_live          (map_live),
+      .plo_map_read_en       (map_read_en),
+      .plo_map_read_id       (map_read_id),
       .map_plo_table_a6      (map_table_a6),
       .map_plo_class         (map_class),
       .map_plo_position      (map_position),
       .plo_map_write_en      (map_write_en),
       .plo_map_write_id      (map_write_id),
-      .plo_map_write_table_a6(request_a6),
+      .plo_map_write_table_a6(map_write_table_a6),
       .plo_map_write_class   (map_write_class),
       .plo_map_write_position(map_write_position),
       .plo_map_live_en       (bound_update),
       .plo_map_live_id       (request_q.rule_id),
       .plo_map_live_value    (kind_q == KIND_INSERT)
+  );
+
+  // RENUMBER SCAN
+  // Only the live ids of tables that hold rules need new positions, and the
+  // pool end before the move splits the stored positions.
+  renumber_t                                      scan_renumber;
+  logic      [NUM_ACL_TABLES-1:0][POSITION_W-1:0] scan_from;
+
+  always_comb begin
+    scan_renumber.en   = cmd_plo_renumber.en & plo_cmd_table_used;
+    scan_renumber.grow = cmd_plo_renumber.grow;
+    for (int index = 0; index < NUM_ACL_TABLES; index++) begin
+      scan_from[index] = bound_q[index][POOL_END];
+    end
+  end
+
+  sol_plo_scan #(
+      .POSITION_W(POSITION_W)
+  ) u_scan (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .plo_scan_start         (cmd_plo_renumber_valid),
+      .plo_scan_renumber      (scan_renumber),
+      .plo_scan_from          (scan_from),
+      .scan_plo_busy          (plo_cmd_renumber_busy),
+      .scan_map_probe_en      (scan_probe_en),
+      .scan_map_probe_id      (scan_probe_id),
+      .map_scan_live          (map_live),
+      .scan_map_read_en       (scan_read_en),
+      .scan_map_id            (scan_id),
+      .map_scan_table_a6      (map_table_a6),
+      .map_scan_class         (map_class),
+      .map_scan_position      (map_position),
+      .scan_map_write_en      (scan_write_en),
+      .scan_map_write_table_a6(scan_write_table_a6),
+      .scan_map_write_class   (scan_write_class),
+      .scan_map_write_position(scan_write_position)
   );
 
   // DECISION
@@ -356,99 +393,38 @@ module sol_plo
   end
 
   // CLASS WALK
-  // One class per cycle toward the pool. A delete starts at its own class
-  // and an insert at the next one.
-  logic                        walk_active_q;
-  logic                        walk_down_q;
-  class_t                      walk_class_q;
-  class_t                      walk_stop_q;
-  logic                        walk_kill;
-  logic                        walk_finished;
-  logic      [BOUND_IDX_W-1:0] walk_first_bound;
-  logic                        walk1_valid_q;
-  class_t                      walk1_class_q;
-  position_t                   walk1_start_q;
-  position_t                   walk1_end_q;
-  position_t                   walk1_source;
-  logic                        walk1_keep;
-  logic                        walk2_valid_q;
-  class_t                      walk2_class_q;
-  position_t                   walk2_position_q;
+  logic      walk_kill;
+  logic      walk_finished;
+  logic      walk2_valid_q;
+  class_t    walk2_class_q;
+  position_t walk2_position_q;
 
   assign walk_kill = state_q == ST_FINISH;
-  assign walk_finished = !walk_active_q && !walk1_valid_q && !walk2_valid_q;
-  assign walk_first_bound = BOUND_IDX_W'(walk_class_q) + BOUND_IDX_W'(walk_class_q[CLASS_W-1]);
 
+  sol_plo_walk #(
+      .POSITION_W(POSITION_W)
+  ) u_walk (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .plo_walk_start        (state_q == ST_SETUP),
+      .plo_walk_kill         (walk_kill),
+      .plo_walk_insert       (kind_q == KIND_INSERT),
+      .plo_walk_delete       (kind_q == KIND_DELETE),
+      .plo_walk_class        (class_q),
+      .plo_walk_rule_position(rule_position_q),
+      .plo_walk_bound        (bound_sel),
+      .walk_plo_finished     (walk_finished),
+      .walk_plo_valid        (walk2_valid_q),
+      .walk_plo_class        (walk2_class_q),
+      .walk_plo_position     (walk2_position_q)
+  );
+
+  // Direction of the bound updates
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_active_q <= 1'b0;
-    end else if (state_q == ST_SETUP) begin
-      case (kind_q)
-        KIND_INSERT: walk_active_q <= class_q != LAST_UPPER_CLASS && class_q != FIRST_LOWER_CLASS;
-        KIND_DELETE: walk_active_q <= 1'b1;
-        default:     walk_active_q <= 1'b0;
-      endcase
-    end else if (walk_kill || (walk_active_q && walk_class_q == walk_stop_q)) begin
-      walk_active_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_down_q <= 1'b0;
       bound_increment_q <= 1'b0;
-      walk_class_q <= '0;
-      walk_stop_q <= '0;
     end else if (state_q == ST_SETUP) begin
-      walk_down_q <= (kind_q == KIND_INSERT) == class_upper;
       bound_increment_q <= (kind_q == KIND_INSERT) == class_upper;
-      if (kind_q == KIND_INSERT) begin
-        walk_class_q <= class_upper ? LAST_UPPER_CLASS : FIRST_LOWER_CLASS;
-        walk_stop_q  <= class_upper ? class_q + 1'b1 : class_q - 1'b1;
-      end else begin
-        walk_class_q <= class_q;
-        walk_stop_q  <= class_upper ? LAST_UPPER_CLASS : FIRST_LOWER_CLASS;
-      end
-    end else if (walk_active_q) begin
-      walk_class_q <= walk_down_q ? walk_class_q - 1'b1 : walk_class_q + 1'b1;
-    end
-  end
-
-  // Class bounds
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk1_valid_q <= 1'b0;
-    end else begin
-      walk1_valid_q <= walk_active_q && !walk_kill;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_active_q) begin
-      walk1_class_q <= walk_class_q;
-      walk1_start_q <= bound_at(bound_sel, walk_first_bound);
-      walk1_end_q   <= bound_at(bound_sel, walk_first_bound + 1'b1);
-    end
-  end
-
-  // Source of the class
-  // The deleted rule needs no move when it already is the pool-side entry.
-  assign walk1_source = walk_down_q ? walk1_start_q : walk1_end_q - 1'b1;
-  assign walk1_keep = walk1_start_q != walk1_end_q && !(kind_q == KIND_DELETE
-      && walk1_class_q == class_q && walk1_source == rule_position_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk2_valid_q <= 1'b0;
-    end else begin
-      walk2_valid_q <= walk1_valid_q && walk1_keep && !walk_kill;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk1_valid_q) begin
-      walk2_class_q <= walk1_class_q;
-      walk2_position_q <= walk1_source;
     end
   end
 
@@ -536,6 +512,9 @@ module sol_plo
   assign op_free = !op_valid_q || op_accept;
   assign resp_fire = cmd_plo_resp_valid && tag_valid;
   assign drained = in_flight == '0 || (in_flight == IN_FLIGHT_W'(1) && resp_fire);
+  // Only a failed CHECK changes the flow. A MOVE that finds its source
+  // uncorrectable and the SKIPPED answers behind it run on as if clean,
+  // because sol_cmd fails that command and freezes the table.
   assign check_failed = resp_fire && resp_tag.check && cmd_plo_resp.status == SOP_SHADOW_ERR
       && !failed_q;
   assign checks_clean = walk_finished && list_index_q == list_count_q && drained && !failed_q
@@ -748,6 +727,18 @@ module sol_plo
     end
   end
 
+  // An insert whose commit was squashed behind a failed move leaves the rule
+  // map alone, because the rule id is shared with the other ACL table.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_skipped_q <= 1'b0;
+    end else if (state_q == ST_SETUP) begin
+      commit_skipped_q <= 1'b0;
+    end else if (resp_fire && resp_tag.commit && cmd_plo_resp.status == SOP_SKIPPED) begin
+      commit_skipped_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_q <= ST_OK;
@@ -803,7 +794,7 @@ module sol_plo
     end else begin
       state_q <= state_next;
       ready_q <= state_next == ST_IDLE;
-      update_q <= state_q == ST_DRAIN && drained && !failed_q
+      update_q <= state_q == ST_DRAIN && drained && !failed_q && !commit_skipped_q
           && (kind_q == KIND_INSERT || kind_q == KIND_DELETE);
     end
   end

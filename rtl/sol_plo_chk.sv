@@ -7,26 +7,39 @@ module sol_plo_chk
 ) (
     // verilator lint_off UNUSEDSIGNAL
     // Whole port structs are bound, and only some fields are checked.
-    input logic                                                 clk,
-    input logic                                                 rst_n,
-    input logic                                                 cmd_plo_req_valid,
-    input logic                                                 plo_cmd_req_ready,
-    input engine_cmd_t                                          cmd_plo_req,
-    input logic                                                 plo_cmd_done,
-    input engine_result_t                                       plo_cmd_result,
-    input logic                                                 plo_cmd_result_stamped,
-    input logic                                                 plo_cmd_op_valid,
-    input logic                                                 cmd_plo_op_ready,
-    input slot_op_t                                             plo_cmd_op,
-    input logic                                                 cmd_plo_resp_valid,
-    input slot_resp_t                                           cmd_plo_resp,
-    input bank_map_t                                            bankmap_plo_map,
-    input logic           [1:0]                                 cmd_plo_table_reset,
-    input logic           [1:0]                                 plo_cmd_table_used,
-    input logic           [1:0][NUM_BOUNDS-1:0][POSITION_W-1:0] bound_q,
-    input logic           [1:0][POSITION_W-1:0]                 live_count_q,
-    input logic                                                 map_read_en,
-    input logic                                                 map_write_en
+    input logic                                                            clk,
+    input logic                                                            rst_n,
+    input logic                                                            cmd_plo_req_valid,
+    input logic                                                            plo_cmd_req_ready,
+    input engine_cmd_t                                                     cmd_plo_req,
+    input logic                                                            plo_cmd_done,
+    input engine_result_t                                                  plo_cmd_result,
+    input logic                                                            plo_cmd_result_stamped,
+    input logic                                                            plo_cmd_op_valid,
+    input logic                                                            cmd_plo_op_ready,
+    input slot_op_t                                                        plo_cmd_op,
+    input logic                                                            cmd_plo_resp_valid,
+    input slot_resp_t                                                      cmd_plo_resp,
+    input bank_map_t                                                       bankmap_plo_map,
+    input logic                                                            cmd_plo_renumber_valid,
+    input renumber_t                                                       cmd_plo_renumber,
+    input logic                                                            plo_cmd_renumber_busy,
+    input route_pos_t     [           1:0]                                 plo_cmd_pool_first,
+    input route_pos_t     [           1:0]                                 plo_cmd_pool_end,
+    input logic           [           1:0]                                 plo_cmd_table_used,
+    input logic           [           1:0][NUM_BOUNDS-1:0][POSITION_W-1:0] bound_q,
+    input logic           [           1:0][POSITION_W-1:0]                 live_count_q,
+    input logic                                                            request_read,
+    input logic                                                            map_live,
+    input logic                                                            map_table_a6,
+    input logic           [   CLASS_W-1:0]                                 map_class,
+    input logic           [POSITION_W-1:0]                                 map_position,
+    input logic                                                            map_read_en,
+    input logic                                                            map_write_en,
+    input logic                                                            scan_write_en,
+    input logic                                                            scan_write_table_a6,
+    input logic           [   CLASS_W-1:0]                                 scan_write_class,
+    input logic           [POSITION_W-1:0]                                 scan_write_position
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -35,6 +48,26 @@ module sol_plo_chk
   localparam logic [MOVE_CNT_W-1:0] MAX_INSERT_MOVES = MOVE_CNT_W'(NUM_CLASSES / 2 - 1);
   localparam logic [MOVE_CNT_W-1:0] MAX_DELETE_MOVES = MOVE_CNT_W'(NUM_CLASSES / 2);
   localparam int MAX_IN_FLIGHT = 8;
+  localparam int NUM_RULES = 1 << RULE_ID_W;
+  localparam int SCAN_LIMIT = 2 * NUM_RULES + 2;  // cycles of a renumber with every id live
+  localparam int SCAN_COUNT_W = $clog2(SCAN_LIMIT + 1);
+
+  typedef logic [POSITION_W-1:0] position_t;
+  typedef position_t [NUM_BOUNDS-1:0] bounds_t;
+
+  function automatic position_t bank_entries(int index);
+    return position_t'(BANK_ROWS >> table_width_log2((index == 1) ? TBL_A6 : TBL_A4));
+  endfunction
+
+  // Class c of the upper half lies in [top[c], top[c+1]) and of the lower
+  // half in [bottom[c-1], bottom[c]), which are bounds c and c + 1 of the
+  // upper half and c + 1 and c + 2 of the lower.
+  function automatic logic in_class(bounds_t bounds, logic [CLASS_W-1:0] acl_class,
+                                    position_t position);
+    int first;
+    first = int'(acl_class) + int'(acl_class[CLASS_W-1]);
+    return bounds[first] <= position && position < bounds[first+1];
+  endfunction
 
   logic out_of_reset_q;
   logic request_accept;
@@ -57,6 +90,15 @@ module sol_plo_chk
   logic bounds_ordered;
   logic counts_match;
   logic slots_in_table;
+  logic request_read_q;
+  logic [1:0] renumber_q;  // tables renumbered at the last edge
+  logic [1:0] renumber_grow_q;
+  bounds_t [1:0] past_bound_q;
+  logic bounds_renumbered;
+  logic [1:0] shrink_in_pool;
+  logic [1:0] grow_fits;
+  logic [1:0][POSITION_W-1:0] entry_count;
+  logic [SCAN_COUNT_W-1:0] scan_cycles_q;
 
   assign request_accept = cmd_plo_req_valid && plo_cmd_req_ready;
   assign op_accept = plo_cmd_op_valid && cmd_plo_op_ready;
@@ -112,6 +154,67 @@ module sol_plo_chk
           move_seen_q <= 1'b1;
           last_move_src_q <= plo_cmd_op.src;
           last_move_dst_q <= plo_cmd_op.dst;
+        end
+      end
+    end
+  end
+
+  // RENUMBER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_read_q <= 1'b0;
+      renumber_q <= '0;
+      renumber_grow_q <= '0;
+      past_bound_q <= '0;
+      scan_cycles_q <= '0;
+    end else begin
+      request_read_q <= request_read;
+      renumber_q <= cmd_plo_renumber_valid ? cmd_plo_renumber.en : '0;
+      renumber_grow_q <= cmd_plo_renumber.grow;
+      past_bound_q <= bound_q;
+      if (!plo_cmd_renumber_busy) begin
+        scan_cycles_q <= '0;
+      end else if (scan_cycles_q != SCAN_COUNT_W'(SCAN_LIMIT)) begin
+        scan_cycles_q <= scan_cycles_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    bounds_renumbered = 1'b1;
+    for (int index = 0; index < 2; index++) begin
+      for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
+        position_t expected;
+        expected = past_bound_q[index][bound];
+        if (renumber_q[index] && bound >= POOL_END) begin
+          expected = renumber_grow_q[index] ? expected + bank_entries(index) :
+              expected - bank_entries(index);
+        end
+        if (bound_q[index][bound] != expected) begin
+          bounds_renumbered = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A leaving bank lies wholly in the pool, and a joining one fits the array.
+  always_comb begin
+    for (int index = 0; index < 2; index++) begin
+      shrink_in_pool[index] = bound_q[index][POOL_END] - bound_q[index][POOL_START] >=
+          bank_entries(index);
+      grow_fits[index] = int'(bound_q[index][NUM_BOUNDS-1]) + int'(bank_entries(index)) <=
+          (NUM_ROWS >> table_width_log2((index == 1) ? TBL_A6 : TBL_A4));
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < 2; index++) begin
+      table_e table_id;
+      table_id = (index == 1) ? TBL_A6 : TBL_A4;
+      entry_count[index] = '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (bankmap_plo_map[bank].assigned && bankmap_plo_map[bank].table_id == table_id) begin
+          entry_count[index] = entry_count[index] + bank_entries(index);
         end
       end
     end
@@ -182,6 +285,63 @@ module sol_plo_chk
   assert property (plo_cmd_table_used[0] == (live_count_q[0] != '0)
       && plo_cmd_table_used[1] == (live_count_q[1] != '0));
 
+  a_pool_ports :
+  assert property (plo_cmd_pool_first[0] == route_pos_t'(bound_q[0][POOL_START])
+      && plo_cmd_pool_first[1] == route_pos_t'(bound_q[1][POOL_START])
+      && plo_cmd_pool_end[0] == route_pos_t'(bound_q[0][POOL_END])
+      && plo_cmd_pool_end[1] == route_pos_t'(bound_q[1][POOL_END]));
+
+  // The map switches before the renumber, so the sizes agree only once the
+  // bounds have moved. A command never runs in between.
+  a_table_size :
+  assert property (request_open_q |-> bound_q[request_table_q == TBL_A6][NUM_BOUNDS-1]
+      == entry_count[request_table_q == TBL_A6]);
+
+  // RENUMBER
+  a_renumber_idle :
+  assert property (cmd_plo_renumber_valid |-> !request_open_q && !cmd_plo_req_valid
+      && !plo_cmd_renumber_busy);
+
+  a_renumber_no_request :
+  assert property (plo_cmd_renumber_busy |-> !request_open_q && !cmd_plo_req_valid);
+
+  a_renumber_busy :
+  assert property (cmd_plo_renumber_valid |=> plo_cmd_renumber_busy);
+
+  a_renumber_bounds :
+  assert property (renumber_q != '0 |-> bounds_renumbered);
+
+  a_renumber_shrink :
+  assert property (cmd_plo_renumber_valid && cmd_plo_renumber.en[0] && !cmd_plo_renumber.grow[0]
+      |-> shrink_in_pool[0]);
+
+  a_renumber_shrink_a6 :
+  assert property (cmd_plo_renumber_valid && cmd_plo_renumber.en[1] && !cmd_plo_renumber.grow[1]
+      |-> shrink_in_pool[1]);
+
+  a_renumber_grow :
+  assert property (cmd_plo_renumber_valid && cmd_plo_renumber.en[0] && cmd_plo_renumber.grow[0]
+      |-> grow_fits[0]);
+
+  a_renumber_grow_a6 :
+  assert property (cmd_plo_renumber_valid && cmd_plo_renumber.en[1] && cmd_plo_renumber.grow[1]
+      |-> grow_fits[1]);
+
+  a_scan_length :
+  assert property (scan_cycles_q < SCAN_COUNT_W'(SCAN_LIMIT));
+
+  // A rewritten position lies in its class under the moved bounds, and every
+  // live id the engine reads agrees with the bounds.
+  a_scan_write_in_class :
+  assert property (scan_write_en |-> in_class(
+      bound_q[scan_write_table_a6], scan_write_class, scan_write_position
+  ));
+
+  a_map_in_class :
+  assert property (request_read_q && map_live |-> in_class(
+      bound_q[map_table_a6], map_class, map_position
+  ));
+
   // REQUESTS
   a_handshake_known :
   assert property (!$isunknown(
@@ -204,9 +364,6 @@ module sol_plo_chk
 
   a_done_pulse :
   assert property (plo_cmd_done |=> !plo_cmd_done);
-
-  a_reset_idle :
-  assert property (cmd_plo_table_reset != '0 |-> !request_open_q);
 
   a_result_stamped :
   assert property (plo_cmd_done |-> plo_cmd_result_stamped == op_seen_q);
@@ -287,10 +444,23 @@ bind sol_plo sol_plo_chk #(
     .cmd_plo_resp_valid    (cmd_plo_resp_valid),
     .cmd_plo_resp          (cmd_plo_resp),
     .bankmap_plo_map       (bankmap_plo_map),
-    .cmd_plo_table_reset   (cmd_plo_table_reset),
+    .cmd_plo_renumber_valid(cmd_plo_renumber_valid),
+    .cmd_plo_renumber      (cmd_plo_renumber),
+    .plo_cmd_renumber_busy (plo_cmd_renumber_busy),
+    .plo_cmd_pool_first    (plo_cmd_pool_first),
+    .plo_cmd_pool_end      (plo_cmd_pool_end),
     .plo_cmd_table_used    (plo_cmd_table_used),
     .bound_q               (bound_q),
     .live_count_q          (live_count_q),
+    .request_read          (request_read),
+    .map_live              (map_live),
+    .map_table_a6          (map_table_a6),
+    .map_class             (map_class),
+    .map_position          (map_position),
     .map_read_en           (map_read_en),
-    .map_write_en          (map_write_en)
+    .map_write_en          (map_write_en),
+    .scan_write_en         (scan_write_en),
+    .scan_write_table_a6   (scan_write_table_a6),
+    .scan_write_class      (scan_write_class),
+    .scan_write_position   (scan_write_position)
 );

@@ -6,9 +6,11 @@ module sol_plo_map
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
+    input  logic                  plo_map_probe_en,
+    input  logic [ RULE_ID_W-1:0] plo_map_probe_id,
+    output logic                  map_plo_live,
     input  logic                  plo_map_read_en,
     input  logic [ RULE_ID_W-1:0] plo_map_read_id,
-    output logic                  map_plo_live,
     output logic                  map_plo_table_a6,
     output logic [   CLASS_W-1:0] map_plo_class,
     output logic [POSITION_W-1:0] map_plo_position,
@@ -44,8 +46,8 @@ module sol_plo_map
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_plo_live <= 1'b0;
-    end else if (plo_map_read_en) begin
-      map_plo_live <= live_q[plo_map_read_id];
+    end else if (plo_map_probe_en) begin
+      map_plo_live <= live_q[plo_map_probe_id];
     end
   end
 

@@ -33,6 +33,7 @@ class Record:
     checked: set = field(default_factory=set)
     writes: int = 0
     failed_check: int = None
+    squashed_at: int = None  # operation whose MOVE source failed
     failed_stamp: int = None
     failure_seen: int = None  # cycle in which the failing answer reached the engine
     checks_answered: int = 0
@@ -69,6 +70,7 @@ class PloBench:
         self.where = {}  # rule id -> slots holding it
         self.hits = {}  # slot -> hit bit
         self.poisoned = set()
+        self.move_poisoned = set()  # sources that fail at their MOVE, after a clean CHECK
         self.free_ids = list(range(pm.NUM_RULES))
         self.rng.shuffle(self.free_ids)
 
@@ -106,7 +108,8 @@ class PloBench:
         dut.cmd_plo_op_ready.value = 0
         dut.cmd_plo_resp_valid.value = 0
         dut.cmd_plo_resp.value = 0
-        dut.cmd_plo_table_reset.value = 0
+        dut.cmd_plo_renumber_valid.value = 0
+        dut.cmd_plo_renumber.value = 0
         # The bank map resets with the block, so every table is empty.
         self.banks = [pm.BankEntry() for _ in range(self.layout.num_banks)]
         self.update_geometry()
@@ -117,6 +120,7 @@ class PloBench:
         self.where = {}
         self.hits = {}
         self.poisoned = set()
+        self.move_poisoned = set()
         self.record = None
         self.request_state = None
         self.done_event.clear()
@@ -130,29 +134,176 @@ class PloBench:
         self.loop = cocotb.start_soon(self.run())
 
     async def assign_banks(self, assignment, same_cycle=True):
-        """assignment: bank -> (table, rank) for every assigned bank"""
+        """assignment: bank -> (table, rank) for every assigned bank.
+
+        Only tables with no rules may change. The map switches at once, and
+        one renumber pulse follows per bank joined or left.
+        """
         dut = self.dut
         old = {table: list(self.geometry[table].banks) for table in pm.ACL_TABLES}
         self.banks = [pm.BankEntry() for _ in range(self.layout.num_banks)]
         for bank, (table, rank) in assignment.items():
             self.banks[bank] = pm.BankEntry(True, table, rank)
         self.update_geometry()
-        changed = [table for table in pm.ACL_TABLES if self.geometry[table].banks != old[table]]
-        for table in changed:
-            assert self.model.live_count(table) == 0, "bank change in a table with rules"
-        pulse = sum(1 << (table - pm.TBL_A4) for table in changed)
+        change = {}
+        for table in pm.ACL_TABLES:
+            change[table] = len(self.geometry[table].banks) - len(old[table])
+            if self.geometry[table].banks != old[table]:
+                assert self.model.live_count(table) == 0, "bank change in a table with rules"
         await FallingEdge(dut.clk)
         dut.bankmap_plo_map.value = self.layout.pack_map(self.banks)
         if not same_cycle:
             await FallingEdge(dut.clk)
-        dut.cmd_plo_table_reset.value = pulse
-        await FallingEdge(dut.clk)
-        dut.cmd_plo_table_reset.value = 0
-        await FallingEdge(dut.clk)
-        await FallingEdge(dut.clk)
-        for table in changed:
+        while any(change.values()):
+            grow = [table for table in pm.ACL_TABLES if change[table] > 0]
+            shrink = [table for table in pm.ACL_TABLES if change[table] < 0]
+            busy = await self.renumber(grow, shrink)
+            assert busy == 1, f"renumber of empty tables busy for {busy} cycles"
+            for table in grow:
+                change[table] -= 1
+            for table in shrink:
+                change[table] += 1
+        for table in pm.ACL_TABLES:
             bit = (int(dut.plo_cmd_table_used.value) >> (table - pm.TBL_A4)) & 1
-            assert bit == 0, f"{pm.TABLE_NAMES[table]} reports rules after its reset"
+            assert bit == int(self.model.live_count(table) > 0)
+        self.check_pool("bank assignment")
+
+    # BANK MOVES
+    def per_bank(self, table):
+        return self.layout.bank_rows >> pm.WIDTH_LOG2[table]
+
+    def pool_of(self, table, capacity=None):
+        """Pool bounds the rule set implies: upper classes fill [0, first), lower [end, N)."""
+        if capacity is None:
+            capacity = self.geometry[table].capacity
+        counts = self.model.class_counts(table)
+        return sum(counts[:pm.HALF_CLASSES]), capacity - sum(counts[pm.HALF_CLASSES:])
+
+    async def renumber(self, grow, shrink):
+        """One renumber pulse; returns the cycles of plo_cmd_renumber_busy."""
+        dut = self.dut
+        enable = 0
+        grow_bits = 0
+        for table in grow:
+            enable |= 1 << (table - pm.TBL_A4)
+            grow_bits |= 1 << (table - pm.TBL_A4)
+        for table in shrink:
+            enable |= 1 << (table - pm.TBL_A4)
+        await FallingEdge(dut.clk)
+        assert not int(dut.plo_cmd_renumber_busy.value)
+        dut.cmd_plo_renumber.value = (enable << 2) | grow_bits
+        dut.cmd_plo_renumber_valid.value = 1
+        await FallingEdge(dut.clk)
+        dut.cmd_plo_renumber_valid.value = 0
+        busy = 0
+        while int(dut.plo_cmd_renumber_busy.value):
+            assert not int(dut.plo_cmd_req_ready.value), "request ready during a renumber"
+            busy += 1
+            await FallingEdge(dut.clk)
+        assert busy >= 1, "no busy cycle after the renumber pulse"
+        return busy
+
+    async def move_bank(self, bank, dest, rank=0):
+        """BANK_MOVE of an empty bank as the command unit runs it.
+
+        The rank is clamped to the boundaries that touch the destination's
+        pool, or the bank is spliced next to the bank that holds the pool
+        and the entries between slide into it. The map switches, the slides
+        are applied to the array, and the engine renumbers.
+        Returns the slide kind and the busy cycles.
+        """
+        dut = self.dut
+        entry = self.banks[bank]
+        source = entry.table if entry.assigned else None
+        assert source != dest, "a rank change is not a renumber"
+        banks = [pm.BankEntry(item.assigned, item.table, item.rank) for item in self.banks]
+        if source is not None:
+            rows = pm.rows_of(source)
+            for row in range(0, self.layout.bank_rows, rows):
+                assert self.layout.slot(bank, row) not in self.array, \
+                    f"bank {bank} leaves {pm.TABLE_NAMES[source]} with an entry at row {row}"
+            for item in banks:
+                if item.assigned and item.table == source and item.rank > entry.rank:
+                    item.rank -= 1
+            banks[bank] = pm.BankEntry()
+
+        kind = "leave"
+        slides = []
+        if dest is not None:
+            per_bank = self.per_bank(dest)
+            count = sum(1 for item in banks if item.assigned and item.table == dest)
+            first, end = self.pool_of(dest, count * per_bank)
+            low = -(-first // per_bank)
+            high = end // per_bank
+            if low <= high:
+                new_rank = min(max(rank, low), high)
+                kind = "clamp"
+            else:
+                held = first // per_bank
+                up = first - held * per_bank
+                down = (held + 1) * per_bank - end
+                holder = next(index for index, item in enumerate(banks)
+                              if item.assigned and item.table == dest and item.rank == held)
+                if up <= down:
+                    new_rank = held
+                    slides = [(holder, index) for index in range(up)]
+                    kind = "slide up"
+                else:
+                    new_rank = held + 1
+                    slides = [(holder, index)
+                              for index in range(per_bank - 1, end - held * per_bank - 1, -1)]
+                    kind = "slide down"
+                assert len(slides) <= per_bank // 2
+            for item in banks:
+                if item.assigned and item.table == dest and item.rank >= new_rank:
+                    item.rank += 1
+            banks[bank] = pm.BankEntry(True, dest, new_rank)
+
+        # Switch, then the slides, then the renumber in the next cycle
+        self.banks = banks
+        self.update_geometry()
+        await FallingEdge(dut.clk)
+        dut.bankmap_plo_map.value = self.layout.pack_map(self.banks)
+        for holder, index in slides:
+            row = index * pm.rows_of(dest)
+            src = self.layout.slot(holder, row)
+            dst = self.layout.slot(bank, row)
+            moved = self.array[src]
+            self.set_slot(dst, moved)
+            self.set_slot(src, None)
+            self.hits[dst] = self.hits.pop(src, 0)
+        grow = [dest] if dest is not None else []
+        shrink = [source] if source is not None else []
+        scanned = any(self.model.live_count(table) for table in grow + shrink)
+        busy = await self.renumber(grow, shrink)
+        expected = pm.NUM_RULES + 1 + len(self.model.rules) if scanned else 1
+        assert busy == expected, f"renumber busy {busy} cycles, expected {expected}"
+        self.check_pool(f"bank {bank} {kind}")
+        return kind, busy
+
+    def check_pool(self, where):
+        """Engine pool ports and the array against the rule set."""
+        dut = self.dut
+        width = len(dut.plo_cmd_pool_first) // 2
+        firsts = int(dut.plo_cmd_pool_first.value)
+        ends = int(dut.plo_cmd_pool_end.value)
+        for table in pm.ACL_TABLES:
+            index = table - pm.TBL_A4
+            first, end = self.pool_of(table)
+            seen = (pm.field_of(firsts, index * width, width), pm.field_of(ends, index * width, width))
+            assert seen == (first, end), \
+                f"{where}: {pm.TABLE_NAMES[table]} pool {seen}, expected {(first, end)}"
+            for position, slot in enumerate(self.geometry[table].slots):
+                entry = self.array.get(slot)
+                free = first <= position < end
+                assert (entry is None) == free, \
+                    f"{where}: {pm.TABLE_NAMES[table]} position {position} " \
+                    f"{'holds an entry in the pool' if entry else 'is free outside the pool'}"
+                if entry is not None:
+                    upper = self.model.rules[entry.owner].acl_class < pm.HALF_CLASSES
+                    assert upper == (position < first), \
+                        f"{where}: rule {entry.owner} at {position} on the wrong side of the pool"
+            self.check_table(table, Record(None, None), where)
 
     # STIMULUS
     def take_id(self):
@@ -251,6 +402,15 @@ class PloBench:
         record.stamped = stamped
         where = f"{command}"
         counts = Counter(record.ops)
+        if record.squashed_at is not None:
+            # The engine runs on and reports success; the command unit fails it.
+            assert result["status"] == pm.ST_OK, f"{where}: status {result}"
+            moves = counts[pm.SOP_MOVE]
+            assert result["moves"] == moves == record.moves, f"{where}: moves {result['moves']}"
+            expected_ops = 2 * moves + 1 + int(record.outcome.kind == "delete" and moves > 0)
+            assert len(record.ops) == expected_ops, f"{where}: {len(record.ops)} operations"
+            self.stats["squashed"] += 1
+            return
         if record.failed_check is not None:
             bank, row = self.layout.slot_parts(record.failed_check)
             assert result["status"] == pm.ST_SHADOW_ERROR, f"{where}: status {result}"
@@ -424,6 +584,13 @@ class PloBench:
             assert record.checks_answered == checks, \
                 f"{where}: write with {checks - record.checks_answered} CHECKs unanswered"
         assert op["width_log2"] == pm.WIDTH_LOG2[table], f"{where}: width {op['width_log2']}"
+
+        # Behind a MOVE whose source failed, the writer writes nothing.
+        if record.squashed_at is not None:
+            return dict(status=pm.SOP_SKIPPED, stamp=self.seq)
+        if kind == pm.SOP_MOVE and op["src"] in self.move_poisoned:
+            record.squashed_at = len(record.ops)
+            return dict(status=pm.SOP_SHADOW_ERR, stamp=self.seq, err_slot=op["src"])
 
         def position(slot, what):
             found = geometry.position_of(slot)

@@ -41,6 +41,7 @@ SOP_NAMES = {SOP_WRITE: "WRITE", SOP_MOVE: "MOVE", SOP_INVALIDATE: "INVALIDATE",
              SOP_CHECK: "CHECK", SOP_HIT_QUERY: "HIT_QUERY"}
 SOP_OK = 0
 SOP_SHADOW_ERR = 1
+SOP_SKIPPED = 2
 
 MAX_INSERT_MOVES = HALF_CLASSES - 1
 MAX_DELETE_MOVES = HALF_CLASSES
@@ -118,7 +119,7 @@ class Layout:
             ("valid", MAX_GROUP), ("x", lanes), ("y", lanes), ("ad", AD_W), ("owner", OWNER_W),
             ("hit_clear", 1), ("retire_moved", 1), ("moved_to", self.slot_w),
         ]
-        self.resp_fields = [("status", 2), ("stamp", SEQ_W), ("hit", 1),
+        self.resp_fields = [("status", 2), ("moved", 1), ("stamp", SEQ_W), ("hit", 1),
                             ("err_slot", self.slot_w), ("owner", OWNER_W)]
         self.cmd_fields = [("opcode", 8), ("table_id", 2), ("acl_class", 6),
                            ("rule_id", RULE_ID_W), ("prefix_len", PREFIX_LEN_W),

@@ -9,6 +9,9 @@
 ../../rtl/sol_slot_writer.sv
 ../../rtl/sol_slot_writer_chk.sv
 ../../rtl/sol_plo_map.sv
+../../rtl/sol_plo_scan.sv
+../../rtl/sol_plo_bounds.sv
+../../rtl/sol_plo_walk.sv
 ../../rtl/sol_plo.sv
 ../../rtl/sol_plo_chk.sv
 sol_plo_writer_tb.sv

@@ -27,6 +27,47 @@ async def fill(bench, table, classes):
     return [await bench.execute(bench.insert(table, acl_class)) for acl_class in classes]
 
 
+# Classes the renumber test fills; the others stay empty
+SHAPE_UPPER = (0, 4, 5, 17, 31)
+SHAPE_LOWER = (32, 40, 41, 63)
+
+
+async def shape(bench, table, upper, lower):
+    """Delete and insert until the table holds upper and lower rules in a few classes."""
+    rng = bench.rng
+    halves = []
+    for lower_half, target, classes in ((False, upper, SHAPE_UPPER), (True, lower, SHAPE_LOWER)):
+        rules = [rule_id for rule_id, rule in bench.model.table_rules(table).items()
+                 if (rule.acl_class >= pm.HALF_CLASSES) == lower_half]
+        rng.shuffle(rules)
+        for rule_id in rules[target:]:
+            expect(await bench.execute(bench.delete(table, rule_id)), pm.ST_OK)
+        halves.append((target - len(rules), classes))
+    for missing, classes in halves:
+        for _ in range(missing):
+            expect(await bench.execute(bench.insert(table, rng.choice(classes))), pm.ST_OK)
+    assert bench.pool_of(table)[0] == upper
+
+
+async def exercise(bench, table):
+    """Updates and queries after a renumber, then the table filled to its last slot."""
+    rng = bench.rng
+    ids = list(bench.model.table_rules(table))
+    for _ in range(4):
+        expect(await bench.execute(bench.insert(table, rng.randrange(pm.NUM_CLASSES))), pm.ST_OK)
+    for rule_id in rng.sample(ids, min(3, len(ids))):
+        bench.hit_rule(rule_id)
+        record = await bench.execute(bench.query(table, rule_id, hit_clear=1))
+        assert record.result["hit"] == 1, f"rule {rule_id} lost its hit"
+        expect(await bench.execute(bench.delete(table, rule_id)), pm.ST_OK)
+    capacity = bench.geometry[table].capacity
+    while bench.model.live_count(table) < capacity:
+        expect(await bench.execute(bench.insert(table, rng.randrange(pm.NUM_CLASSES))), pm.ST_OK)
+    expect(await bench.execute(bench.insert(table, rng.randrange(pm.NUM_CLASSES))),
+           pm.ST_TABLE_FULL)
+    bench.check_pool(f"{pm.TABLE_NAMES[table]} full")
+
+
 @cocotb.test()
 async def test_edge_classes(dut):
     """Inserts into an empty table and into classes 0, 31, 32 and 63"""
@@ -226,8 +267,8 @@ async def test_shadow_error(dut):
 
 
 @cocotb.test()
-async def test_table_reset(dut):
-    """Bank changes of empty tables recompute the entry count and the bounds"""
+async def test_empty_bank_changes(dut):
+    """Bank joins and leaves of empty tables move only the bounds"""
     bench = await new_bench(dut, 7)
     num_banks = bench.layout.num_banks
     last = num_banks - 1
@@ -397,3 +438,104 @@ async def test_random_fill(dut):
     assert peak[A4] == 1.0 and peak[A6] == 1.0
     assert above >= 1000, f"only {above} updates at 95% or more"
     assert bench.stats["status_1"] > 0, "no TABLE_FULL seen"
+
+
+@cocotb.test()
+async def test_renumber(dut):
+    """Banks join and leave tables that hold rules, with slides, clamped ranks and both tables"""
+    bench = await new_bench(dut, 14)
+    bench.hit_rate = 0.0
+    a4_entries = bench.per_bank(A4)
+    a6_entries = bench.per_bank(A6)
+
+    def free_bank():
+        return next(bank for bank, item in enumerate(bench.banks) if not item.assigned)
+
+    def bank_of(table, rank):
+        return next(bank for bank, item in enumerate(bench.banks)
+                    if item.assigned and item.table == table and item.rank == rank)
+
+    async def move(bank, dest, rank, expected):
+        kind, busy = await bench.move_bank(bank, dest, rank)
+        assert kind == expected, f"bank {bank}: {kind}, expected {expected}"
+        dut._log.info("bank %d to %s: %s, renumber busy %d cycles with %d rules", bank,
+                      pm.TABLE_NAMES.get(dest, "none"), kind, busy, len(bench.model.rules))
+
+    await bench.assign_banks({0: (A4, 0)})
+
+    # Pool inside the only bank with more entries above it: the lower end slides down
+    await shape(bench, A4, a4_entries // 2 + 3, a4_entries // 2 - 7)
+    await move(free_bank(), A4, 0, "slide down")
+    await exercise(bench, A4)
+
+    # Only lower rules, so the first bank lies in the pool and leaves
+    await shape(bench, A4, 0, a4_entries // 2 + 2)
+    await move(bank_of(A4, 0), None, 0, "leave")
+    await exercise(bench, A4)
+
+    # Fewer entries above the pool: the upper end slides up
+    await shape(bench, A4, a4_entries // 2 - 3, a4_entries // 2 - 1)
+    await move(free_bank(), A4, 5, "slide up")
+    await exercise(bench, A4)
+
+    # Pool at position 0: the rank is clamped and the lower rules renumbered
+    await shape(bench, A4, 0, a4_entries // 2)
+    await move(bank_of(A4, 0), None, 0, "leave")
+    await move(free_bank(), A4, 3, "clamp")
+    await exercise(bench, A4)
+
+    # A bank from A4 to A6: one pulse shrinks A4 and grows A6
+    await shape(bench, A4, 0, a4_entries // 2)
+    await move(bank_of(A4, 0), A6, 0, "clamp")
+    await shape(bench, A6, a6_entries // 2 + 3, a6_entries // 2 - 7)
+    await shape(bench, A4, 0, 0)
+    await move(bank_of(A4, 0), A6, 0, "slide down")
+    await exercise(bench, A6)
+    for rule_id in list(bench.model.table_rules(A6))[::2]:
+        expect(await bench.execute(bench.delete(A6, rule_id)), pm.ST_OK)
+    bench.check_pool("A6 half emptied")
+
+
+@cocotb.test()
+async def test_skipped_answers(dut):
+    """A MOVE whose source fails and the SKIPPED answers behind it leave the flow unchanged"""
+    bench = await new_bench(dut, 15)
+    await bench.assign_banks({0: (A4, 0)})
+    await fill(bench, A4, [2, 4, 6, 8, 40, 44, 48])
+
+    # Second move of an insert into class 0
+    victim = bench.class_by_position(A4, 6)[0]
+    bench.move_poisoned.add(next(iter(bench.where[victim])))
+    record = await bench.execute(bench.insert(A4, 0))
+    assert record.squashed_at is not None, "the poisoned source was never moved"
+    assert record.result["moves"] == 4
+
+    # A delete ripple through a failed source
+    await bench.reset()
+    await bench.assign_banks({0: (A4, 0)})
+    records = await fill(bench, A4, [33, 40, 44, 50, 63])
+    victim = bench.class_by_position(A4, 44)[0]
+    bench.move_poisoned.add(next(iter(bench.where[victim])))
+    record = await bench.execute(bench.delete(A4, records[-1].command.rule_id))
+    assert record.squashed_at is not None
+    assert record.result["moves"] == 4
+
+
+@cocotb.test()
+async def test_renumber_longest(dut):
+    """Renumber with all but one bank full of A4 rules, the longest scan the array allows"""
+    bench = await new_bench(dut, 16)
+    bench.hit_rate = 0.0
+    bench.answer_checks = False
+    num_banks = bench.layout.num_banks
+    await bench.assign_banks({bank: (A4, bank) for bank in range(num_banks - 1)})
+
+    # Classes 0 and 63 only, so that no insert moves an entry
+    capacity = bench.geometry[A4].capacity
+    upper = capacity // 3 + 1
+    await fill(bench, A4, [0] * upper + [63] * (capacity - upper))
+    kind, busy = await bench.move_bank(num_banks - 1, A4, 0)
+    assert busy == pm.NUM_RULES + 1 + capacity
+    dut._log.info("longest renumber: %d cycles for %d rules (%s)", busy, capacity, kind)
+    bench.answer_checks = True
+    await exercise(bench, A4)

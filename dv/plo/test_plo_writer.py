@@ -79,7 +79,8 @@ class WriterPloBench:
         dut.cmd_plo_req_valid.value = 0
         dut.cmd_plo_req.value = 0
         dut.bankmap_map.value = self.layout.pack_map(self.banks)
-        dut.cmd_plo_table_reset.value = 0
+        dut.cmd_plo_renumber_valid.value = 0
+        dut.cmd_plo_renumber.value = 0
         dut.keybld_writer_search_valid_q5.value = 0
         dut.csr_writer_hit_bit.value = 0
         for valid, _, slot in REPAIR_PORTS.values():
@@ -97,21 +98,35 @@ class WriterPloBench:
         cocotb.start_soon(self.run())
 
     async def assign_banks(self, assignment):
-        """assignment: bank -> (table, rank); only tables with no rule change."""
+        """assignment: bank -> (table, rank); only tables with no rule change.
+
+        The map switches, then one renumber per bank joined or left.
+        """
         dut = self.dut
         old = {table: list(self.geometry[table].banks) for table in pm.ACL_TABLES}
         self.banks = [pm.BankEntry() for _ in range(self.layout.num_banks)]
         for bank, (table, rank) in assignment.items():
             self.banks[bank] = pm.BankEntry(True, table, rank)
         self.update_geometry()
-        changed = [table for table in pm.ACL_TABLES if self.geometry[table].banks != old[table]]
-        for table in changed:
-            assert self.model.live_count(table) == 0, "bank change in a table with rules"
+        change = {}
+        for table in pm.ACL_TABLES:
+            change[table] = len(self.geometry[table].banks) - len(old[table])
+            if self.geometry[table].banks != old[table]:
+                assert self.model.live_count(table) == 0, "bank change in a table with rules"
         await FallingEdge(dut.clk)
         dut.bankmap_map.value = self.layout.pack_map(self.banks)
-        dut.cmd_plo_table_reset.value = sum(1 << (table - A4) for table in changed)
-        await FallingEdge(dut.clk)
-        dut.cmd_plo_table_reset.value = 0
+        while any(change.values()):
+            enable = sum(1 << (table - A4) for table in pm.ACL_TABLES if change[table])
+            grow = sum(1 << (table - A4) for table in pm.ACL_TABLES if change[table] > 0)
+            await FallingEdge(dut.clk)
+            dut.cmd_plo_renumber.value = (enable << 2) | grow
+            dut.cmd_plo_renumber_valid.value = 1
+            await FallingEdge(dut.clk)
+            dut.cmd_plo_renumber_valid.value = 0
+            while int(dut.plo_cmd_renumber_busy.value):
+                await FallingEdge(dut.clk)
+            for table in pm.ACL_TABLES:
+                change[table] -= (change[table] > 0) - (change[table] < 0)
         await FallingEdge(dut.clk)
 
     # STIMULUS
