@@ -17,9 +17,13 @@ module sol_cao
     input  logic                 cmd_cao_resp_valid,
     input  slot_resp_t           cmd_cao_resp,
     input  bank_map_t            bankmap_cao_map,
-    input  logic           [1:0] cmd_cao_table_reset,     // R4, R6
+    input  logic                 cmd_cao_renumber_valid,
+    input  renumber_t            cmd_cao_renumber,
+    output logic                 cao_cmd_renumber_busy,
+    output route_pos_t     [1:0] cao_cmd_pool_first,      // R4, R6
+    output route_pos_t     [1:0] cao_cmd_pool_end,        // R4, R6
     output logic           [1:0] cao_cmd_table_used,      // R4, R6
-    output logic                 cao_cmd_idle             // no command or bookkeeping
+    output logic                 cao_cmd_idle             // no command, bookkeeping or renumber
 );
 
   localparam int MAX_LIST = V6_ADDR_W + 1;  // prefixes on one chain
@@ -45,7 +49,8 @@ module sol_cao
   trie_key_t         route_key_q;
   trie_len_t         route_len_q;
 
-  assign cao_cmd_req_ready = state_q == C_IDLE;
+  // No command is taken while the trie rewrites its positions.
+  assign cao_cmd_req_ready = state_q == C_IDLE && !cao_cmd_renumber_busy;
   assign request_accept = cmd_cao_req_valid && cao_cmd_req_ready;
   assign request_r6 = request_q.table_id == TBL_R6;
   assign request_width_log2 = table_width_log2(request_q.table_id);
@@ -109,19 +114,21 @@ module sol_cao
 
   // POOL
   sol_cao_pool u_pool (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .bankmap_pool_map    (bankmap_cao_map),
-      .cao_pool_table_reset(cmd_cao_table_reset),
-      .cao_pool_table_r6   (request_r6),
-      .cao_pool_update     (state_q == C_POOL),
-      .cao_pool_hop        (hop_q),
-      .cao_pool_insert     (kind_q == KIND_INSERT),
-      .cao_pool_hole_above (hole_above_q),
-      .cao_pool_side_above (side_above_q),
-      .pool_cao_first      (pool_first),
-      .pool_cao_end        (pool_end),
-      .pool_cao_table_used (cao_cmd_table_used)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cao_pool_renumber_valid(cmd_cao_renumber_valid),
+      .cao_pool_renumber      (cmd_cao_renumber),
+      .cao_pool_table_r6      (request_r6),
+      .cao_pool_update        (state_q == C_POOL),
+      .cao_pool_hop           (hop_q),
+      .cao_pool_insert        (kind_q == KIND_INSERT),
+      .cao_pool_hole_above    (hole_above_q),
+      .cao_pool_side_above    (side_above_q),
+      .pool_cao_first         (pool_first),
+      .pool_cao_end           (pool_end),
+      .pool_cao_first_all     (cao_cmd_pool_first),
+      .pool_cao_end_all       (cao_cmd_pool_end),
+      .pool_cao_table_used    (cao_cmd_table_used)
   );
 
   assign pool_empty = pool_first == pool_end;
@@ -188,7 +195,10 @@ module sol_cao
       .cao_seq_state          (state_q),
       .cao_seq_kind           (kind_q),
       .cao_seq_table_r6       (request_r6),
-      .cao_seq_table_reset    (cmd_cao_table_reset),
+      .cao_seq_renumber_valid (cmd_cao_renumber_valid),
+      .cao_seq_renumber       (cmd_cao_renumber),
+      .cao_seq_renumber_limit (cao_cmd_pool_end),
+      .seq_cao_renumber_busy  (cao_cmd_renumber_busy),
       .cao_seq_key            (route_key_q),
       .cao_seq_len            (route_len_q),
       .cao_seq_pool_first     (pool_first),
@@ -569,7 +579,7 @@ module sol_cao
       .ctrl_cao_state        (state_q)
   );
 
-  assign cao_cmd_idle = state_q == C_IDLE;
+  assign cao_cmd_idle = state_q == C_IDLE && !cao_cmd_renumber_busy;
 
   // RESULT
   always_ff @(posedge clk or negedge rst_n) begin

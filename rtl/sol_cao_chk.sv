@@ -22,12 +22,15 @@ module sol_cao_chk
     input logic                                                 cmd_cao_resp_valid,
     input slot_resp_t                                           cmd_cao_resp,
     input bank_map_t                                            bankmap_cao_map,
-    input logic           [             1:0]                    cmd_cao_table_reset,
+    input logic                                                 cmd_cao_renumber_valid,
+    input renumber_t                                            cmd_cao_renumber,
+    input logic                                                 cao_cmd_renumber_busy,
+    input route_pos_t     [             1:0]                    cao_cmd_pool_first,
+    input route_pos_t     [             1:0]                    cao_cmd_pool_end,
     input logic           [             1:0]                    cao_cmd_table_used,
     input logic                                                 cao_cmd_idle,
     input route_pos_t     [             1:0]                    pool_first_q,
     input route_pos_t     [             1:0]                    pool_end_q,
-    input route_pos_t     [             1:0]                    entry_count,
     input logic           [             1:0][ROUTE_COUNT_W-1:0] routes_q,
     input logic           [             1:0][ NODE_COUNT_W-1:0] live_nodes_q,
     input chain_len_t     [             1:0]                    root_wt,
@@ -41,6 +44,10 @@ module sol_cao_chk
 );
 
   localparam int MAX_IN_FLIGHT = 8;
+  localparam int BANK_COUNT_W = $clog2(NUM_BANKS + 1);
+  localparam route_pos_t [1:0] BANK_ENTRIES = {
+    route_pos_t'(BANK_ROWS / 2), route_pos_t'(BANK_ROWS)
+  };
 
   logic             out_of_reset_q;
   logic             walk_open_q;
@@ -66,6 +73,11 @@ module sol_cao_chk
   logic             counts_match;
   logic             nodes_bounded;
   logic             slots_in_table;
+  route_pos_t [1:0] entry_count;  // from the bank map
+  route_pos_t [1:0] size_q;  // from the renumber pulses
+  route_pos_t [1:0] end_expected_q;
+  route_pos_t [1:0] first_before_q;
+  logic             renumber_past_q;
 
   assign request_accept = cmd_cao_req_valid && cao_cmd_req_ready;
   assign op_accept = cao_cmd_op_valid && cmd_cao_op_ready;
@@ -134,6 +146,46 @@ module sol_cao_chk
     end
   end
 
+  // TABLE SIZES
+  // The map switches a cycle or more ahead of the pulse, so the engine's own
+  // size follows the pulses and meets the map whenever a command is open.
+  always_comb begin
+    for (int index = 0; index < 2; index++) begin
+      logic [BANK_COUNT_W-1:0] banks;
+      banks = '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (bankmap_cao_map[bank].assigned && bankmap_cao_map[bank].table_id == table_e'(index)) begin
+          banks = banks + 1'b1;
+        end
+      end
+      entry_count[index] = route_pos_t'(banks) * BANK_ENTRIES[index];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_q <= '0;
+      end_expected_q <= '0;
+      first_before_q <= '0;
+      renumber_past_q <= 1'b0;
+    end else begin
+      renumber_past_q <= cmd_cao_renumber_valid;
+      first_before_q  <= cao_cmd_pool_first;
+      for (int index = 0; index < 2; index++) begin
+        end_expected_q[index] <= cao_cmd_pool_end[index];
+        if (cmd_cao_renumber_valid && cmd_cao_renumber.en[index]) begin
+          if (cmd_cao_renumber.grow[index]) begin
+            size_q[index] <= size_q[index] + BANK_ENTRIES[index];
+            end_expected_q[index] <= cao_cmd_pool_end[index] + BANK_ENTRIES[index];
+          end else begin
+            size_q[index] <= size_q[index] - BANK_ENTRIES[index];
+            end_expected_q[index] <= cao_cmd_pool_end[index] - BANK_ENTRIES[index];
+          end
+        end
+      end
+    end
+  end
+
   // TABLE STATE
   always_comb begin
     pools_ordered  = 1'b1;
@@ -144,10 +196,10 @@ module sol_cao_chk
       if (pool_first_q[index] > pool_end_q[index]) begin
         pools_ordered = 1'b0;
       end
-      if (pool_end_q[index] > entry_count[index]) begin
+      if (pool_end_q[index] > size_q[index]) begin
         pools_in_table = 1'b0;
       end
-      if (int'(routes_q[index]) != int'(pool_first_q[index]) + int'(entry_count[index])
+      if (int'(routes_q[index]) != int'(pool_first_q[index]) + int'(size_q[index])
           - int'(pool_end_q[index])) begin
         counts_match = 1'b0;
       end
@@ -194,12 +246,35 @@ module sol_cao_chk
   a_pools_ordered :
   assert property (pools_ordered);
 
-  // The bank map of an empty table may change a cycle before its reset.
   a_pools_in_table :
-  assert property (request_open_q |-> pools_in_table);
+  assert property (pools_in_table);
 
   a_route_count :
-  assert property (request_open_q |-> counts_match);
+  assert property (counts_match);
+
+  a_size_map :
+  assert property (request_open_q |-> size_q[request_table_q[0]] == entry_count[request_table_q[0]]);
+
+  // RENUMBER
+  a_renumber_idle :
+  assert property (cmd_cao_renumber_valid |-> cao_cmd_idle && !request_open_q && !cmd_cao_req_valid);
+
+  a_renumber_busy :
+  assert property (cmd_cao_renumber_valid |=> cao_cmd_renumber_busy);
+
+  a_no_request_in_renumber :
+  assert property (cao_cmd_renumber_busy |-> !cao_cmd_req_ready && !cao_cmd_idle && !request_accept);
+
+  // A bank leaves only when it lies wholly in the pool.
+  a_shrink_in_pool :
+  assert property (cmd_cao_renumber_valid |-> (!cmd_cao_renumber.en[0] || cmd_cao_renumber.grow[0]
+      || int'(cao_cmd_pool_end[0]) - int'(cao_cmd_pool_first[0]) >= int'(BANK_ENTRIES[0]))
+      && (!cmd_cao_renumber.en[1] || cmd_cao_renumber.grow[1]
+      || int'(cao_cmd_pool_end[1]) - int'(cao_cmd_pool_first[1]) >= int'(BANK_ENTRIES[1])));
+
+  a_renumber_bounds :
+  assert property (renumber_past_q |-> cao_cmd_pool_first == first_before_q
+      && cao_cmd_pool_end == end_expected_q);
 
   a_used :
   assert property (cao_cmd_table_used[0] == (routes_q[0] != '0)
@@ -232,9 +307,6 @@ module sol_cao_chk
 
   a_done_pulse :
   assert property (cao_cmd_done |=> !cao_cmd_done);
-
-  a_reset_idle :
-  assert property (cmd_cao_table_reset != '0 |-> cao_cmd_idle && !request_open_q);
 
   a_result_stamped :
   assert property (cao_cmd_done |-> cao_cmd_result_stamped == op_seen_q);
@@ -322,12 +394,15 @@ bind sol_cao sol_cao_chk #(
     .cmd_cao_resp_valid    (cmd_cao_resp_valid),
     .cmd_cao_resp          (cmd_cao_resp),
     .bankmap_cao_map       (bankmap_cao_map),
-    .cmd_cao_table_reset   (cmd_cao_table_reset),
+    .cmd_cao_renumber_valid(cmd_cao_renumber_valid),
+    .cmd_cao_renumber      (cmd_cao_renumber),
+    .cao_cmd_renumber_busy (cao_cmd_renumber_busy),
+    .cao_cmd_pool_first    (cao_cmd_pool_first),
+    .cao_cmd_pool_end      (cao_cmd_pool_end),
     .cao_cmd_table_used    (cao_cmd_table_used),
     .cao_cmd_idle          (cao_cmd_idle),
     .pool_first_q          (u_pool.pool_first_q),
     .pool_end_q            (u_pool.pool_end_q),
-    .entry_count           (u_pool.entry_count),
     .routes_q              (u_pool.routes_q),
     .live_nodes_q          (u_seq.u_trie.live_nodes_q),
     .root_wt               (root_wt),

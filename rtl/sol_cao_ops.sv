@@ -41,7 +41,10 @@ module sol_cao_ops
     input logic cmd_cao_op_ready,
     output slot_op_t cao_cmd_op,
     input logic cmd_cao_resp_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The moved bit of an answer is for the command unit.
     input slot_resp_t cmd_cao_resp
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int MAX_IN_FLIGHT = 8;  // operations issued and not yet answered

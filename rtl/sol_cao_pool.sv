@@ -4,25 +4,27 @@ module sol_cao_pool
 (
     input  logic             clk,
     input  logic             rst_n,
-    input  bank_map_t        bankmap_pool_map,
-    input  logic       [1:0] cao_pool_table_reset,  // R4, R6
+    input  logic             cao_pool_renumber_valid,
+    input  renumber_t        cao_pool_renumber,
     input  logic             cao_pool_table_r6,
     input  logic             cao_pool_update,
-    input  logic             cao_pool_hop,          // the restore hop moves the hole
+    input  logic             cao_pool_hop,             // the restore hop moves the hole
     input  logic             cao_pool_insert,
     input  logic             cao_pool_hole_above,
     input  logic             cao_pool_side_above,
     output route_pos_t       pool_cao_first,
     output route_pos_t       pool_cao_end,
-    output logic       [1:0] pool_cao_table_used    // R4, R6
+    output route_pos_t [1:0] pool_cao_first_all,       // R4, R6
+    output route_pos_t [1:0] pool_cao_end_all,
+    output logic       [1:0] pool_cao_table_used       // R4, R6
 );
 
-  localparam int BANK_COUNT_W = $clog2(NUM_BANKS + 1);
   localparam int ROUTE_COUNT_W = ROUTE_POS_W;
 
-  function automatic table_e route_table(logic table_r6);
-    return table_r6 ? TBL_R6 : TBL_R4;
-  endfunction
+  // Entries in one bank of each table
+  localparam route_pos_t [1:0] BANK_ENTRIES = {
+    route_pos_t'(BANK_ROWS / 2), route_pos_t'(BANK_ROWS)
+  };
 
   logic request_r6;
   logic pool_update;
@@ -36,27 +38,9 @@ module sol_cao_pool
   assign hole_above_q = cao_pool_hole_above;
   assign side_above_q = cao_pool_side_above;
 
-  // TABLE SIZES
-  logic       [1:0][BANK_COUNT_W-1:0] bank_count;
-  route_pos_t [1:0]                   entry_count;
-
-  always_comb begin
-    for (int index = 0; index < 2; index++) begin
-      table_e table_id;
-      table_id = route_table(1'(index));
-      bank_count[index] = '0;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (bankmap_pool_map[bank].assigned && bankmap_pool_map[bank].table_id == table_id) begin
-          bank_count[index] = bank_count[index] + 1'b1;
-        end
-      end
-      entry_count[index] = route_pos_t'(bank_count[index]) <<
-          (ROW_IDX_W - int'(table_width_log2(table_id)));
-    end
-  end
-
-
   // POOL
+  // A bank that joins or leaves the table moves the pool end and every
+  // position past it by one bank of entries, and pool_first stays.
   route_pos_t [1:0] pool_first_q;
   route_pos_t [1:0] pool_end_q;
   logic             pool_first_up;
@@ -65,7 +49,9 @@ module sol_cao_pool
   logic             pool_end_down;
 
   assign pool_cao_first = pool_first_q[request_r6];
-  assign pool_cao_end   = pool_end_q[request_r6];
+  assign pool_cao_end = pool_end_q[request_r6];
+  assign pool_cao_first_all = pool_first_q;
+  assign pool_cao_end_all = pool_end_q;
 
   // Above: the hole or the route goes to or leaves the upper side.
   always_comb begin
@@ -93,9 +79,12 @@ module sol_cao_pool
       pool_end_q   <= '0;
     end else begin
       for (int index = 0; index < 2; index++) begin
-        if (cao_pool_table_reset[index]) begin
-          pool_first_q[index] <= '0;
-          pool_end_q[index]   <= entry_count[index];
+        if (cao_pool_renumber_valid && cao_pool_renumber.en[index]) begin
+          if (cao_pool_renumber.grow[index]) begin
+            pool_end_q[index] <= pool_end_q[index] + BANK_ENTRIES[index];
+          end else begin
+            pool_end_q[index] <= pool_end_q[index] - BANK_ENTRIES[index];
+          end
         end else if (pool_update && request_r6 == 1'(index)) begin
           if (pool_first_up) begin
             pool_first_q[index] <= pool_first_q[index] + 1'b1;
@@ -120,9 +109,7 @@ module sol_cao_pool
       routes_q <= '0;
     end else begin
       for (int index = 0; index < 2; index++) begin
-        if (cao_pool_table_reset[index]) begin
-          routes_q[index] <= '0;
-        end else if (pool_update && !hop_q && request_r6 == 1'(index)) begin
+        if (pool_update && !hop_q && request_r6 == 1'(index)) begin
           routes_q[index] <= (cao_pool_insert) ? routes_q[index] + 1'b1 : routes_q[index] - 1'b1;
         end
       end

@@ -8,7 +8,10 @@ module sol_cao_seq
     input  cao_state_e                    cao_seq_state,
     input  kind_e                         cao_seq_kind,
     input  logic                          cao_seq_table_r6,
-    input  logic         [           1:0] cao_seq_table_reset,      // R4, R6
+    input  logic                          cao_seq_renumber_valid,
+    input  renumber_t                     cao_seq_renumber,
+    input  route_pos_t   [           1:0] cao_seq_renumber_limit,   // R4, R6
+    output logic                          seq_cao_renumber_busy,
     input  trie_key_t                     cao_seq_key,
     input  trie_len_t                     cao_seq_len,
     input  route_pos_t                    cao_seq_pool_first,
@@ -108,20 +111,23 @@ module sol_cao_seq
   chain_len_t  [1:0] root_wt;
 
   sol_trie u_trie (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .cao_trie_cmd_valid  (trie_cmd_valid),
-      .trie_cao_cmd_ready  (trie_cmd_ready),
-      .cao_trie_cmd        (trie_cmd),
-      .trie_cao_resp_valid (trie_resp_valid),
-      .trie_cao_resp       (trie_resp),
-      .trie_cao_visit_valid(visit_valid),
-      .trie_cao_visit      (visit),
-      .cao_trie_edit_valid (list_seq_edit_valid),
-      .cao_trie_edit       (list_seq_edit),
-      .trie_cao_edit_take  (seq_list_edit_take),
-      .cao_trie_table_reset(cao_seq_table_reset),
-      .trie_cao_root_wt    (root_wt)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cao_trie_cmd_valid     (trie_cmd_valid),
+      .trie_cao_cmd_ready     (trie_cmd_ready),
+      .cao_trie_cmd           (trie_cmd),
+      .trie_cao_resp_valid    (trie_resp_valid),
+      .trie_cao_resp          (trie_resp),
+      .trie_cao_visit_valid   (visit_valid),
+      .trie_cao_visit         (visit),
+      .cao_trie_edit_valid    (list_seq_edit_valid),
+      .cao_trie_edit          (list_seq_edit),
+      .trie_cao_edit_take     (seq_list_edit_take),
+      .cao_trie_renumber_valid(cao_seq_renumber_valid),
+      .cao_trie_renumber      (cao_seq_renumber),
+      .cao_trie_renumber_limit(cao_seq_renumber_limit),
+      .trie_cao_renumber_busy (seq_cao_renumber_busy),
+      .trie_cao_root_wt       (root_wt)
   );
 
 

@@ -401,6 +401,7 @@ package sol_pkg;
 
   // A free node keeps the free list link in child 0.
   typedef struct packed {
+    logic                table_r6;   // table of the walk that wrote the node
     trie_key_t           key;        // left aligned, zero past len
     trie_len_t           len;
     logic                is_prefix;

@@ -15,8 +15,11 @@ module sol_trie
     input  logic              cao_trie_edit_valid,
     input  trie_edit_t        cao_trie_edit,
     output logic              trie_cao_edit_take,
-    input  logic        [1:0] cao_trie_table_reset,  // R4, R6
-    output chain_len_t  [1:0] trie_cao_root_wt       // R4, R6: longest chain
+    input  logic              cao_trie_renumber_valid,
+    input  renumber_t         cao_trie_renumber,
+    input  route_pos_t  [1:0] cao_trie_renumber_limit,  // R4, R6: pool end before the pulse
+    output logic              trie_cao_renumber_busy,
+    output chain_len_t  [1:0] trie_cao_root_wt          // R4, R6: longest chain
 );
 
   localparam int DEPTH_W = TRIE_DEPTH_W;
@@ -143,11 +146,7 @@ module sol_trie
       root_wt_q    <= '0;
     end else begin
       for (int index = 0; index < 2; index++) begin
-        if (cao_trie_table_reset[index]) begin
-          root_valid_q[index] <= 1'b0;
-          root_node_q[index]  <= '0;
-          root_wt_q[index]    <= '0;
-        end else if (root_write && table_sel == 1'(index)) begin
+        if (root_write && table_sel == 1'(index)) begin
           root_valid_q[index] <= up_carry_q.valid;
           root_node_q[index]  <= up_carry_q.node;
           root_wt_q[index]    <= up_carry_q.valid ? up_carry_q.wt : '0;
@@ -344,6 +343,7 @@ module sol_trie
       .clk                      (clk),
       .rst_n                    (rst_n),
       .trie_walk_state          (state_q),
+      .trie_walk_table_r6       (table_sel),
       .trie_walk_insert         (walk_insert),
       .trie_walk_delete         (walk_delete),
       .trie_walk_pos            (cmd_q.pos),
@@ -385,9 +385,7 @@ module sol_trie
       live_nodes_q <= '0;
     end else begin
       for (int index = 0; index < 2; index++) begin
-        if (cao_trie_table_reset[index]) begin
-          live_nodes_q[index] <= '0;
-        end else if (table_sel == 1'(index)) begin
+        if (table_sel == 1'(index)) begin
           if (alloc_take && !free_push) begin
             live_nodes_q[index] <= live_nodes_q[index] + 1'b1;
           end else if (free_push && !alloc_take) begin
@@ -397,6 +395,89 @@ module sol_trie
       end
     end
   end
+
+  // RENUMBER SCAN
+  // Nodes are taken in pairs, both read and then both written, so the one
+  // port spends two cycles per node and one record register suffices. Only
+  // nodes below the bump pointer were ever written.
+  renumber_t         scan_renumber_q;
+  route_pos_t  [1:0] scan_limit_q;
+  node_count_t       scan_node_q;  // even node of the pair
+  node_id_t          scan_first;
+  node_id_t          scan_second;
+  logic              scan_second_used;
+  logic              scan_last;
+  logic              scan_needed;
+  logic              scan_load;
+  trie_node_t        scan_record_q;
+  logic              scan_change_q;
+  trie_node_t        scan_record;
+  logic              scan_change;
+
+  assign scan_first = node_id_t'(scan_node_q);
+  assign scan_second = node_id_t'(scan_node_q) | node_id_t'(1);
+  assign scan_second_used = (scan_node_q | node_count_t'(1)) < node_count_t'(bump_q);
+  assign scan_last = scan_node_q + node_count_t'(2) >= node_count_t'(bump_q);
+  assign scan_needed = (cao_trie_renumber.en[0] && live_nodes_q[0] != '0)
+      || (cao_trie_renumber.en[1] && live_nodes_q[1] != '0);
+  assign scan_load = state_q == T_SCAN_READ_SECOND || state_q == T_SCAN_WRITE_FIRST;
+
+  always_ff @(posedge clk) begin
+    if (cao_trie_renumber_valid) begin
+      scan_renumber_q <= cao_trie_renumber;
+      scan_limit_q <= cao_trie_renumber_limit;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_node_q <= '0;
+    end else if (cao_trie_renumber_valid || state_q == T_SCAN_WRITE_SECOND) begin
+      scan_node_q <= cao_trie_renumber_valid ? '0 : scan_node_q + node_count_t'(2);
+    end
+  end
+
+  // A free node has no prefix and no second child, and is left alone.
+  always_comb begin
+    logic       table_r6;
+    logic       live;
+    route_pos_t shift;
+    table_r6 = ram_rdata.table_r6;
+    live = scan_renumber_q.en[table_r6] && (ram_rdata.is_prefix || ram_rdata.child[1].valid);
+    shift = bank_entries(table_r6);
+    scan_record = ram_rdata;
+    scan_change = 1'b0;
+    if (live && ram_rdata.is_prefix && ram_rdata.pos >= scan_limit_q[table_r6]) begin
+      scan_record.pos = scan_renumber_q.grow[table_r6] ? ram_rdata.pos + shift
+          : ram_rdata.pos - shift;
+      scan_change = 1'b1;
+    end
+    for (int side = 0; side < 2; side++) begin
+      if (live && ram_rdata.child[side].valid
+          && ram_rdata.child[side].hcld_pos >= scan_limit_q[table_r6]) begin
+        scan_record.child[side].hcld_pos = scan_renumber_q.grow[table_r6]
+            ? ram_rdata.child[side].hcld_pos + shift : ram_rdata.child[side].hcld_pos - shift;
+        scan_change = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_load) begin
+      scan_record_q <= scan_record;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_change_q <= 1'b0;
+    end else if (scan_load) begin
+      scan_change_q <= scan_change && (state_q == T_SCAN_READ_SECOND || scan_second_used);
+    end
+  end
+
+  assign trie_cao_renumber_busy = state_q inside {T_SCAN_READ_FIRST, T_SCAN_READ_SECOND,
+      T_SCAN_WRITE_FIRST, T_SCAN_WRITE_SECOND, T_SCAN_SKIP};
 
   // RAM PORT
   always_comb begin
@@ -426,6 +507,20 @@ module sol_trie
         ram_en   = 1'b1;
         ram_we   = 1'b1;
         ram_addr = write_node_q;
+      end
+      T_SCAN_READ_FIRST: begin
+        ram_en   = 1'b1;
+        ram_addr = scan_first;
+      end
+      T_SCAN_READ_SECOND: begin
+        ram_en   = scan_second_used;
+        ram_addr = scan_second;
+      end
+      T_SCAN_WRITE_FIRST, T_SCAN_WRITE_SECOND: begin
+        ram_en    = scan_change_q;
+        ram_we    = 1'b1;
+        ram_addr  = (state_q == T_SCAN_WRITE_FIRST) ? scan_first : scan_second;
+        ram_wdata = scan_record_q;
       end
       default: ;
     endcase
@@ -494,7 +589,9 @@ module sol_trie
     state_next = state_q;
     case (state_q)
       T_IDLE: begin
-        if (cmd_accept) begin
+        if (cao_trie_renumber_valid) begin
+          state_next = scan_needed ? T_SCAN_READ_FIRST : T_SCAN_SKIP;
+        end else if (cmd_accept) begin
           if (cao_trie_cmd.op == TRIE_READ) begin
             state_next = T_NODE_READ;
           end else if (cao_trie_cmd.by_node) begin
@@ -542,6 +639,10 @@ module sol_trie
       T_NEW_WRITE: state_next = (split_q && !creating_branch_q) ? T_NEW_B : T_UP_NEXT;
       T_NODE_READ: state_next = T_NODE_WAIT;
       T_NODE_WAIT: state_next = T_NODE_RESPOND;
+      T_SCAN_READ_FIRST: state_next = T_SCAN_READ_SECOND;
+      T_SCAN_READ_SECOND: state_next = T_SCAN_WRITE_FIRST;
+      T_SCAN_WRITE_FIRST: state_next = T_SCAN_WRITE_SECOND;
+      T_SCAN_WRITE_SECOND: state_next = scan_last ? T_IDLE : T_SCAN_READ_FIRST;
       default: state_next = T_IDLE;
     endcase
   end

@@ -16,12 +16,14 @@ module sol_trie_chk
     input logic                                      trie_cao_visit_valid,
     input logic                                      cao_trie_edit_valid,
     input logic                                      trie_cao_edit_take,
-    input logic      [        1:0]                   cao_trie_table_reset,
+    input logic                                      cao_trie_renumber_valid,
+    input logic                                      trie_cao_renumber_busy,
     input logic      [DEPTH_W-1:0]                   depth_q,
     input logic      [        1:0][NODE_COUNT_W-1:0] live_nodes_q,
     input node_id_t                                  bump_q,
     input logic                                      ram_en,
-    input logic                                      ram_we
+    input logic                                      ram_we,
+    input node_id_t                                  ram_addr
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -101,8 +103,19 @@ module sol_trie_chk
   a_nodes_below_bump :
   assert property (int'(live_nodes_q[0]) + int'(live_nodes_q[1]) <= int'(bump_q));
 
-  a_reset_idle :
-  assert property (cao_trie_table_reset != '0 |-> !open_q);
+  // RENUMBER
+  a_renumber_idle :
+  assert property (cao_trie_renumber_valid |-> !open_q && !cao_trie_cmd_valid);
+
+  a_renumber_busy :
+  assert property (cao_trie_renumber_valid |=> trie_cao_renumber_busy);
+
+  a_busy_not_ready :
+  assert property (trie_cao_renumber_busy |-> !trie_cao_cmd_ready && !open_q);
+
+  // The scan touches only nodes that were ever handed out.
+  a_scan_below_bump :
+  assert property (trie_cao_renumber_busy && ram_en |-> ram_addr < bump_q);
 
 endmodule
 
@@ -110,19 +123,21 @@ bind sol_trie sol_trie_chk #(
     .DEPTH_W(DEPTH_W),
     .NODE_COUNT_W(NODE_COUNT_W)
 ) u_trie_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .cao_trie_cmd_valid  (cao_trie_cmd_valid),
-    .trie_cao_cmd_ready  (trie_cao_cmd_ready),
-    .cao_trie_cmd        (cao_trie_cmd),
-    .trie_cao_resp_valid (trie_cao_resp_valid),
-    .trie_cao_visit_valid(trie_cao_visit_valid),
-    .cao_trie_edit_valid (cao_trie_edit_valid),
-    .trie_cao_edit_take  (trie_cao_edit_take),
-    .cao_trie_table_reset(cao_trie_table_reset),
-    .depth_q             (depth_q),
-    .live_nodes_q        (live_nodes_q),
-    .bump_q              (bump_q),
-    .ram_en              (ram_en),
-    .ram_we              (ram_we)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .cao_trie_cmd_valid     (cao_trie_cmd_valid),
+    .trie_cao_cmd_ready     (trie_cao_cmd_ready),
+    .cao_trie_cmd           (cao_trie_cmd),
+    .trie_cao_resp_valid    (trie_cao_resp_valid),
+    .trie_cao_visit_valid   (trie_cao_visit_valid),
+    .cao_trie_edit_valid    (cao_trie_edit_valid),
+    .trie_cao_edit_take     (trie_cao_edit_take),
+    .cao_trie_renumber_valid(cao_trie_renumber_valid),
+    .trie_cao_renumber_busy (trie_cao_renumber_busy),
+    .depth_q                (depth_q),
+    .live_nodes_q           (live_nodes_q),
+    .bump_q                 (bump_q),
+    .ram_en                 (ram_en),
+    .ram_we                 (ram_we),
+    .ram_addr               (ram_addr)
 );

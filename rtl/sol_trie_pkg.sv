@@ -34,7 +34,12 @@ package sol_trie_pkg;
     T_NEW_Q,
     T_NEW_B,
     T_NEW_WRITE,
-    T_ROOT
+    T_ROOT,
+    T_SCAN_READ_FIRST,
+    T_SCAN_READ_SECOND,
+    T_SCAN_WRITE_FIRST,
+    T_SCAN_WRITE_SECOND,
+    T_SCAN_SKIP
   } trie_state_e;
 
   // Leading key bits as a mask
@@ -62,6 +67,11 @@ package sol_trie_pkg;
       summary.hcld_pos = child[high].hcld_pos;
     end
     return summary;
+  endfunction
+
+  // Entries in one bank of a route table
+  function automatic route_pos_t bank_entries(logic table_r6);
+    return table_r6 ? route_pos_t'(BANK_ROWS / 2) : route_pos_t'(BANK_ROWS);
   endfunction
 
   // A prefix node shows itself, a branch node its own fields.

@@ -6,6 +6,7 @@ module sol_trie_walk
     input  logic                              clk,
     input  logic                              rst_n,
     input  trie_state_e                       trie_walk_state,
+    input  logic                              trie_walk_table_r6,
     input  logic                              trie_walk_insert,
     input  logic                              trie_walk_delete,
     input  route_pos_t                        trie_walk_pos,
@@ -155,6 +156,7 @@ module sol_trie_walk
 
   always_comb begin
     up_record = record_q;
+    up_record.table_r6 = trie_walk_table_r6;
     if (carry_valid_q) begin
       up_record.child[up_dir_q] = up_carry_q;
     end
@@ -178,7 +180,8 @@ module sol_trie_walk
   // New nodes: the route, then the branch node of a split
   always_comb begin
     new_record = '0;
-    new_node   = new_q_node_q;
+    new_record.table_r6 = trie_walk_table_r6;
+    new_node = new_q_node_q;
     if (state_q == T_NEW_B) begin
       new_node = new_b_node_q;
       new_record.key = split_key_q;

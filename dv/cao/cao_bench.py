@@ -2,6 +2,7 @@ import copy
 import random
 from collections import Counter, deque
 from dataclasses import dataclass, field
+from types import SimpleNamespace
 
 import cocotb
 from cocotb.clock import Clock
@@ -14,6 +15,7 @@ CLOCK_NS = 2.5
 COMMAND_CYCLES = 4000  # from the request to done, idle and ready again
 MAX_IN_FLIGHT = 8  # the writer model holds ready low with this many answers due
 FULL_CHECK_ENTRIES = 300  # whole-table order check after every operation up to this size
+RENUMBER_CYCLES = 20000  # longest renumber scan waited for
 
 
 @dataclass
@@ -47,6 +49,8 @@ class Record:
     poison: int = None  # slot whose CHECK answers uncorrectable
     poison_after_commit: bool = False
     poison_own: bool = False  # the deleted route's own slot, which never fails a delete
+    squash_move: int = None  # this MOVE fails in the writer and every later operation is skipped
+    squashed: bool = False
     hop_source: int = None  # slot of the hop's mover, the only CHECK after a delete's commit
     late_checks: int = 0
     detail: int = 0
@@ -118,6 +122,7 @@ class CaoBench:
         self.stats = Counter()
         self.lapses = Counter()
         self.most_in_flight = 0
+        self.scan_cycles = []  # busy cycles of every renumber
         self.loop = None
         self.reset_state()
 
@@ -151,7 +156,8 @@ class CaoBench:
         dut.cmd_cao_op_ready.value = 0
         dut.cmd_cao_resp_valid.value = 0
         dut.cmd_cao_resp.value = 0
-        dut.cmd_cao_table_reset.value = 0
+        dut.cmd_cao_renumber_valid.value = 0
+        dut.cmd_cao_renumber.value = 0
         self.reset_state()
         dut.bankmap_cao_map.value = self.layout.pack_map(self.banks)
         self.done_event.clear()
@@ -168,31 +174,208 @@ class CaoBench:
         self.loop = cocotb.start_soon(self.run())
 
     async def assign_banks(self, assignment, same_cycle=True):
-        """assignment: bank -> (table, rank), any table of the block"""
+        """assignment: bank -> (table, rank), any table of the block. A route table whose
+        banks change holds no route, and every bank it gains or loses is one renumber."""
         dut = self.dut
         old = {table: list(self.geometry[table].banks) for table in cm.ROUTE_TABLES}
         self.banks = [cm.BankEntry() for _ in range(self.layout.num_banks)]
         for bank, (table, rank) in assignment.items():
             self.banks[bank] = cm.BankEntry(True, table, rank)
-        changed = []
+        steps = {}
         for table in cm.ROUTE_TABLES:
             geometry = cm.TableGeometry(self.layout, self.banks, table)
             if geometry.banks != old[table]:
                 assert not self.rules[table], "bank change in a route table that holds routes"
-                changed.append(table)
+                steps[table] = len(geometry.banks) - len(old[table])
                 self.geometry[table] = geometry
                 self.models[table] = RouteTable(cm.ROUTE_TRIE_W, geometry.capacity, **HARDWARE)
-        pulse = sum(1 << table for table in changed)
         await FallingEdge(dut.clk)
         dut.bankmap_cao_map.value = self.layout.pack_map(self.banks)
         if not same_cycle:
             await FallingEdge(dut.clk)
-        dut.cmd_cao_table_reset.value = pulse
-        await FallingEdge(dut.clk)
-        dut.cmd_cao_table_reset.value = 0
-        await FallingEdge(dut.clk)
+        while any(steps.values()):
+            en = sum(1 << table for table, step in steps.items() if step)
+            grow = sum(1 << table for table, step in steps.items() if step > 0)
+            await self.renumber(en, grow, wait=False)
+            steps = {table: step - (step > 0) + (step < 0) for table, step in steps.items()}
         await FallingEdge(dut.clk)
         self.check_used()
+        self.check_pools()
+
+    async def renumber(self, en, grow, wait=True):
+        """One renumber pulse with the engine idle, then the busy time of the scan."""
+        dut = self.dut
+        if wait:
+            await FallingEdge(dut.clk)
+        assert int(dut.cao_cmd_idle.value) and int(dut.cao_cmd_req_ready.value), \
+            "renumber while the engine is busy"
+        dut.cmd_cao_renumber.value = (en << 2) | grow
+        dut.cmd_cao_renumber_valid.value = 1
+        await FallingEdge(dut.clk)
+        dut.cmd_cao_renumber_valid.value = 0
+        dut.cmd_cao_renumber.value = 0
+        cycles = 0
+        while int(dut.cao_cmd_renumber_busy.value):
+            assert not int(dut.cao_cmd_idle.value) and not int(dut.cao_cmd_req_ready.value), \
+                "idle or ready during a renumber"
+            cycles += 1
+            assert cycles <= RENUMBER_CYCLES, f"renumber busy for {cycles} cycles"
+            await FallingEdge(dut.clk)
+        assert cycles >= 1, "no busy cycle after the renumber pulse"
+        self.scan_cycles.append(cycles)
+        return cycles
+
+    def check_pools(self):
+        width = len(self.dut.cao_cmd_pool_end) // 2
+        firsts = int(self.dut.cao_cmd_pool_first.value)
+        ends = int(self.dut.cao_cmd_pool_end.value)
+        for table in cm.ROUTE_TABLES:
+            seen = (cm.field_of(firsts, width * table, width), cm.field_of(ends, width * table, width))
+            assert seen == self.pool(table), \
+                f"{cm.TABLE_NAMES[table]} pool [{seen[0]}, {seen[1]}), model {list(self.pool(table))}"
+
+    # BANK MOVES
+    def empty_banks(self, table):
+        """Banks of a route table that lie wholly in its pool"""
+        geometry = self.geometry[table]
+        pool_first, pool_end = self.pool(table)
+        return [bank for rank, bank in enumerate(geometry.banks)
+                if pool_first <= rank * geometry.per_bank and (rank + 1) * geometry.per_bank <= pool_end]
+
+    async def bank_move(self, bank, dest, rank=0):
+        """BANK_MOVE of an empty bank to table dest, or None to leave its table: the rank
+        rule and slides of a managed destination, the map switch, then one renumber."""
+        layout = self.layout
+        entry = self.banks[bank]
+        source = entry.table if entry.assigned else None
+        assert source != dest
+        assert not any(layout.slot(bank, row) in self.array for row in range(layout.bank_rows)), \
+            f"bank {bank} holds entries"
+        if source in cm.ROUTE_TABLES:
+            assert bank in self.empty_banks(source), f"bank {bank} is not wholly in the pool"
+        banks = [cm.BankEntry(b.assigned, b.table, b.rank) for b in self.banks]
+
+        # Leave
+        if source is not None:
+            for other in banks:
+                if other.assigned and other.table == source and other.rank > entry.rank:
+                    other.rank -= 1
+            banks[bank] = cm.BankEntry()
+
+        # Join, with the slides of a pool that lies inside one bank
+        slides = []
+        if dest is not None:
+            count = sum(1 for other in banks if other.assigned and other.table == dest)
+            rank = min(rank, count)
+            if dest in cm.ROUTE_TABLES:
+                geometry = self.geometry[dest]
+                per_bank = geometry.per_bank
+                pool_first, pool_end = self.pool(dest)
+                low = -(-pool_first // per_bank)
+                high = pool_end // per_bank
+                if low <= high:
+                    rank = max(low, min(rank, high))
+                else:
+                    first_rank = pool_first // per_bank
+                    holder = geometry.banks[first_rank]
+                    up = pool_first - first_rank * per_bank
+                    down = (first_rank + 1) * per_bank - pool_end
+                    if up <= down:
+                        rank = first_rank
+                        indices = range(up)
+                    else:
+                        rank = first_rank + 1
+                        indices = range(per_bank - 1, pool_end - first_rank * per_bank - 1, -1)
+                    slides = [(layout.slot(holder, index << geometry.width_log2),
+                               layout.slot(bank, index << geometry.width_log2)) for index in indices]
+            for other in banks:
+                if other.assigned and other.table == dest and other.rank >= rank:
+                    other.rank += 1
+            banks[bank] = cm.BankEntry(True, dest, rank)
+
+        # Switch, slides, then the engine renumbers
+        for src, dst in slides:
+            self.set_slot(dst, self.array[src])
+            self.hits[dst] = self.hits.pop(src, 0)
+            self.set_slot(src, None)
+        self.stats["slides"] += len(slides)
+        self.banks = banks
+        changed = {table: (1 if table == dest else -1) for table in (source, dest)
+                   if table in cm.ROUTE_TABLES}
+        for table, sign in changed.items():
+            self.renumber_model(table, sign)
+        await FallingEdge(self.dut.clk)
+        self.dut.bankmap_cao_map.value = layout.pack_map(self.banks)
+        if changed:
+            en = sum(1 << table for table in changed)
+            grow = sum(1 << table for table, sign in changed.items() if sign > 0)
+            await self.renumber(en, grow)
+        await FallingEdge(self.dut.clk)
+        self.check_used()
+        self.check_pools()
+        for table in changed:
+            self.check_table(table, SimpleNamespace(last_move=None), "after the bank move", full=True)
+        self.check_store()
+        return len(slides)
+
+    def check_store(self):
+        """Every live node of the trie store against the model's trie: the table, the position
+        of a prefix and the highest position under each child."""
+        layout = self.layout
+        rows = layout.num_banks * layout.bank_rows
+        pos_w = cm.clog2(rows + 1)
+        node_w = cm.clog2(2 * rows)
+        len_w = cm.clog2(cm.ROUTE_TRIE_W + 1)
+        chain_w = cm.clog2(cm.V6_ADDR_W + 2)
+        summary = [("valid", 1), ("node", node_w), ("wt", chain_w), ("wt_ptr", node_w),
+                   ("hcld_ptr", node_w), ("hcld_pos", pos_w)]
+        summary_w = layout.width(summary)
+        fields = [("table_r6", 1), ("key", cm.ROUTE_TRIE_W), ("len", len_w), ("is_prefix", 1),
+                  ("pos", pos_w), ("child1", summary_w), ("child0", summary_w)]
+        trie = self.dut.u_seq.u_trie
+        memory = trie.u_nodes.g_flops.mem
+        live = Counter()
+        for node in range(int(trie.bump_q.value)):
+            record = layout.unpack(fields, int(memory[node].value))
+            children = [layout.unpack(summary, record[f"child{side}"]) for side in (0, 1)]
+            if not record["is_prefix"] and not children[1]["valid"]:
+                continue
+            table = record["table_r6"]
+            live[table] += 1
+            key = cm.Prefix(record["key"] >> (cm.ROUTE_TRIE_W - record["len"]), record["len"])
+            where = f"node {node} ({cm.TABLE_NAMES[table]} key {key})"
+            model = self.models[table].trie.node(key)
+            assert model is not None, f"{where}: not in the model's trie"
+            assert record["is_prefix"] == int(model.is_prefix), f"{where}: is_prefix {record['is_prefix']}"
+            if model.is_prefix:
+                assert record["pos"] == model.slot, f"{where}: pos {record['pos']}, model {model.slot}"
+            for side, child in enumerate(children):
+                expected = model.right if side else model.left
+                assert child["valid"] == int(expected is not None), f"{where}: child {side} valid"
+                if expected is not None:
+                    assert child["hcld_pos"] == expected.hcld_slot, \
+                        f"{where}: child {side} hcld_pos {child['hcld_pos']}, model {expected.hcld_slot}"
+        self.stats["store_checks"] += 1
+
+    def renumber_model(self, table, sign):
+        """Positions from the pool end on move by one bank, and the array must agree."""
+        model = self.models[table]
+        geometry = cm.TableGeometry(self.layout, self.banks, table)
+        step = sign * geometry.per_bank
+        slots = [None] * geometry.capacity
+        for position, entry in enumerate(model.array.slots):
+            if entry is not None:
+                slots[position + step if position >= model.pool_end else position] = entry
+        for position, entry in enumerate(slots):
+            held = self.array.get(geometry.slot_of(position))
+            name = None if entry is None else cm.name_of(table, entry.prefix)
+            assert (held is None) == (entry is None) and (held is None or held.prefix == entry.prefix), \
+                f"{cm.TABLE_NAMES[table]} position {position} holds " \
+                f"{None if held is None else cm.name_of(table, held.prefix)} after the bank move, " \
+                f"renumbered model {name}"
+        self.geometry[table] = geometry
+        self.models[table] = RouteTable.from_state(cm.ROUTE_TRIE_W, slots, model.pool_first,
+                                                   model.pool_end + step, **HARDWARE)
 
     def capacity(self, table):
         return self.geometry[table].capacity
@@ -243,11 +426,15 @@ class CaoBench:
         self.rules[route.table][key].hit = True
 
     # COMMANDS
-    async def execute(self, command, poison=None):
+    async def execute(self, command, poison=None, squash=None):
         """poison: ("position", p) fails the CHECK of position p before the commit, "own" that
         of the route a delete removes,
-        ("move", i) that of the i-th move source, "hop" the CHECK of the hop's mover."""
+        ("move", i) that of the i-th move source, "hop" the CHECK of the hop's mover.
+        squash: index of a MOVE that fails in the writer, after which every operation of the
+        command is skipped. The engine completes as for OK answers, and the array is left as
+        the writer left it, so the bench takes no further command until a reset."""
         record = self.begin(command, poison)
+        record.squash_move = squash
         self.request_state = "new"
         await self.done_event.wait()
         self.done_event.clear()
@@ -480,8 +667,9 @@ class CaoBench:
                         and int(dut.cao_cmd_idle.value) and int(dut.cao_cmd_req_ready.value) \
                         and not self.done_event.is_set():
                     self.check_used()
+                    self.check_pools()
                     self.finished += 1
-                    if self.finished % self.full_check_every == 0:
+                    if self.finished % self.full_check_every == 0 and not record.squashed:
                         self.check_table(record.command.table, record, "at the end", full=True)
                     self.done_event.set()
             except AssertionError as error:
@@ -540,6 +728,9 @@ class CaoBench:
         response = dict(status=cm.SOP_OK, stamp=self.seq)
         dst = op["dst"]
         src = op["src"]
+        if record.squashed or (kind == cm.SOP_MOVE and record.squash_move is not None
+                               and record.ops.count(cm.SOP_MOVE) == record.squash_move + 1):
+            return self.squash_op(record, kind, dst, src, where, position, response)
         if kind == cm.SOP_CHECK:
             assert record.kind in ("insert", "delete"), f"{where}: not expected"
             assert record.commit_index is not None or record.writes == 0, \
@@ -607,6 +798,7 @@ class CaoBench:
             self.set_slot(dst, copy.copy(entry))
             self.hits[dst] = 0
             record.last_move = (src, dst, entry.prefix)
+            response["moved"] = 1
         elif kind == cm.SOP_WRITE:
             x_rows, y_rows = command.route.rows()
             rows = cm.rows_of(table)
@@ -656,6 +848,28 @@ class CaoBench:
                 self.hits[dst] = 0
                 self.rules[table][key].hit = False
         self.check_table(table, record, where, dst=dst)
+        return response
+
+    @staticmethod
+    def squash_op(record, kind, dst, src, where, position, response):
+        """The failing MOVE and everything after it: matched against the model, nothing written"""
+        first = not record.squashed
+        record.squashed = True
+        if kind != cm.SOP_CHECK:
+            assert record.matched < len(record.expected), \
+                f"{where}: more operations than the {len(record.expected)} expected"
+            expected = record.expected[record.matched]
+            record.matched += 1
+            seen_dst = position(dst, "destination")
+            assert kind == cm.MODEL_OPS.get(expected.kind, -1) and seen_dst == expected.dst and \
+                (kind != cm.SOP_MOVE or position(src, "source") == expected.src), \
+                f"{where}: dst {seen_dst}, expected {expected} after a failed MOVE"
+            if expected.commit:
+                record.commit_index = len(record.ops) - 1
+        if first:
+            response.update(status=cm.SOP_SHADOW_ERR, err_slot=src)
+        else:
+            response["status"] = cm.SOP_SKIPPED
         return response
 
     # TABLE CHECKS

@@ -49,6 +49,7 @@ MODEL_OPS = {"WRITE": SOP_WRITE, "MOVE": SOP_MOVE, "INVALIDATE": SOP_INVALIDATE,
              "AD_WRITE": SOP_AD_WRITE, "HIT_QUERY": SOP_HIT_QUERY}
 SOP_OK = 0
 SOP_SHADOW_ERR = 1
+SOP_SKIPPED = 2
 
 
 def clog2(value):
@@ -88,7 +89,7 @@ class Layout:
             ("valid", MAX_GROUP), ("x", lanes), ("y", lanes), ("ad", AD_W), ("owner", OWNER_W),
             ("hit_clear", 1), ("retire_moved", 1), ("moved_to", self.slot_w),
         ]
-        self.resp_fields = [("status", 2), ("stamp", SEQ_W), ("hit", 1),
+        self.resp_fields = [("status", 2), ("moved", 1), ("stamp", SEQ_W), ("hit", 1),
                             ("err_slot", self.slot_w), ("owner", OWNER_W)]
         self.cmd_fields = [("opcode", 8), ("table_id", 2), ("acl_class", CLASS_W),
                            ("rule_id", RULE_ID_W), ("prefix_len", PREFIX_LEN_W),

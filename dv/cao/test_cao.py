@@ -532,8 +532,8 @@ async def test_hop_stream(dut):
 
 
 @cocotb.test()
-async def test_table_reset(dut):
-    """Bank changes of empty route tables recompute the pool, and a reset in a command forgets every route"""
+async def test_empty_table_banks(dut):
+    """Bank changes of empty route tables move only the pool end, and a reset in a command forgets every route"""
     bench = await new_bench(dut, 34)
     num_banks = bench.layout.num_banks
     last = num_banks - 1
@@ -567,6 +567,122 @@ async def test_table_reset(dut):
     expect(await bench.execute(bench.query(victim)), cm.ST_KEY_MISSING)
     await insert_all(bench, R4, R8_CHAIN, vrf=1)
     expect(await bench.execute(bench.insert(victim)), cm.ST_OK)
+
+
+async def churn(bench, table, commands, vrf_choices=(0, 1, 2, 3)):
+    rng = bench.rng
+    for _ in range(commands):
+        live = bench.live(table)
+        roll = rng.random()
+        if live and roll < 0.3:
+            expect(await bench.execute(bench.delete(rng.choice(live))), cm.ST_OK)
+        elif live and roll < 0.4:
+            expect(await bench.execute(bench.query(rng.choice(live), rng.getrandbits(1))), cm.ST_OK)
+        elif len(live) < bench.capacity(table):
+            await bench.execute(bench.insert(small_route(bench, table, vrf_choices)))
+
+
+async def fill_table(bench, table, vrf_choices=(0, 1, 2, 3)):
+    """Inserts new routes until every position holds one"""
+    while len(bench.live(table)) < bench.capacity(table):
+        record = await bench.execute(bench.insert(small_route(bench, table, vrf_choices)))
+        assert record.result["status"] == cm.ST_OK
+    pool_first, pool_end = bench.pool(table)
+    assert pool_first == pool_end, f"full table with pool [{pool_first}, {pool_end})"
+    while True:
+        extra = small_route(bench, table, vrf_choices)
+        if extra not in bench.live(table):
+            break
+    expect(await bench.execute(bench.insert(extra)), cm.ST_TABLE_FULL)
+
+
+async def free_a_bank(bench, table):
+    """Deletes routes until a bank of the table lies wholly in the pool"""
+    rng = bench.rng
+    while not bench.empty_banks(table):
+        expect(await bench.execute(bench.delete(rng.choice(bench.live(table)))), cm.ST_OK)
+    return bench.empty_banks(table)[0]
+
+
+def both_sides(bench, table):
+    pool_first, pool_end = bench.pool(table)
+    return pool_first > 0 and pool_end < bench.capacity(table)
+
+
+@cocotb.test()
+async def test_renumber(dut):
+    """Banks join and leave route tables that hold routes, and later commands follow the new positions"""
+    bench = await new_bench(dut, 38)
+    last = bench.layout.num_banks - 1
+    await bench.assign_banks({0: (R4, 0)})
+    rng = bench.rng
+
+    # One bank with routes on both sides of the pool, then a second bank
+    while len(bench.live(R4)) < 0.6 * bench.capacity(R4) or not both_sides(bench, R4):
+        assert len(bench.live(R4)) < bench.capacity(R4), "full with every route on one side"
+        await bench.execute(bench.insert(small_route(bench, R4, (0, 1, 2, 3))))
+    slides = await bench.bank_move(last, R4, rank=rng.choice([0, 1]))
+    dut._log.info("grow R4: %d slides, pool %s", slides, bench.pool(R4))
+    await churn(bench, R4, 60)
+    await fill_table(bench, R4)
+
+    # Shrink to one bank and grow again
+    bank = await free_a_bank(bench, R4)
+    await bench.bank_move(bank, None)
+    await churn(bench, R4, 60)
+    while not both_sides(bench, R4) and len(bench.live(R4)) < bench.capacity(R4):
+        await bench.execute(bench.insert(small_route(bench, R4, (0, 1, 2, 3))))
+    slides = await bench.bank_move(bank, R4, rank=rng.choice([0, 1]))
+    dut._log.info("grow R4 again: %d slides, pool %s", slides, bench.pool(R4))
+    await churn(bench, R4, 60)
+    await fill_table(bench, R4)
+
+    # A bank from R4 to R6 renumbers both tables at one pulse
+    bank = await free_a_bank(bench, R4)
+    await bench.bank_move(bank, R6)
+    await churn(bench, R6, 60)
+    await churn(bench, R4, 60)
+    await fill_table(bench, R6)
+    await fill_table(bench, R4)
+
+    # One table renumbered while the other holds routes
+    spare = [bank for bank, entry in enumerate(bench.banks) if not entry.assigned]
+    for table, bank in zip((R4, R6), spare):
+        await bench.bank_move(bank, table, rank=rng.randrange(3))
+        await churn(bench, R4, 40)
+        await churn(bench, R6, 40)
+    dut._log.info("renumber busy cycles %s, slides %d", bench.scan_cycles, bench.stats["slides"])
+    log_worst(dut, bench)
+
+
+@cocotb.test()
+async def test_skipped_answers(dut):
+    """A MOVE that fails in the writer and the skipped answers after it leave the engine's flow as for OK"""
+    bench = await new_bench(dut, 39, {1 % bench_banks(dut): (R6, 0)})
+    await insert_all(bench, R6, T2_INSERTS, vrf=9)
+    expect(await bench.execute(bench.delete(route(R6, "0000/4", 9))), cm.ST_OK)
+    await insert_all(bench, R6, ["1/1"], vrf=9)
+    record = await bench.execute(bench.delete(route(R6, "00000/5", 9)), squash=0)
+    expect(record, cm.ST_OK)
+    assert record.hops == 1 and record.result["moves"] == 2
+    assert record.ops == [cm.SOP_CHECK, cm.SOP_INVALIDATE, cm.SOP_MOVE, cm.SOP_INVALIDATE, cm.SOP_CHECK,
+                          cm.SOP_MOVE, cm.SOP_INVALIDATE], f"operations {record.ops}"
+
+    # An insert whose second move fails
+    await bench.reset()
+    await bench.assign_banks({0: (R4, 0)})
+    for _ in range(2000):
+        command = bench.insert(small_route(bench, R4, (0, 1)))
+        outcome = bench.preview(command)
+        if outcome.status == "OK" and sum(op.kind == "MOVE" for op in outcome.ops) >= 2:
+            break
+        await bench.execute(command)
+    else:
+        raise AssertionError("no insert with two moves")
+    record = await bench.execute(command, squash=1)
+    expect(record, cm.ST_OK)
+    assert record.result["moves"] == record.moves and record.ops[-1] == cm.SOP_WRITE
+    await bench.reset()
 
 
 def deep_route(bench, table, vrfs):

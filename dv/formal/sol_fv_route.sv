@@ -128,7 +128,11 @@ module sol_fv_route
   logic cmd_cao_resp_valid;
   slot_resp_t cmd_cao_resp;
   bank_map_t bankmap_cao_map;
-  logic [1:0] cmd_cao_table_reset;
+  logic cmd_cao_renumber_valid;
+  renumber_t cmd_cao_renumber;
+  logic cao_cmd_renumber_busy;
+  route_pos_t [1:0] cao_cmd_pool_first;
+  route_pos_t [1:0] cao_cmd_pool_end;
   logic [1:0] cao_cmd_table_used;
   logic cao_cmd_idle;
 
@@ -147,14 +151,18 @@ module sol_fv_route
       .cmd_cao_resp_valid    (cmd_cao_resp_valid),
       .cmd_cao_resp          (cmd_cao_resp),
       .bankmap_cao_map       (bankmap_cao_map),
-      .cmd_cao_table_reset   (cmd_cao_table_reset),
+      .cmd_cao_renumber_valid(cmd_cao_renumber_valid),
+      .cmd_cao_renumber      (cmd_cao_renumber),
+      .cao_cmd_renumber_busy (cao_cmd_renumber_busy),
+      .cao_cmd_pool_first    (cao_cmd_pool_first),
+      .cao_cmd_pool_end      (cao_cmd_pool_end),
       .cao_cmd_table_used    (cao_cmd_table_used),
       .cao_cmd_idle          (cao_cmd_idle)
   );
 
   // COMMAND STREAM
-  // The one bank is R4 from reset, and the table reset that follows the
-  // map change opens the pool before the first command.
+  // The one bank is R4 from reset, and the renumber that follows the map
+  // change opens the pool before the first command.
   logic started_q;
   kind_e request_kind;
   route_t request_route;
@@ -171,7 +179,8 @@ module sol_fv_route
   end
 
   assign bankmap_cao_map[0] = '{assigned: 1'b1, table_id: TBL_R4, rank: '0};
-  assign cmd_cao_table_reset = {1'b0, !started_q};
+  assign cmd_cao_renumber_valid = !started_q;
+  assign cmd_cao_renumber = '{en: 2'b01, grow: 2'b01};
 
   assign request_len = (cmd_len > LEN_W'(ADDR_W)) ? LEN_W'(ADDR_W) : cmd_len;
   assign request_kind = (cmd_kind == 2'd1) ? KIND_DELETE :
