@@ -19,6 +19,8 @@ module sol_cmd
     input  logic                                         writer_cmd_resp_valid,
     input  slot_resp_t                                   writer_cmd_resp,
     input  seq_t                                         writer_cmd_search_seq,
+    input  logic                                         writer_cmd_squash,
+    output logic                                         cmd_writer_squash_clear,
     input  logic           [ NUM_BANKS-1:0][ROW_IDX_W:0] writer_cmd_valid_count,
     output logic                                         cmd_bankmap_move_valid,
     input  logic                                         bankmap_cmd_move_ready,
@@ -29,6 +31,7 @@ module sol_cmd
     input  seq_t                                         bankmap_cmd_move_stamp,
     input  bank_map_t                                    bankmap_cmd_map,
     output logic           [NUM_TABLES-1:0]              cmd_csr_table_managed,
+    output logic           [NUM_TABLES-1:0]              cmd_csr_table_frozen,
     output logic           [NUM_TABLES-1:0]              cmd_csr_update,
     output logic                                         cmd_csr_error,
     output logic                                         cmd_csr_busy,
@@ -43,8 +46,12 @@ module sol_cmd
     input  slot_op_t                                     plo_cmd_op,
     output logic                                         cmd_plo_resp_valid,
     output slot_resp_t                                   cmd_plo_resp,
-    output logic           [           1:0]              cmd_plo_table_reset,     // A4, A6
-    input  logic           [           1:0]              plo_cmd_table_used,      // A4, A6
+    output logic                                         cmd_plo_renumber_valid,
+    output renumber_t                                    cmd_plo_renumber,
+    input  logic                                         plo_cmd_renumber_busy,
+    input  route_pos_t     [           1:0]              plo_cmd_pool_first,       // A4, A6
+    input  route_pos_t     [           1:0]              plo_cmd_pool_end,         // A4, A6
+    input  logic           [           1:0]              plo_cmd_table_used,       // A4, A6
     output logic                                         cmd_cao_req_valid,
     input  logic                                         cao_cmd_req_ready,
     output engine_cmd_t                                  cmd_cao_req,
@@ -56,8 +63,12 @@ module sol_cmd
     input  slot_op_t                                     cao_cmd_op,
     output logic                                         cmd_cao_resp_valid,
     output slot_resp_t                                   cmd_cao_resp,
-    output logic           [           1:0]              cmd_cao_table_reset,     // R4, R6
-    input  logic           [           1:0]              cao_cmd_table_used,      // R4, R6
+    output logic                                         cmd_cao_renumber_valid,
+    output renumber_t                                    cmd_cao_renumber,
+    input  logic                                         cao_cmd_renumber_busy,
+    input  route_pos_t     [           1:0]              cao_cmd_pool_first,       // R4, R6
+    input  route_pos_t     [           1:0]              cao_cmd_pool_end,         // R4, R6
+    input  logic           [           1:0]              cao_cmd_table_used,       // R4, R6
     input  logic                                         cao_cmd_idle
 );
   localparam int CPL_DEPTH = 2;
@@ -132,6 +143,7 @@ module sol_cmd
   // Every earlier command has completed, so the map, the valid counts, the
   // modes and the engines' table state already hold what it left.
   logic      [NUM_TABLES-1:0] table_managed_q;
+  logic      [NUM_TABLES-1:0] table_frozen_q;
   bank_idx_t                  bank_index;
   logic                       bank_owned;
   logic                       table_owns_banks;
@@ -143,9 +155,9 @@ module sol_cmd
   logic      [NUM_TABLES-1:0] table_used;
   logic      [NUM_TABLES-1:0] move_left;
   logic      [NUM_TABLES-1:0] move_joined;
-  logic      [NUM_TABLES-1:0] move_managed;
   logic      [ NUM_REASONS:1] state_fail;
   logic      [  REASON_W-1:0] reason;
+  logic                       frozen_fail;
 
   assign bank_index = bank_idx_t'(fields_q2.bank);
   assign bank_owned = bankmap_cmd_map[bank_index].assigned
@@ -180,8 +192,6 @@ module sol_cmd
     end
   end
 
-  assign move_managed = (move_left | move_joined) & table_managed_q;
-
   // Reason 8 of HIT_QUERY belongs to its raw form, because the managed forms
   // reuse the bank and row bits. Reasons 4 and 5 belong to the route form.
   always_comb begin
@@ -196,11 +206,15 @@ module sol_cmd
     state_fail[RSN_BANK_BUSY] = fields_q2.opcode == OP_BANK_MOVE
         && writer_cmd_valid_count[bank_index] != '0;
     state_fail[RSN_TABLE_BANKS] = fields_q2.opcode == OP_TABLE_MODE && table_owns_banks;
-    state_fail[RSN_TABLE_USED] = fields_q2.opcode == OP_BANK_MOVE
-        && (move_managed & table_used) != '0;
   end
 
   assign reason = (format_reason_q3 != RSN_NONE) ? format_reason_q3 : lowest_reason(state_fail);
+
+  // A frozen table refuses every update, query and bank move, but only once
+  // the command is well formed.
+  assign frozen_fail = (fields_q2.opcode inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE, OP_ACL_INSERT,
+      OP_ACL_DELETE, OP_HIT_QUERY} && table_frozen_q[fields_q2.table_id])
+      || (fields_q2.opcode == OP_BANK_MOVE && ((move_left | move_joined) & table_frozen_q) != '0);
 
   // DISPATCH
   typedef struct packed {
@@ -209,14 +223,22 @@ module sol_cmd
     seq_t                  seq;
     logic [MOVE_CNT_W-1:0] moves;
     logic                  hit;
+    logic                  freeze;  // a failed move left the table frozen
   } cpl_info_t;
 
-  cpl_info_t      cpl_q;
-  cpl_info_t      cpl_next;
-  logic           engine_req_ready;
-  logic           engine_done;
-  engine_result_t engine_result;
-  logic           engine_result_stamped;
+  cpl_info_t                       cpl_q;
+  cpl_info_t                       cpl_next;
+  logic                            engine_req_ready;
+  logic                            engine_done;
+  engine_result_t                  engine_result;
+  logic                            engine_result_stamped;
+  logic                            move_done;
+  engine_result_t                  move_result;
+  logic                            move_result_stamped;
+  logic                            squash_seen;
+  logic                            squash_seen_q;
+  logic           [MOVE_CNT_W-1:0] moved_count_q;
+  slot_t                           shadow_err_slot_q;
 
   // The engine of the command's table answers it.
   assign engine_req_ready = route_engine ? cao_cmd_req_ready : plo_cmd_req_ready;
@@ -234,7 +256,7 @@ module sol_cmd
       end
       DISP_CHECK: begin
         if (cmd_valid_q3) begin
-          if (reason != RSN_NONE) begin
+          if (reason != RSN_NONE || frozen_fail) begin
             disp_state_next = DISP_COMPLETE;
           end else if (to_engine) begin
             disp_state_next = DISP_ENGINE;
@@ -257,13 +279,9 @@ module sol_cmd
           disp_state_next = DISP_COMPLETE;
         end
       end
-      DISP_MOVE: begin
-        if (bankmap_cmd_move_ready) begin
-          disp_state_next = DISP_MOVE_WAIT;
-        end
-      end
+      DISP_MOVE: disp_state_next = DISP_MOVE_WAIT;
       DISP_MOVE_WAIT: begin
-        if (bankmap_cmd_move_done) begin
+        if (move_done) begin
           disp_state_next = DISP_COMPLETE;
         end
       end
@@ -282,7 +300,7 @@ module sol_cmd
           disp_state_next = DISP_IDLE;
         end
       end
-      default: disp_state_next = DISP_IDLE;
+      default:   disp_state_next = DISP_IDLE;
     endcase
   end
 
@@ -302,11 +320,15 @@ module sol_cmd
   always_comb begin
     cpl_next = cpl_q;
     if (disp_state_q == DISP_CHECK && cmd_valid_q3) begin
-      cpl_next.status = (reason != RSN_NONE) ? ST_MALFORMED : ST_OK;
+      cpl_next.status = (reason != RSN_NONE) ? ST_MALFORMED : frozen_fail ? ST_SHADOW_ERROR : ST_OK;
       cpl_next.detail = 32'(reason);
+      if (reason == RSN_NONE && frozen_fail) begin
+        cpl_next.detail[DETAIL_FROZEN] = 1'b1;
+      end
       cpl_next.seq    = writer_cmd_search_seq;
       cpl_next.moves  = '0;
       cpl_next.hit    = 1'b0;
+      cpl_next.freeze = 1'b0;
     end else if (disp_state_q == DISP_OP_WAIT && writer_cmd_resp_valid) begin
       cpl_next.seq = writer_cmd_resp.stamp;
       if (writer_cmd_resp.status == SOP_SHADOW_ERR) begin
@@ -317,8 +339,12 @@ module sol_cmd
       end else begin
         cpl_next.hit = fields_q2.opcode == OP_HIT_QUERY && writer_cmd_resp.hit;
       end
-    end else if (disp_state_q == DISP_MOVE_WAIT && bankmap_cmd_move_done) begin
-      cpl_next.seq = bankmap_cmd_move_stamp;
+    end else if (disp_state_q == DISP_MOVE_WAIT && move_done) begin
+      cpl_next.status = move_result.status;
+      cpl_next.detail = move_result.detail;
+      cpl_next.seq = move_result_stamped ? move_result.commit_seq : writer_cmd_search_seq;
+      cpl_next.moves = move_result.moves;
+      cpl_next.hit = move_result.hit;
     end else if (disp_state_q == DISP_ENGINE_WAIT && engine_done) begin
       cpl_next.status = engine_result.status;
       cpl_next.detail = engine_result.detail;
@@ -326,6 +352,17 @@ module sol_cmd
       cpl_next.moves = engine_result.moves;
       cpl_next.hit    = fields_q2.opcode == OP_HIT_QUERY && engine_result.status == ST_OK
           && engine_result.hit;
+    end
+
+    // A squashed command reports the failed move whatever its issuer says.
+    if (squash_seen && ((disp_state_q == DISP_MOVE_WAIT && move_done)
+        || (disp_state_q == DISP_ENGINE_WAIT && engine_done))) begin
+      cpl_next.status = ST_SHADOW_ERROR;
+      cpl_next.detail = {16'd0, 8'(shadow_err_slot_q.bank), 8'(shadow_err_slot_q.row)};
+      cpl_next.detail[DETAIL_FREEZES] = 1'b1;
+      cpl_next.moves = moved_count_q;
+      cpl_next.hit = 1'b0;
+      cpl_next.freeze = 1'b1;
     end
   end
 
@@ -337,12 +374,44 @@ module sol_cmd
     end
   end
 
+  // MOVE-SOURCE UPSET
+  // The writer answers SKIPPED behind a failed MOVE until the command ends.
+  // Only MOVEs that wrote count, and the last shadow error names the source.
+  assign squash_seen = squash_seen_q || writer_cmd_squash;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      squash_seen_q     <= 1'b0;
+      moved_count_q     <= '0;
+      shadow_err_slot_q <= '0;
+    end else if (disp_state_q == DISP_CHECK) begin
+      squash_seen_q <= 1'b0;
+      moved_count_q <= '0;
+    end else begin
+      if (writer_cmd_squash) begin
+        squash_seen_q <= 1'b1;
+      end
+      if (writer_cmd_resp_valid && writer_cmd_resp.moved) begin
+        moved_count_q <= moved_count_q + 1'b1;
+      end
+      if (writer_cmd_resp_valid && writer_cmd_resp.status == SOP_SHADOW_ERR) begin
+        shadow_err_slot_q <= writer_cmd_resp.err_slot;
+      end
+    end
+  end
+
+  // Every operation of the command has been answered when it completes.
+  assign cmd_writer_squash_clear = cpl_push && cpl_q.freeze;
+
   // SLOT OPERATION
   slot_t    op_slot_addr;
   slot_op_t command_op;
   logic     engine_active;
   logic     plo_active;
   logic     cao_active;
+  logic     move_active;
+  logic     move_op_valid;
+  slot_op_t move_op;
 
   assign op_slot_addr.bank = bank_index;
   assign op_slot_addr.row  = row_idx_t'(fields_q2.row);
@@ -370,9 +439,11 @@ module sol_cmd
   assign engine_active = disp_state_q == DISP_ENGINE_WAIT;
   assign plo_active = engine_active && !route_engine;
   assign cao_active = engine_active && route_engine;
+  assign move_active = disp_state_q == DISP_MOVE_WAIT;
   assign cmd_writer_op_valid = disp_state_q == DISP_OP || (plo_active && plo_cmd_op_valid)
-      || (cao_active && cao_cmd_op_valid);
-  assign cmd_writer_op = cao_active ? cao_cmd_op : plo_active ? plo_cmd_op : command_op;
+      || (cao_active && cao_cmd_op_valid) || (move_active && move_op_valid);
+  assign cmd_writer_op = cao_active ? cao_cmd_op : plo_active ? plo_cmd_op
+      : move_active ? move_op : command_op;
   assign cmd_plo_op_ready = plo_active && writer_cmd_op_ready;
   assign cmd_plo_resp_valid = plo_active && writer_cmd_resp_valid;
   assign cmd_plo_resp = writer_cmd_resp;
@@ -424,36 +495,54 @@ module sol_cmd
   // BANK MOVE
   // The rank field is wider than a bank index in small builds. Saturating it
   // keeps min(rank, n) exact because n is below NUM_BANKS.
-  logic [NUM_TABLES-1:0] move_reset_q;
+  bank_idx_t move_rank;
+  logic      move_start;
+  logic      move_op_ready;
+  logic      move_resp_valid;
 
-  assign cmd_bankmap_move_valid = disp_state_q == DISP_MOVE;
-  assign cmd_bankmap_move_bank = bank_index;
-  assign cmd_bankmap_move_dest = fields_q2.dest;
-  assign cmd_bankmap_move_rank = (int'(fields_q2.rank) >= NUM_BANKS)
+  assign move_start = disp_state_q == DISP_MOVE;
+  assign move_op_ready = move_active && writer_cmd_op_ready;
+  assign move_resp_valid = move_active && writer_cmd_resp_valid;
+  assign move_rank = (int'(fields_q2.rank) >= NUM_BANKS)
       ? BANK_W'(NUM_BANKS - 1) : bank_idx_t'(fields_q2.rank);
 
-  // The tables are taken from the map before the move switches it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      move_reset_q <= '0;
-    end else if (disp_state_q == DISP_CHECK && cmd_valid_q3) begin
-      move_reset_q <= move_managed;
-    end
-  end
-
-  // The engines reset a table in the cycle after the map has switched.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_plo_table_reset <= '0;
-      cmd_cao_table_reset <= '0;
-    end else if (disp_state_q == DISP_MOVE_WAIT && bankmap_cmd_move_done) begin
-      cmd_plo_table_reset <= move_reset_q[TBL_A6:TBL_A4];
-      cmd_cao_table_reset <= move_reset_q[TBL_R6:TBL_R4];
-    end else begin
-      cmd_plo_table_reset <= '0;
-      cmd_cao_table_reset <= '0;
-    end
-  end
+  sol_cmd_move u_move (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .cmd_move_start           (move_start),
+      .cmd_move_bank            (bank_index),
+      .cmd_move_dest            (fields_q2.dest),
+      .cmd_move_rank            (move_rank),
+      .cmd_move_managed         (table_managed_q),
+      .cmd_move_table_used      (table_used),
+      .bankmap_cmd_map          (bankmap_cmd_map),
+      .plo_cmd_pool_first       (plo_cmd_pool_first),
+      .plo_cmd_pool_end         (plo_cmd_pool_end),
+      .cao_cmd_pool_first       (cao_cmd_pool_first),
+      .cao_cmd_pool_end         (cao_cmd_pool_end),
+      .move_writer_op_valid     (move_op_valid),
+      .writer_move_op_ready     (move_op_ready),
+      .move_writer_op           (move_op),
+      .writer_move_resp_valid   (move_resp_valid),
+      .writer_move_resp_status  (writer_cmd_resp.status),
+      .writer_move_resp_err_slot(writer_cmd_resp.err_slot),
+      .cmd_bankmap_move_valid   (cmd_bankmap_move_valid),
+      .bankmap_cmd_move_ready   (bankmap_cmd_move_ready),
+      .cmd_bankmap_move_bank    (cmd_bankmap_move_bank),
+      .cmd_bankmap_move_dest    (cmd_bankmap_move_dest),
+      .cmd_bankmap_move_rank    (cmd_bankmap_move_rank),
+      .bankmap_cmd_move_done    (bankmap_cmd_move_done),
+      .bankmap_cmd_move_stamp   (bankmap_cmd_move_stamp),
+      .cmd_plo_renumber_valid   (cmd_plo_renumber_valid),
+      .cmd_plo_renumber         (cmd_plo_renumber),
+      .plo_cmd_renumber_busy    (plo_cmd_renumber_busy),
+      .cmd_cao_renumber_valid   (cmd_cao_renumber_valid),
+      .cmd_cao_renumber         (cmd_cao_renumber),
+      .cao_cmd_renumber_busy    (cao_cmd_renumber_busy),
+      .move_cmd_done            (move_done),
+      .move_cmd_result          (move_result),
+      .move_cmd_result_stamped  (move_result_stamped)
+  );
 
   // COMPLETION QUEUE
   completion_t cpl_entry;
@@ -503,6 +592,17 @@ module sol_cmd
     end
   end
 
+  // FROZEN TABLES
+  // Only a reset clears a freeze.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_frozen_q <= '0;
+    end else if (cpl_push && cpl_q.freeze) begin
+      table_frozen_q[fields_q2.opcode == OP_BANK_MOVE ? table_e'(fields_q2.dest[1:0])
+          : fields_q2.table_id] <= 1'b1;
+    end
+  end
+
   // REGISTER UNIT EVENTS
   always_comb begin
     cmd_csr_update = '0;
@@ -513,6 +613,7 @@ module sol_cmd
   end
 
   assign cmd_csr_table_managed = table_managed_q;
+  assign cmd_csr_table_frozen = table_frozen_q;
 
   assign cmd_csr_error = cpl_push && cpl_q.status != ST_OK;
   assign cmd_csr_busy = disp_state_q != DISP_IDLE;

@@ -1,54 +1,63 @@
 // Assertions on the command stream, the dispatch handshakes and completions.
 module sol_cmd_chk
   import sol_pkg::*;
+  import sol_cmd_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         s_axis_cmd_tvalid,
-    input logic                         s_axis_cmd_tready,
-    input logic        [     CMD_W-1:0] s_axis_cmd_tdata,
-    input logic                         s_axis_cmd_tlast,
-    input logic                         m_axis_cpl_tvalid,
-    input logic                         m_axis_cpl_tready,
-    input logic        [     CPL_W-1:0] m_axis_cpl_tdata,
-    input logic                         writer_cmd_init_done,
-    input logic                         cmd_writer_op_valid,
-    input logic                         writer_cmd_op_ready,
-    input slot_op_t                     cmd_writer_op,
-    input logic                         writer_cmd_resp_valid,
-    input logic                         cmd_bankmap_move_valid,
-    input logic                         bankmap_cmd_move_ready,
-    input bank_idx_t                    cmd_bankmap_move_bank,
-    input logic        [           2:0] cmd_bankmap_move_dest,
-    input bank_idx_t                    cmd_bankmap_move_rank,
-    input logic                         bankmap_cmd_move_done,
-    input logic        [NUM_TABLES-1:0] cmd_csr_table_managed,
-    input logic                         cmd_csr_busy,
-    input logic                         cmd_plo_req_valid,
-    input logic                         plo_cmd_req_ready,
-    input engine_cmd_t                  cmd_plo_req,
-    input logic                         plo_cmd_done,
-    input logic                         plo_cmd_op_valid,
-    input logic                         cmd_plo_op_ready,
-    input slot_op_t                     plo_cmd_op,
-    input logic                         cmd_plo_resp_valid,
-    input logic        [           1:0] cmd_plo_table_reset,
-    input logic                         cmd_cao_req_valid,
-    input logic                         cao_cmd_req_ready,
-    input engine_cmd_t                  cmd_cao_req,
-    input logic                         cao_cmd_done,
-    input logic                         cao_cmd_op_valid,
-    input logic                         cmd_cao_op_ready,
-    input slot_op_t                     cao_cmd_op,
-    input logic                         cmd_cao_resp_valid,
-    input logic        [           1:0] cmd_cao_table_reset,
-    input logic        [           1:0] cao_cmd_table_used,
-    input logic                         cao_cmd_idle,
-    input logic                         cpl_in_ready,
-    input logic                         cpl_push,
-    input opcode_e                      cpl_opcode,
-    input status_e                      cpl_status,
-    input seq_t                         cpl_commit_seq
+    input logic clk,
+    input logic rst_n,
+    input logic s_axis_cmd_tvalid,
+    input logic s_axis_cmd_tready,
+    input logic [CMD_W-1:0] s_axis_cmd_tdata,
+    input logic s_axis_cmd_tlast,
+    input logic m_axis_cpl_tvalid,
+    input logic m_axis_cpl_tready,
+    input logic [CPL_W-1:0] m_axis_cpl_tdata,
+    input logic writer_cmd_init_done,
+    input logic cmd_writer_op_valid,
+    input logic writer_cmd_op_ready,
+    input slot_op_t cmd_writer_op,
+    input logic writer_cmd_resp_valid,
+    input logic writer_cmd_squash,
+    input logic cmd_writer_squash_clear,
+    input logic move_active,  // the sequencer owns the writer port
+    input bank_map_t bankmap_cmd_map,
+    input logic cmd_bankmap_move_valid,
+    input logic bankmap_cmd_move_ready,
+    input bank_idx_t cmd_bankmap_move_bank,
+    input logic [2:0] cmd_bankmap_move_dest,
+    input bank_idx_t cmd_bankmap_move_rank,
+    input logic bankmap_cmd_move_done,
+    input logic [NUM_TABLES-1:0] cmd_csr_table_managed,
+    input logic [NUM_TABLES-1:0] cmd_csr_table_frozen,
+    input logic cmd_csr_busy,
+    input logic cmd_plo_req_valid,
+    input logic plo_cmd_req_ready,
+    input engine_cmd_t cmd_plo_req,
+    input logic plo_cmd_done,
+    input logic plo_cmd_op_valid,
+    input logic cmd_plo_op_ready,
+    input slot_op_t plo_cmd_op,
+    input logic cmd_plo_resp_valid,
+    input logic cmd_plo_renumber_valid,
+    input renumber_t cmd_plo_renumber,
+    input logic plo_cmd_renumber_busy,
+    input logic cmd_cao_req_valid,
+    input logic cao_cmd_req_ready,
+    input engine_cmd_t cmd_cao_req,
+    input logic cao_cmd_done,
+    input logic cao_cmd_op_valid,
+    input logic cmd_cao_op_ready,
+    input slot_op_t cao_cmd_op,
+    input logic cmd_cao_resp_valid,
+    input logic cmd_cao_renumber_valid,
+    input renumber_t cmd_cao_renumber,
+    input logic cao_cmd_renumber_busy,
+    input logic cao_cmd_idle,
+    input logic cpl_in_ready,
+    input logic cpl_push,
+    input opcode_e cpl_opcode,
+    input status_e cpl_status,
+    input seq_t cpl_commit_seq
 );
 
   logic out_of_reset_q;
@@ -68,12 +77,16 @@ module sol_cmd_chk
   logic [3:0] engine_ops_q;  // engine operations awaiting a response, at most 8
   logic [3:0] cao_ops_q;
   logic move_done_q;
+  logic [ROW_IDX_W:0] move_ops_q;  // sequencer operations awaiting a response
+  logic move_switched_q;  // the map switched for the current command
+  logic move_op_accept;
   logic seq_seen_q;
   seq_t last_commit_seq_q;
 
   assign last_accept = s_axis_cmd_tvalid && s_axis_cmd_tready && s_axis_cmd_tlast;
   assign any_engine_open = engine_open_q || cao_open_q;
-  assign op_accept = cmd_writer_op_valid && writer_cmd_op_ready && !any_engine_open;
+  assign op_accept = cmd_writer_op_valid && writer_cmd_op_ready && !any_engine_open && !move_active;
+  assign move_op_accept = cmd_writer_op_valid && writer_cmd_op_ready && move_active;
   assign move_accept = cmd_bankmap_move_valid && bankmap_cmd_move_ready;
   assign engine_accept = cmd_plo_req_valid && plo_cmd_req_ready;
   assign engine_op_accept = plo_cmd_op_valid && cmd_plo_op_ready;
@@ -106,7 +119,7 @@ module sol_cmd_chk
       end
       if (op_accept) begin
         op_open_q <= 1'b1;
-      end else if (writer_cmd_resp_valid && !any_engine_open) begin
+      end else if (writer_cmd_resp_valid && !any_engine_open && !move_active) begin
         op_open_q <= 1'b0;
       end
       if (move_accept) begin
@@ -132,7 +145,16 @@ module sol_cmd_chk
       engine_ops_q <= '0;
       cao_ops_q    <= '0;
       move_done_q  <= 1'b0;
+      move_ops_q   <= '0;
+      move_switched_q <= 1'b0;
     end else begin
+      move_ops_q   <= move_ops_q + (ROW_IDX_W + 1)'(move_op_accept)
+          - (ROW_IDX_W + 1)'(move_active && writer_cmd_resp_valid);
+      if (bankmap_cmd_move_done) begin
+        move_switched_q <= 1'b1;
+      end else if (cpl_push) begin
+        move_switched_q <= 1'b0;
+      end
       engine_ops_q <= engine_ops_q + 4'(engine_op_accept) - 4'(cmd_plo_resp_valid);
       cao_ops_q    <= cao_ops_q + 4'(cao_op_accept) - 4'(cmd_cao_resp_valid);
       move_done_q  <= bankmap_cmd_move_done;
@@ -189,10 +211,12 @@ module sol_cmd_chk
   ));
 
   a_op_single :
-  assert property (cmd_writer_op_valid && !any_engine_open |-> !op_open_q && cmd_open_q);
+  assert property (cmd_writer_op_valid && !any_engine_open && !move_active |->
+      !op_open_q && cmd_open_q);
 
   a_resp_expected :
-  assert property (writer_cmd_resp_valid |-> op_open_q || engine_ops_q != '0 || cao_ops_q != '0);
+  assert property (writer_cmd_resp_valid |-> op_open_q || engine_ops_q != '0 || cao_ops_q != '0
+      || move_ops_q != '0);
 
   a_op_aligned :
   assert property (cmd_writer_op_valid && !any_engine_open |->
@@ -237,12 +261,20 @@ module sol_cmd_chk
   a_engine_idle_port :
   assert property (!engine_open_q |-> !cmd_plo_op_ready && !cmd_plo_resp_valid);
 
-  a_table_reset_after_move :
-  assert property (cmd_plo_table_reset != '0 |-> move_done_q);
+  a_renumber_after_move :
+  assert property (cmd_plo_renumber_valid |-> move_done_q && cmd_plo_renumber.en != '0
+      && (cmd_plo_renumber.grow & ~cmd_plo_renumber.en) == '0);
 
-  a_table_reset_managed :
-  assert property (cmd_plo_table_reset != '0 |->
-      (cmd_plo_table_reset & ~{cmd_csr_table_managed[TBL_A6], cmd_csr_table_managed[TBL_A4]}) == '0);
+  a_renumber_idle :
+  assert property (cmd_plo_renumber_valid |-> !engine_open_q && !cmd_plo_req_valid
+      && !plo_cmd_renumber_busy);
+
+  a_renumber_managed :
+  assert property (cmd_plo_renumber_valid |->
+      (cmd_plo_renumber.en & ~{cmd_csr_table_managed[TBL_A6], cmd_csr_table_managed[TBL_A4]}) == '0);
+
+  a_req_not_frozen :
+  assert property (cmd_plo_req_valid |-> !cmd_csr_table_frozen[cmd_plo_req.table_id]);
 
   // ROUTE ENGINE
   a_cao_req_stable :
@@ -293,15 +325,20 @@ module sol_cmd_chk
   a_cao_idle_port :
   assert property (!cao_open_q |-> !cmd_cao_op_ready && !cmd_cao_resp_valid);
 
-  a_cao_table_reset_after_move :
-  assert property (cmd_cao_table_reset != '0 |-> move_done_q);
+  a_cao_renumber_after_move :
+  assert property (cmd_cao_renumber_valid |-> move_done_q && cmd_cao_renumber.en != '0
+      && (cmd_cao_renumber.grow & ~cmd_cao_renumber.en) == '0);
 
-  a_cao_table_reset_managed :
-  assert property (cmd_cao_table_reset != '0 |->
-      (cmd_cao_table_reset & ~{cmd_csr_table_managed[TBL_R6], cmd_csr_table_managed[TBL_R4]}) == '0);
+  a_cao_renumber_idle :
+  assert property (cmd_cao_renumber_valid |-> cao_cmd_idle && !cao_open_q && !cmd_cao_req_valid
+      && !cao_cmd_renumber_busy);
 
-  a_cao_table_reset_empty :
-  assert property (cmd_cao_table_reset != '0 |-> (cmd_cao_table_reset & cao_cmd_table_used) == '0);
+  a_cao_renumber_managed :
+  assert property (cmd_cao_renumber_valid |->
+      (cmd_cao_renumber.en & ~{cmd_csr_table_managed[TBL_R6], cmd_csr_table_managed[TBL_R4]}) == '0);
+
+  a_cao_req_not_frozen :
+  assert property (cmd_cao_req_valid |-> !cmd_csr_table_frozen[cmd_cao_req.table_id]);
 
   // BANK MOVES
   a_move_stable :
@@ -316,12 +353,68 @@ module sol_cmd_chk
   a_done_expected :
   assert property (bankmap_cmd_move_done |-> move_open_q);
 
+  a_move_not_frozen :
+  assert property (cmd_bankmap_move_valid |->
+      !(!cmd_bankmap_move_dest[2] && cmd_csr_table_frozen[cmd_bankmap_move_dest[1:0]])
+      && !(bankmap_cmd_map[cmd_bankmap_move_bank].assigned
+      && cmd_csr_table_frozen[bankmap_cmd_map[cmd_bankmap_move_bank].table_id]));
+
+  // BANK MOVE SEQUENCER
+  // Sources are checked before the switch. Slides come after it and copy
+  // into the same row of the moving bank, then retire the source there.
+  a_move_op_kind :
+  assert property (cmd_writer_op_valid && move_active |->
+      cmd_writer_op.op inside {SOP_CHECK, SOP_MOVE, SOP_INVALIDATE});
+
+  a_check_before_switch :
+  assert property (cmd_writer_op_valid && move_active && cmd_writer_op.op == SOP_CHECK |->
+      !move_switched_q && !move_open_q && cmd_writer_op.src == cmd_writer_op.dst);
+
+  a_slide_after_switch :
+  assert property (cmd_writer_op_valid && move_active && cmd_writer_op.op != SOP_CHECK |->
+      move_switched_q && !move_open_q && move_ops_q == '0);
+
+  a_slide_into_mover :
+  assert property (cmd_writer_op_valid && move_active && cmd_writer_op.op == SOP_MOVE |->
+      cmd_writer_op.dst.bank == cmd_bankmap_move_bank
+      && cmd_writer_op.src.bank != cmd_bankmap_move_bank
+      && cmd_writer_op.dst.row == cmd_writer_op.src.row && !cmd_writer_op.retire_moved);
+
+  a_slide_retire :
+  assert property (cmd_writer_op_valid && move_active && cmd_writer_op.op == SOP_INVALIDATE |->
+      cmd_writer_op.retire_moved && cmd_writer_op.moved_to.bank == cmd_bankmap_move_bank
+      && cmd_writer_op.moved_to.row == cmd_writer_op.dst.row);
+
+  a_slide_source_owned :
+  assert property (cmd_writer_op_valid && move_active && cmd_writer_op.op != SOP_INVALIDATE |->
+      bankmap_cmd_map[cmd_writer_op.src.bank].assigned
+      && (!move_switched_q || (bankmap_cmd_map[cmd_writer_op.src.bank].table_id
+      == bankmap_cmd_map[cmd_bankmap_move_bank].table_id)));
+
+  a_move_ops_bound :
+  assert property (move_ops_q <= (ROW_IDX_W + 1)'(BANK_ROWS / 2));
+
+  // MOVE-SOURCE UPSET
+  a_squash_clear_drained :
+  assert property (cmd_writer_squash_clear |-> writer_cmd_squash && !cmd_writer_op_valid
+      && !op_open_q && engine_ops_q == '0 && cao_ops_q == '0 && move_ops_q == '0);
+
+  a_squash_clear_at_end :
+  assert property (cmd_writer_squash_clear |-> cpl_push && cpl_status == ST_SHADOW_ERROR);
+
+  a_squash_ends :
+  assert property (cpl_push && writer_cmd_squash |-> cmd_writer_squash_clear);
+
+  a_frozen_sticky :
+  assert property (($past(cmd_csr_table_frozen) & ~cmd_csr_table_frozen) == '0);
+
   // COMPLETIONS
   a_push_room :
   assert property (cpl_push |-> cpl_in_ready && cmd_open_q);
 
   a_push_idle :
-  assert property (cpl_push |-> !op_open_q && !move_open_q && !any_engine_open);
+  assert property (cpl_push |-> !op_open_q && !move_open_q && !any_engine_open
+      && move_ops_q == '0 && !plo_cmd_renumber_busy && !cao_cmd_renumber_busy);
 
   a_commit_order :
   assert property (cpl_push && seq_seen_q |-> cpl_commit_seq >= last_commit_seq_q);
@@ -340,51 +433,59 @@ module sol_cmd_chk
 endmodule
 
 bind sol_cmd sol_cmd_chk u_cmd_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .s_axis_cmd_tvalid     (s_axis_cmd_tvalid),
-    .s_axis_cmd_tready     (s_axis_cmd_tready),
-    .s_axis_cmd_tdata      (s_axis_cmd_tdata),
-    .s_axis_cmd_tlast      (s_axis_cmd_tlast),
-    .m_axis_cpl_tvalid     (m_axis_cpl_tvalid),
-    .m_axis_cpl_tready     (m_axis_cpl_tready),
-    .m_axis_cpl_tdata      (m_axis_cpl_tdata),
-    .writer_cmd_init_done  (writer_cmd_init_done),
-    .cmd_writer_op_valid   (cmd_writer_op_valid),
-    .writer_cmd_op_ready   (writer_cmd_op_ready),
-    .cmd_writer_op         (cmd_writer_op),
-    .writer_cmd_resp_valid (writer_cmd_resp_valid),
-    .cmd_bankmap_move_valid(cmd_bankmap_move_valid),
-    .bankmap_cmd_move_ready(bankmap_cmd_move_ready),
-    .cmd_bankmap_move_bank (cmd_bankmap_move_bank),
-    .cmd_bankmap_move_dest (cmd_bankmap_move_dest),
-    .cmd_bankmap_move_rank (cmd_bankmap_move_rank),
-    .bankmap_cmd_move_done (bankmap_cmd_move_done),
-    .cmd_csr_table_managed (cmd_csr_table_managed),
-    .cmd_csr_busy          (cmd_csr_busy),
-    .cmd_plo_req_valid     (cmd_plo_req_valid),
-    .plo_cmd_req_ready     (plo_cmd_req_ready),
-    .cmd_plo_req           (cmd_plo_req),
-    .plo_cmd_done          (plo_cmd_done),
-    .plo_cmd_op_valid      (plo_cmd_op_valid),
-    .cmd_plo_op_ready      (cmd_plo_op_ready),
-    .plo_cmd_op            (plo_cmd_op),
-    .cmd_plo_resp_valid    (cmd_plo_resp_valid),
-    .cmd_plo_table_reset   (cmd_plo_table_reset),
-    .cmd_cao_req_valid     (cmd_cao_req_valid),
-    .cao_cmd_req_ready     (cao_cmd_req_ready),
-    .cmd_cao_req           (cmd_cao_req),
-    .cao_cmd_done          (cao_cmd_done),
-    .cao_cmd_op_valid      (cao_cmd_op_valid),
-    .cmd_cao_op_ready      (cmd_cao_op_ready),
-    .cao_cmd_op            (cao_cmd_op),
-    .cmd_cao_resp_valid    (cmd_cao_resp_valid),
-    .cmd_cao_table_reset   (cmd_cao_table_reset),
-    .cao_cmd_table_used    (cao_cmd_table_used),
-    .cao_cmd_idle          (cao_cmd_idle),
-    .cpl_in_ready          (cpl_in_ready),
-    .cpl_push              (cpl_push),
-    .cpl_opcode            (cpl_entry.opcode),
-    .cpl_status            (cpl_entry.status),
-    .cpl_commit_seq        (cpl_entry.commit_seq)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .s_axis_cmd_tvalid      (s_axis_cmd_tvalid),
+    .s_axis_cmd_tready      (s_axis_cmd_tready),
+    .s_axis_cmd_tdata       (s_axis_cmd_tdata),
+    .s_axis_cmd_tlast       (s_axis_cmd_tlast),
+    .m_axis_cpl_tvalid      (m_axis_cpl_tvalid),
+    .m_axis_cpl_tready      (m_axis_cpl_tready),
+    .m_axis_cpl_tdata       (m_axis_cpl_tdata),
+    .writer_cmd_init_done   (writer_cmd_init_done),
+    .cmd_writer_op_valid    (cmd_writer_op_valid),
+    .writer_cmd_op_ready    (writer_cmd_op_ready),
+    .cmd_writer_op          (cmd_writer_op),
+    .writer_cmd_resp_valid  (writer_cmd_resp_valid),
+    .writer_cmd_squash      (writer_cmd_squash),
+    .cmd_writer_squash_clear(cmd_writer_squash_clear),
+    .move_active            (move_active),
+    .bankmap_cmd_map        (bankmap_cmd_map),
+    .cmd_bankmap_move_valid (cmd_bankmap_move_valid),
+    .bankmap_cmd_move_ready (bankmap_cmd_move_ready),
+    .cmd_bankmap_move_bank  (cmd_bankmap_move_bank),
+    .cmd_bankmap_move_dest  (cmd_bankmap_move_dest),
+    .cmd_bankmap_move_rank  (cmd_bankmap_move_rank),
+    .bankmap_cmd_move_done  (bankmap_cmd_move_done),
+    .cmd_csr_table_managed  (cmd_csr_table_managed),
+    .cmd_csr_table_frozen   (cmd_csr_table_frozen),
+    .cmd_csr_busy           (cmd_csr_busy),
+    .cmd_plo_req_valid      (cmd_plo_req_valid),
+    .plo_cmd_req_ready      (plo_cmd_req_ready),
+    .cmd_plo_req            (cmd_plo_req),
+    .plo_cmd_done           (plo_cmd_done),
+    .plo_cmd_op_valid       (plo_cmd_op_valid),
+    .cmd_plo_op_ready       (cmd_plo_op_ready),
+    .plo_cmd_op             (plo_cmd_op),
+    .cmd_plo_resp_valid     (cmd_plo_resp_valid),
+    .cmd_plo_renumber_valid (cmd_plo_renumber_valid),
+    .cmd_plo_renumber       (cmd_plo_renumber),
+    .plo_cmd_renumber_busy  (plo_cmd_renumber_busy),
+    .cmd_cao_req_valid      (cmd_cao_req_valid),
+    .cao_cmd_req_ready      (cao_cmd_req_ready),
+    .cmd_cao_req            (cmd_cao_req),
+    .cao_cmd_done           (cao_cmd_done),
+    .cao_cmd_op_valid       (cao_cmd_op_valid),
+    .cmd_cao_op_ready       (cmd_cao_op_ready),
+    .cao_cmd_op             (cao_cmd_op),
+    .cmd_cao_resp_valid     (cmd_cao_resp_valid),
+    .cmd_cao_renumber_valid (cmd_cao_renumber_valid),
+    .cmd_cao_renumber       (cmd_cao_renumber),
+    .cao_cmd_renumber_busy  (cao_cmd_renumber_busy),
+    .cao_cmd_idle           (cao_cmd_idle),
+    .cpl_in_ready           (cpl_in_ready),
+    .cpl_push               (cpl_push),
+    .cpl_opcode             (cpl_entry.opcode),
+    .cpl_status             (cpl_entry.status),
+    .cpl_commit_seq         (cpl_entry.commit_seq)
 );

@@ -20,8 +20,11 @@ package sol_cmd_pkg;
   localparam int RSN_MODE = 10;
   localparam int RSN_OWNER = 11;
   localparam int RSN_BANK_BUSY = 12;
-  localparam int RSN_TABLE_BANKS = 13;
-  localparam int RSN_TABLE_USED = 16;  // 15 is reserved
+  localparam int RSN_TABLE_BANKS = 13;  // 15 and 16 are reserved
+
+  // SHADOW_ERROR detail bits next to the source slot
+  localparam int DETAIL_FREEZES = 16;  // this command froze its table
+  localparam int DETAIL_FROZEN = 17;  // refused, the table is frozen
 
   // Beat 0 fields
   typedef struct packed {

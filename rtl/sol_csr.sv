@@ -35,6 +35,7 @@ module sol_csr
   input  logic                                  writer_init_done,
   input  logic                                  cmd_csr_busy,
   input  logic [NUM_TABLES-1:0]                 cmd_csr_table_managed,
+  input  logic [NUM_TABLES-1:0]                 cmd_csr_table_frozen,
   input  bank_map_t                             bankmap_csr_map,
   input  logic [NUM_BANKS-1:0][ROW_IDX_W:0]     writer_valid_count,
 
@@ -616,7 +617,7 @@ module sol_csr
       ADDR_IRQ_STATUS:       misc_value = 32'(irq_status_q);
       ADDR_IRQ_ENABLE:       misc_value = 32'(irq_enable_q);
       ADDR_ERR_INJECT:       misc_value = 32'(inject_q);
-      ADDR_TABLE_MODES:      misc_value = 32'(cmd_csr_table_managed);
+      ADDR_TABLE_MODES:      misc_value = 32'({cmd_csr_table_frozen, cmd_csr_table_managed});
       ADDR_SCRUB_CTRL:       misc_value = 32'(scrub_ctrl_q);
       ADDR_SCRUB_PASSES:     misc_value = event_cnt_q[CNT_SCRUB_PASS];
       ADDR_PARITY_ERR_CNT:   misc_value = event_cnt_q[CNT_PARITY_ERR];

@@ -16,8 +16,12 @@ sol_adram.sv
 sol_result.sv
 sol_cmd_pkg.sv
 sol_cmd_intake.sv
+sol_cmd_move.sv
 sol_cmd.sv
 sol_plo_map.sv
+sol_plo_scan.sv
+sol_plo_bounds.sv
+sol_plo_walk.sv
 sol_plo.sv
 sol_trie_pkg.sv
 sol_trie_walk.sv

@@ -101,6 +101,8 @@ module sol_tcam_top
   logic                              writer_cmd_resp_valid;
   slot_resp_t                        writer_cmd_resp;
   seq_t                              writer_cmd_search_seq;
+  logic                              writer_cmd_squash;
+  logic                              cmd_writer_squash_clear;
   logic [NUM_BANKS-1:0][ROW_IDX_W:0] writer_valid_count;
   logic                              writer_init_done;
   ad_write_t                         writer_adram_write;
@@ -147,7 +149,11 @@ module sol_tcam_top
   slot_op_t                          plo_cmd_op;
   logic                              cmd_plo_resp_valid;
   slot_resp_t                        cmd_plo_resp;
-  logic [1:0]                        cmd_plo_table_reset;
+  logic                              cmd_plo_renumber_valid;
+  renumber_t                         cmd_plo_renumber;
+  logic                              plo_cmd_renumber_busy;
+  route_pos_t [1:0]                  plo_cmd_pool_first;
+  route_pos_t [1:0]                  plo_cmd_pool_end;
   logic [1:0]                        plo_cmd_table_used;
   logic                              cmd_cao_req_valid;
   logic                              cao_cmd_req_ready;
@@ -160,10 +166,15 @@ module sol_tcam_top
   slot_op_t                          cao_cmd_op;
   logic                              cmd_cao_resp_valid;
   slot_resp_t                        cmd_cao_resp;
-  logic [1:0]                        cmd_cao_table_reset;
+  logic                              cmd_cao_renumber_valid;
+  renumber_t                         cmd_cao_renumber;
+  logic                              cao_cmd_renumber_busy;
+  route_pos_t [1:0]                  cao_cmd_pool_first;
+  route_pos_t [1:0]                  cao_cmd_pool_end;
   logic [1:0]                        cao_cmd_table_used;
   logic                              cao_cmd_idle;
   logic [NUM_TABLES-1:0]             cmd_csr_table_managed;
+  logic [NUM_TABLES-1:0]             cmd_csr_table_frozen;
   logic [NUM_TABLES-1:0]             cmd_csr_update;
   logic                              cmd_csr_error;
   logic                              cmd_csr_busy;
@@ -271,6 +282,8 @@ module sol_tcam_top
     .writer_cmd_resp_valid   (writer_cmd_resp_valid),
     .writer_cmd_resp         (writer_cmd_resp),
     .writer_cmd_search_seq   (writer_cmd_search_seq),
+    .writer_cmd_squash       (writer_cmd_squash),
+    .cmd_writer_squash_clear (cmd_writer_squash_clear),
     .writer_cmd_valid_count  (writer_valid_count),
     .cmd_bankmap_move_valid  (cmd_bankmap_move_valid),
     .bankmap_cmd_move_ready  (bankmap_cmd_move_ready),
@@ -291,7 +304,11 @@ module sol_tcam_top
     .plo_cmd_op              (plo_cmd_op),
     .cmd_plo_resp_valid      (cmd_plo_resp_valid),
     .cmd_plo_resp            (cmd_plo_resp),
-    .cmd_plo_table_reset     (cmd_plo_table_reset),
+    .cmd_plo_renumber_valid  (cmd_plo_renumber_valid),
+    .cmd_plo_renumber        (cmd_plo_renumber),
+    .plo_cmd_renumber_busy   (plo_cmd_renumber_busy),
+    .plo_cmd_pool_first      (plo_cmd_pool_first),
+    .plo_cmd_pool_end        (plo_cmd_pool_end),
     .plo_cmd_table_used      (plo_cmd_table_used),
     .cmd_cao_req_valid       (cmd_cao_req_valid),
     .cao_cmd_req_ready       (cao_cmd_req_ready),
@@ -304,10 +321,15 @@ module sol_tcam_top
     .cao_cmd_op              (cao_cmd_op),
     .cmd_cao_resp_valid      (cmd_cao_resp_valid),
     .cmd_cao_resp            (cmd_cao_resp),
-    .cmd_cao_table_reset     (cmd_cao_table_reset),
+    .cmd_cao_renumber_valid  (cmd_cao_renumber_valid),
+    .cmd_cao_renumber        (cmd_cao_renumber),
+    .cao_cmd_renumber_busy   (cao_cmd_renumber_busy),
+    .cao_cmd_pool_first      (cao_cmd_pool_first),
+    .cao_cmd_pool_end        (cao_cmd_pool_end),
     .cao_cmd_table_used      (cao_cmd_table_used),
     .cao_cmd_idle            (cao_cmd_idle),
     .cmd_csr_table_managed   (cmd_csr_table_managed),
+    .cmd_csr_table_frozen    (cmd_csr_table_frozen),
     .cmd_csr_update          (cmd_csr_update),
     .cmd_csr_error           (cmd_csr_error),
     .cmd_csr_busy            (cmd_csr_busy)
@@ -329,7 +351,11 @@ module sol_tcam_top
     .cmd_plo_resp_valid    (cmd_plo_resp_valid),
     .cmd_plo_resp          (cmd_plo_resp),
     .bankmap_plo_map       (bankmap_cmd_map),
-    .cmd_plo_table_reset   (cmd_plo_table_reset),
+    .cmd_plo_renumber_valid(cmd_plo_renumber_valid),
+    .cmd_plo_renumber      (cmd_plo_renumber),
+    .plo_cmd_renumber_busy (plo_cmd_renumber_busy),
+    .plo_cmd_pool_first    (plo_cmd_pool_first),
+    .plo_cmd_pool_end      (plo_cmd_pool_end),
     .plo_cmd_table_used    (plo_cmd_table_used)
   );
 
@@ -349,7 +375,11 @@ module sol_tcam_top
     .cmd_cao_resp_valid    (cmd_cao_resp_valid),
     .cmd_cao_resp          (cmd_cao_resp),
     .bankmap_cao_map       (bankmap_cmd_map),
-    .cmd_cao_table_reset   (cmd_cao_table_reset),
+    .cmd_cao_renumber_valid(cmd_cao_renumber_valid),
+    .cmd_cao_renumber      (cmd_cao_renumber),
+    .cao_cmd_renumber_busy (cao_cmd_renumber_busy),
+    .cao_cmd_pool_first    (cao_cmd_pool_first),
+    .cao_cmd_pool_end      (cao_cmd_pool_end),
     .cao_cmd_table_used    (cao_cmd_table_used),
     .cao_cmd_idle          (cao_cmd_idle)
   );
@@ -404,6 +434,8 @@ module sol_tcam_top
     .cmd_writer_op                (cmd_writer_op),
     .writer_cmd_resp_valid        (writer_cmd_resp_valid),
     .writer_cmd_resp              (writer_cmd_resp),
+    .writer_cmd_squash            (writer_cmd_squash),
+    .cmd_writer_squash_clear      (cmd_writer_squash_clear),
     .adram_writer_refresh_valid   (adram_writer_refresh_valid),
     .writer_adram_refresh_ready   (writer_adram_refresh_ready),
     .adram_writer_refresh_slot    (adram_writer_refresh_slot),
@@ -464,6 +496,7 @@ module sol_tcam_top
     .writer_init_done           (writer_init_done),
     .cmd_csr_busy               (cmd_csr_busy),
     .cmd_csr_table_managed      (cmd_csr_table_managed),
+    .cmd_csr_table_frozen       (cmd_csr_table_frozen),
     .bankmap_csr_map            (bankmap_csr_map),
     .writer_valid_count         (writer_valid_count),
     .result_csr_lookup_q11      (result_csr_lookup_q11),

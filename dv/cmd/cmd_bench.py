@@ -48,11 +48,23 @@ class EnginePort:
         self.op = signal("{}_cmd_op")
         self.resp_valid = signal("cmd_{}_resp_valid")
         self.resp = signal("cmd_{}_resp")
-        self.table_reset = signal("cmd_{}_table_reset")
+        self.renumber_valid = signal("cmd_{}_renumber_valid")
+        self.renumber = signal("cmd_{}_renumber")
+        self.renumber_busy = signal("{}_cmd_renumber_busy")
+        self.pool_first = signal("{}_cmd_pool_first")
+        self.pool_end = signal("{}_cmd_pool_end")
         self.table_used = signal("{}_cmd_table_used")
+        self.pos_w = len(self.pool_first) // 2
 
     def used_word(self, table_used):
         return sum(int(table_used[table]) << index for index, table in enumerate(self.tables))
+
+    def pool_words(self, pool):
+        first = end = 0
+        for index, table in enumerate(self.tables):
+            first |= pool[table][0] << (index * self.pos_w)
+            end |= pool[table][1] << (index * self.pos_w)
+        return first, end
 
 
 @dataclass
@@ -74,6 +86,7 @@ class EngineScript:
     pipelined: bool = True
     done_delay: tuple = (1, 6)
     bookkeeping: tuple = (0, 8)  # route engine: cycles from its result to idle
+    squash_op: int = None  # this MOVE fails at the writer, which squashes the rest
 
     def __post_init__(self):
         if self.stamped is None:
@@ -102,6 +115,15 @@ class Command:
         self.engine_req = None
         self.engine_ops = []  # packed operations seen at the writer port
         self.engine_resps = []  # responses seen at the engine port
+        self.faults = {}
+        self.move_ops = []  # sequencer operations seen at the writer port
+        self.move_answers = 0
+        self.move_taken = False
+        self.engine_moved = []
+        self.squash_slot = None
+        self.squash_moves = None
+        self.squash_cleared = False
+        self.renumber_cycle = None
         self.engine_result = None
         self.done_seq = None
         self.done_cycle = None
@@ -168,7 +190,8 @@ class CmdBench:
         self.sent = []
         self.pops = 0
         self.sink_frames = 0
-        self.reset_pulses = []  # (mask, command)
+        self.renumber_pulses = []  # (mask of tables, command)
+        self.renumber_busy = (1, 6)
         self.clear_counts()
         self.reset_state()
 
@@ -202,7 +225,11 @@ class CmdBench:
         self.done_at = None
         self.move_cmd = None
         self.move_req = None
-        self.reset_due = 0
+        self.renumber_due = None
+        self.busy_left = {name: 0 for name in ENGINES}
+        self.squash = False
+        self.squash_clear_seen = False
+        self.pool = {table: (0, 0) for table in range(4)}
         self.table_used = {table: False for table in range(4)}
         self.engine = None
         self.engine_name = None
@@ -225,6 +252,10 @@ class CmdBench:
         dut.writer_cmd_valid_count.value = counts
         for port in self.ports.values():
             port.table_used.value = port.used_word(self.table_used)
+            first, end = port.pool_words(self.pool)
+            port.pool_first.value = first
+            port.pool_end.value = end
+        dut.writer_cmd_squash.value = int(self.squash)
 
     def drive_idle(self):
         dut = self.dut
@@ -242,6 +273,7 @@ class CmdBench:
             port.stamped.value = 0
             port.op_valid.value = 0
             port.op.value = 0
+            port.renumber_busy.value = 0
         dut.cao_cmd_idle.value = 1
         self.drive_state()
 
@@ -268,18 +300,23 @@ class CmdBench:
         self.tag = (self.tag + 1) & 0xFFFF
         return self.tag
 
-    def send(self, beats, name, shadow_error=False, script=None):
+    def send(self, beats, name, shadow_error=False, script=None, faults=None):
         # A write that meets a shadow error changes nothing.
         saved_rows = [set(rows) for rows in self.model.valid_rows]
-        expect = self.model.execute(beats)
+        expect = self.model.execute(beats, faults)
         command = Command(beats, expect, name)
         command.shadow_error = shadow_error
+        command.faults = faults or {}
+        if faults:
+            assert expect.kind == "move", f"{name}: faults planted in a {expect.kind} command"
         if shadow_error:
             assert expect.kind == "op"
             self.model.valid_rows = saved_rows
         if expect.kind == "engine":
             command.script = script if script is not None else self.random_script(expect)
             self.model.table_used.update(command.script.used_after)
+            if command.script.squash_op is not None:
+                self.model.frozen.add(expect.engine["table_id"])
         else:
             assert script is None, f"{name}: the model sends it to no engine"
         self.sent.append(command)
@@ -292,6 +329,28 @@ class CmdBench:
         self.table_used[table] = bool(used)
         self.model.table_used[table] = bool(used)
         self.drive_state()
+
+    def set_pool(self, table, first, end):
+        # Entries fill [0, first) and [end, N) of a managed table, so their
+        # rows are valid, and the table holds entries when the pool is not
+        # the whole table.
+        assert self.popped == len(self.sent), "set_pool while commands are open"
+        per_bank = self.model.entries_per_bank(table)
+        width = cm.ROWS_PER_ENTRY[table]
+        banks = self.model.bankmap.order[table]
+        assert 0 <= first <= end <= len(banks) * per_bank, (first, end)
+        for rank, bank in enumerate(banks):
+            for index in range(per_bank):
+                position = rank * per_bank + index
+                span = range(index * width, (index + 1) * width)
+                for rows in (self.valid_rows[bank], self.model.valid_rows[bank]):
+                    if first <= position < end:
+                        rows.difference_update(span)
+                    else:
+                        rows.update(span)
+        self.pool[table] = (first, end)
+        self.model.pool[table] = (first, end)
+        self.set_used(table, (first, end) != (0, len(banks) * per_bank))
 
     def random_op(self):
         nb = self.num_banks
@@ -414,33 +473,65 @@ class CmdBench:
             if int(port.done.value):
                 self.take_engine_done(name)
 
-        # Bank map port and engine table resets, one bit for each table
-        reset = 0
-        for port in self.ports.values():
-            word = int(port.table_reset.value)
-            for index, table in enumerate(port.tables):
-                reset |= (word >> index & 1) << table
-        assert reset == self.reset_due, (
-            f"cycle {self.cycle}: table reset {reset:#06b}, expected {self.reset_due:#06b}")
-        if reset:
-            self.reset_pulses.append((reset, self.move_cmd))
-            for table in range(4):
-                if reset >> table & 1:
-                    assert not self.table_used[table], f"reset of {table} while it holds entries"
-        self.reset_due = 0
+        # Bank map port and renumber requests, in the cycle after the switch
+        self.check_renumber()
         if int(dut.cmd_bankmap_move_valid.value) and int(dut.bankmap_cmd_move_ready.value):
             self.take_move(int(dut.cmd_bankmap_move_bank.value),
                            int(dut.cmd_bankmap_move_dest.value),
                            int(dut.cmd_bankmap_move_rank.value))
         if int(dut.bankmap_cmd_move_done.value):
             self.move_cmd.move_done_cycle = self.cycle
-            self.reset_due = self.move_cmd.expect.table_reset
+            self.renumber_due = self.move_cmd
+
+        # The squash ends with its command, with nothing left in the writer.
+        if int(dut.cmd_writer_squash_clear.value):
+            assert self.squash, f"cycle {self.cycle}: squash clear without a squash"
+            assert not self.writer_jobs and self.resp_driven is None, (
+                f"cycle {self.cycle}: squash cleared with operations in the writer")
+            self.squash_clear_seen = True
+            self.current().squash_cleared = True
 
         # Completions
         if int(dut.m_axis_cpl_tvalid.value) and int(dut.m_axis_cpl_tready.value):
             self.check_completion(cm.unpack_completion(int(dut.m_axis_cpl_tdata.value)))
             self.popped += 1
             self.pops += 1
+
+    def check_renumber(self):
+        # Each engine's request matches the move's plan, once, while nothing
+        # else runs, and it raises the engine's busy flag for a few cycles.
+        # The engine's bounds change at the request's edge.
+        command = self.renumber_due
+        self.renumber_due = None
+        tables = 0
+        for name, port in self.ports.items():
+            valid = int(port.renumber_valid.value)
+            if command is None:
+                assert not valid, f"cycle {self.cycle}: renumber request to {name} unasked"
+                continue
+            want = command.expect.plan.renumber.get(name)
+            assert valid == (want is not None), (
+                f"{command}: renumber request to {name} {valid}, expected {want}")
+            if not valid:
+                continue
+            word = int(port.renumber.value)
+            en, grow = word >> 2 & 3, word & 3
+            assert (en, grow) == want, f"{command}: renumber {name} {(en, grow)} expected {want}"
+            assert self.busy_left[name] == 0 and self.engine is None
+            self.busy_left[name] = self.rng.randint(*self.renumber_busy)
+            for index, table in enumerate(port.tables):
+                if en >> index & 1:
+                    tables |= 1 << table
+                    self.pool[table] = cm.renumbered_pool(
+                        self.pool[table], self.table_used[table], grow >> index & 1,
+                        self.model.entries_per_bank(table), sum(
+                            1 for entry in self.map.entries()
+                            if entry.assigned and entry.table == table))
+        if command is not None:
+            assert tables == command.expect.renumbered
+            command.renumber_cycle = self.cycle
+            if tables:
+                self.renumber_pulses.append((tables, command))
 
     def check_modes(self, modes):
         # The mode register shows the state after some completed prefix of
@@ -501,6 +592,37 @@ class CmdBench:
         # the stamp trails the search count seen with the response.
         self.writer_jobs.append(WriterJob(command, engine, word, due, self.search_seq))
 
+    def take_move_op(self, command, word):
+        # Checks go back to back before the switch; each slide is a MOVE,
+        # answered, then the INVALIDATE that retires its source.
+        plan = command.expect.plan
+        expected = plan.ops(command.expect.move[0])
+        index = len(command.move_ops)
+        op = self.layout.unpack_op(word)
+        assert index < len(expected), f"{command}: extra sequencer operation {op}"
+        kind, src, dst, retire, moved_to = expected[index]
+        slot = self.layout.slot_fields
+
+        def packed(pair):
+            return 0 if pair is None else pair[0] << self.layout.row_w | pair[1]
+
+        seen = (op["op"], op["src"] if kind != cm.SOP_INVALIDATE else None, op["dst"],
+                op["retire_moved"], op["moved_to"] if retire else None)
+        want = (kind, packed(src) if kind != cm.SOP_INVALIDATE else None, packed(dst), retire,
+                packed(moved_to) if retire else None)
+        assert seen == want, (
+            f"{command}: sequencer operation {index} {seen}, expected {want} "
+            f"(src {slot(op['src'])}, dst {slot(op['dst'])})")
+        assert op["width_log2"] == plan.width_log2, f"{command}: width {op['width_log2']}"
+        switched = command.move_stamp is not None
+        if kind == cm.SOP_CHECK:
+            assert not command.move_taken, f"{command}: CHECK after the switch request"
+        else:
+            assert switched, f"{command}: slide before the switch"
+            assert not self.writer_jobs, f"{command}: slide issued before the last answer"
+        command.move_ops.append((op, self.cycle))
+        self.queue_job(command, False, word)
+
     def take_op(self, word):
         command = self.current()
         expect = command.expect
@@ -508,6 +630,9 @@ class CmdBench:
             assert self.engine is command, f"{command}: operation outside the engine's turn"
             command.engine_ops.append(word)
             self.queue_job(command, True, word)
+            return
+        if expect.kind == "move":
+            self.take_move_op(command, word)
             return
         op = self.layout.unpack_op(word)
         assert expect.kind == "op", f"{command}: unexpected slot operation {op}"
@@ -582,6 +707,10 @@ class CmdBench:
                      if b != bank and e.assigned and e.table == dest)
         if dest != DEST_NONE:
             assert min(rank, others) == min(want_rank, others), f"{command}: rank {rank}"
+        if expect.plan.exact_rank:
+            assert rank == want_rank, f"{command}: rank {rank} expected {want_rank}"
+        assert not self.writer_jobs, f"{command}: switch before the last check answer"
+        command.move_taken = True
         self.move_cmd = command
         self.move_req = (bank, dest, rank)
         self.move_stamp = self.search_seq
@@ -608,8 +737,23 @@ class CmdBench:
             elif expect.opcode == cm.OP_HIT_QUERY:
                 hit = resp_hit
         elif expect.kind == "move":
-            assert command.move_stamp is not None, f"{name}: completed before the move"
-            assert cpl["commit_seq"] == command.move_stamp, f"{name}: commit {cpl['commit_seq']}"
+            plan = expect.plan
+            assert len(command.move_ops) == len(plan.ops(expect.move[0])), (
+                f"{name}: {len(command.move_ops)} sequencer operations")
+            moves = plan.slides_done
+            if plan.switched:
+                assert command.move_stamp is not None, f"{name}: completed before the move"
+                assert cpl["commit_seq"] == command.move_stamp, (
+                    f"{name}: commit {cpl['commit_seq']}")
+                if plan.renumber:
+                    assert command.renumber_cycle is not None, f"{name}: no renumber"
+            else:
+                assert not command.move_taken, f"{name}: switched after a failed check"
+                low, high = command.accept_seq, self.search_seq
+                assert low <= cpl["commit_seq"] <= high, (
+                    f"{name}: commit {cpl['commit_seq']} outside {low}..{high}")
+            assert command.squash_cleared == (plan.slide_error is not None), (
+                f"{name}: squash clear {command.squash_cleared}")
         elif expect.kind == "engine":
             result = command.engine_result
             assert result is not None, f"{name}: completed before the engine's result"
@@ -620,6 +764,13 @@ class CmdBench:
             commit = result["commit_seq"] if command.script.stamped else command.done_seq
             assert cpl["commit_seq"] == commit, (
                 f"{name}: commit {cpl['commit_seq']} expected {commit}")
+            if command.script.squash_op is not None:
+                # The failed MOVE decides the outcome, whatever the engine says.
+                bank, row = self.layout.slot_fields(command.squash_slot)
+                status, detail = cm.ST_SHADOW_ERROR, cm.DETAIL_FREEZES | bank << 8 | row
+                moves, hit = command.squash_moves, 0
+            assert command.squash_cleared == (command.script.squash_op is not None), (
+                f"{name}: squash clear {command.squash_cleared}")
         else:
             assert command.op is None and command.move_stamp is None, f"{name}: acted"
             low, high = command.accept_seq, self.search_seq
@@ -644,6 +795,12 @@ class CmdBench:
         dut = self.dut
         if self.rng.random() < self.lookup_rate:
             self.search_seq = (self.search_seq + 1) & SEQ_MASK
+        if self.squash_clear_seen:
+            self.squash = False
+            self.squash_clear_seen = False
+        for name, port in self.ports.items():
+            port.renumber_busy.value = int(self.busy_left[name] > 0)
+            self.busy_left[name] = max(0, self.busy_left[name] - 1)
         dut.writer_cmd_init_done.value = int(self.init_at is not None and self.cycle >= self.init_at)
         self.respond_writer()
         self.respond_engine()
@@ -660,6 +817,58 @@ class CmdBench:
             self.done_at is None and self.rng.random() < self.move_ready_rate)
         self.drive_state()
 
+    def engine_answer(self, job):
+        # A MOVE that fails sets the squash, and every later operation of the
+        # command is skipped. Other shadow errors are random and squash
+        # nothing.
+        command = job.command
+        index = len(command.engine_moved)
+        op = self.layout.unpack_op(job.word)
+        moved = 0
+        err_slot = self.rng.getrandbits(self.layout.slot_w)
+        if self.squash:
+            status = cm.SOP_SKIPPED
+        elif index == command.script.squash_op:
+            assert op["op"] == cm.SOP_MOVE
+            status, err_slot = cm.SOP_SHADOW_ERR, op["src"]
+            command.squash_slot = err_slot
+            command.squash_moves = sum(command.engine_moved)
+            self.squash = True
+        elif op["op"] == cm.SOP_MOVE:
+            status, moved = cm.SOP_OK, 1
+        else:
+            status = cm.SOP_SHADOW_ERR if self.rng.random() < 0.1 else cm.SOP_OK
+        command.engine_moved.append(moved)
+        return self.layout.pack_resp(status, job.stamp, self.rng.getrandbits(1),
+                                     *self.layout.slot_fields(err_slot),
+                                     owner=self.rng.getrandbits(13), moved=moved)
+
+    def move_answer(self, job):
+        command = job.command
+        plan = command.expect.plan
+        op = self.layout.unpack_op(job.word)
+        checks = len(plan.sources)
+        index = command.move_answers
+        command.move_answers += 1
+        status, moved, err_slot = cm.SOP_OK, 0, 0
+        assert not self.squash, f"{command}: operation after the failed slide"
+        if index < checks:
+            if index == plan.check_error:
+                status, err_slot = cm.SOP_SHADOW_ERR, op["src"]
+        elif op["op"] == cm.SOP_MOVE:
+            if (index - checks) // 2 == plan.slide_error:
+                status, err_slot = cm.SOP_SHADOW_ERR, op["src"]
+                self.squash = True
+            else:
+                moved = 1
+                bank, row = self.layout.slot_fields(op["dst"])
+                self.valid_rows[bank].update(range(row, row + (1 << op["width_log2"])))
+        else:
+            bank, row = self.layout.slot_fields(op["dst"])
+            self.valid_rows[bank].difference_update(range(row, row + (1 << op["width_log2"])))
+        return self.layout.pack_resp(status, job.stamp, 0, *self.layout.slot_fields(err_slot),
+                                     owner=self.rng.getrandbits(13), moved=moved)
+
     def respond_writer(self):
         # Responses leave in operation order, at most one a cycle.
         dut = self.dut
@@ -669,11 +878,9 @@ class CmdBench:
             job = self.writer_jobs.popleft()
             owner = self.rng.getrandbits(13)
             if job.engine:
-                status = cm.SOP_SHADOW_ERR if self.rng.random() < 0.1 else cm.SOP_OK
-                err_slot = self.rng.getrandbits(self.layout.slot_w)
-                job.packed_resp = self.layout.pack_resp(
-                    status, job.stamp, self.rng.getrandbits(1),
-                    *self.layout.slot_fields(err_slot), owner=owner)
+                job.packed_resp = self.engine_answer(job)
+            elif job.command.expect.kind == "move":
+                job.packed_resp = self.move_answer(job)
             else:
                 command = job.command
                 op = command.op

@@ -35,7 +35,8 @@ WIDTH_LOG2 = {R4: 0, R6: 1, A4: 1, A6: 2}
 
 ROUTE_TABLES = (R4, R6)
 ACL_TABLES = (A4, A6)
-RSN_TABLE_USED = 16
+DETAIL_FREEZES = 1 << 16  # SHADOW_ERROR of the command that froze its table
+DETAIL_FROZEN = 1 << 17  # refused because the table is frozen
 VRF_W = 12
 V4_ADDR_W = 32
 V6_ADDR_W = 128
@@ -52,6 +53,7 @@ SOP_HIT_QUERY = 6
 ENGINE_SOPS = (SOP_WRITE, SOP_MOVE, SOP_INVALIDATE, SOP_CHECK, SOP_HIT_QUERY)
 SOP_OK = 0
 SOP_SHADOW_ERR = 1
+SOP_SKIPPED = 2
 
 
 def bits(word, lo, width):
@@ -201,6 +203,36 @@ class SlotOp:
 
 
 @dataclass
+class MovePlan:
+    # What the sequencer does for one BANK_MOVE: the sources it checks and
+    # slides (bank, row) in order, the rank it asks for and the renumber of
+    # each engine as {engine: (en, grow)} with bit 0 the R4 or A4 table.
+    rank: int
+    width_log2: int = 0
+    sources: list = field(default_factory=list)
+    slide_up: bool = True
+    renumber: dict = field(default_factory=dict)
+    check_error: int = None  # index of the source whose CHECK fails
+    slide_error: int = None  # index of the slide whose MOVE fails
+    switched: bool = True
+    slides_done: int = 0
+    exact_rank: bool = False  # the rank follows the pool, so it is asked for exactly
+
+    def ops(self, bank):
+        # Writer operations in issue order, as (op, src, dst, retire_moved, moved_to)
+        result = [(SOP_CHECK, src, src, 0, None) for src in self.sources]
+        if not self.switched:
+            return result
+        for index, (src_bank, row) in enumerate(self.sources):
+            dst = (bank, row)
+            result.append((SOP_MOVE, (src_bank, row), dst, 0, None))
+            if index == self.slide_error:
+                break
+            result.append((SOP_INVALIDATE, None, (src_bank, row), 1, dst))
+        return result
+
+
+@dataclass
 class Expect:
     opcode: int
     tag: int
@@ -210,7 +242,8 @@ class Expect:
     move: tuple = None  # (bank, dest, rank) as in the command
     kind: str = "none"
     engine: dict = None  # engine_cmd_t fields
-    table_reset: int = 0  # bit t for table t
+    plan: MovePlan = None
+    renumbered: int = 0  # bit t for table t
     modes: int = 0  # table modes once the command has completed
 
 
@@ -253,14 +286,18 @@ class CmdModel:
         self.valid_rows = [set() for _ in range(num_banks)]
         self.managed = [False] * 4
         self.table_used = {R4: False, R6: False, A4: False, A6: False}
+        self.frozen = set()
+        # The engines' pool bounds [pool_first, pool_end) of each table
+        self.pool = {table: (0, 0) for table in range(4)}
+
+    def entries_per_bank(self, table):
+        return self.bank_rows >> WIDTH_LOG2[table]
+
+    def table_banks(self, table):
+        return len(self.bankmap.order[table])
 
     def modes(self):
         return sum(1 << table for table in range(4) if self.managed[table])
-
-    def touched_tables(self, bank, dest):
-        # Managed tables that a bank move leaves or joins
-        tables = {self.owner(bank), dest}
-        return sorted(t for t in tables if t in range(4) and self.managed[t])
 
     def owner(self, bank):
         return self.bankmap.table_of(bank)
@@ -339,13 +376,92 @@ class CmdModel:
             fail.add(11)
         if opcode == OP_BANK_MOVE and self.valid_rows[bank]:
             fail.add(12)
-        if opcode == OP_BANK_MOVE:
-            dest = bits(b0, 48, 3)
-            if any(self.table_used[t] for t in self.touched_tables(bank, dest)):
-                fail.add(RSN_TABLE_USED)
         if opcode == OP_TABLE_MODE and self.bankmap.owns_banks(table):
             fail.add(13)
         return fail
+
+    def refused_frozen(self, beats):
+        b0 = beats[0]
+        opcode = bits(b0, 0, 8)
+        table = bits(b0, 32, 2)
+        if opcode in ROUTE_OPS + ACL_OPS + (OP_HIT_QUERY,):
+            return table in self.frozen
+        if opcode == OP_BANK_MOVE:
+            bank = bits(b0, 40, 4)
+            return bool({self.owner(bank), bits(b0, 48, 3)} & self.frozen)
+        return False
+
+    def plan_move(self, bank, dest, rank):
+        # The rank of the bank in its destination and the entries that slide
+        # across it
+        source = self.owner(bank)
+        rank = min(rank, self.num_banks - 1)
+        plan = MovePlan(rank)
+        if dest == DEST_NONE:
+            return self.plan_renumber(plan, source, None)
+        plan.width_log2 = WIDTH_LOG2[dest]
+        if not (self.managed[dest] and self.table_used[dest]):
+            return self.plan_renumber(plan, source, dest)
+        plan.exact_rank = True
+        per_bank = self.entries_per_bank(dest)
+        first, end = self.pool[dest]
+        if source == dest:
+            end -= per_bank
+        low = -(-first // per_bank)
+        high = end // per_bank
+        if low <= high:
+            plan.rank = min(max(rank, low), high)
+            return self.plan_renumber(plan, source, dest)
+        holder = first // per_bank
+        up = first - holder * per_bank
+        down = (holder + 1) * per_bank - end
+        holder_bank = self.bankmap.order[dest][holder]
+        if up <= down:
+            plan.rank = holder
+            indices = range(up)
+        else:
+            plan.rank = holder + 1
+            plan.slide_up = False
+            indices = range(per_bank - 1, end - holder * per_bank - 1, -1)
+        plan.sources = [(holder_bank, index << plan.width_log2) for index in indices]
+        return self.plan_renumber(plan, source, dest)
+
+    def plan_renumber(self, plan, source, dest):
+        # Managed tables that change size, as (en, grow) words of each engine
+        changed = {}
+        if source != dest:
+            if source is not None and self.managed[source]:
+                changed[source] = 0
+            if dest is not None and dest != DEST_NONE and self.managed[dest]:
+                changed[dest] = 1
+        for engine, tables in (("cao", ROUTE_TABLES), ("plo", ACL_TABLES)):
+            en = sum(1 << i for i, t in enumerate(tables) if t in changed)
+            grow = sum(1 << i for i, t in enumerate(tables) if changed.get(t) == 1)
+            if en:
+                plan.renumber[engine] = (en, grow)
+        return plan
+
+    def renumbered_tables(self, plan):
+        tables = []
+        for engine, (en, _) in plan.renumber.items():
+            group = ROUTE_TABLES if engine == "cao" else ACL_TABLES
+            tables += [t for i, t in enumerate(group) if en >> i & 1]
+        return tables
+
+    def apply_move(self, bank, dest, plan, slides):
+        self.bankmap.move(bank, dest, plan.rank)
+        rows = 1 << plan.width_log2
+        for src_bank, row in slides:
+            span = range(row, row + rows)
+            self.valid_rows[src_bank].difference_update(span)
+            self.valid_rows[bank].update(span)
+        for engine, (en, grow) in plan.renumber.items():
+            group = ROUTE_TABLES if engine == "cao" else ACL_TABLES
+            for index, table in enumerate(group):
+                if en >> index & 1:
+                    self.pool[table] = renumbered_pool(
+                        self.pool[table], self.table_used[table], grow >> index & 1,
+                        self.entries_per_bank(table), self.table_banks(table))
 
     def engine_fields(self, beats):
         # engine_cmd_t of a command for the engine of its table. Fields that
@@ -374,8 +490,9 @@ class CmdModel:
             fields["hit_clear"] = bits(b0, 63, 1)
         return fields
 
-    def execute(self, beats):
+    def execute(self, beats, faults=None):
         # Decide one command and apply its effect, as the next in order.
+        faults = faults or {}
         b0 = beats[0]
         opcode = bits(b0, 0, 8)
         tag = bits(b0, 16, 16)
@@ -386,6 +503,9 @@ class CmdModel:
         if fail:
             reason = min(fail)
             return Expect(opcode, tag, ST_MALFORMED, reason, kind="malformed",
+                          modes=self.modes())
+        if self.refused_frozen(beats):
+            return Expect(opcode, tag, ST_SHADOW_ERROR, DETAIL_FROZEN, kind="frozen",
                           modes=self.modes())
         bank = bits(b0, 40, 4)
         row = bits(b0, 48, 8)
@@ -411,13 +531,39 @@ class CmdModel:
         if opcode == OP_BANK_MOVE:
             dest = bits(b0, 48, 3)
             rank = bits(b0, 56, 4)
-            reset = sum(1 << t for t in self.touched_tables(bank, dest))
-            self.bankmap.move(bank, dest, rank)
-            return Expect(opcode, tag, ST_OK, 0, move=(bank, dest, rank), kind="move",
-                          table_reset=reset, modes=self.modes())
+            plan = self.plan_move(bank, dest, rank)
+            plan.check_error = faults.get("check_error")
+            plan.slide_error = faults.get("slide_error")
+            expect = Expect(opcode, tag, ST_OK, 0, move=(bank, dest, plan.rank), kind="move",
+                            plan=plan, modes=self.modes())
+            if plan.check_error is not None:
+                src_bank, row = plan.sources[plan.check_error]
+                plan.switched = False
+                expect.status, expect.detail = ST_SHADOW_ERROR, src_bank << 8 | row
+                return expect
+            slides = plan.sources
+            if plan.slide_error is not None:
+                src_bank, row = plan.sources[plan.slide_error]
+                expect.status = ST_SHADOW_ERROR
+                expect.detail = DETAIL_FREEZES | src_bank << 8 | row
+                slides = plan.sources[:plan.slide_error]
+                self.frozen.add(dest)
+            plan.slides_done = len(slides)
+            self.apply_move(bank, dest, plan, slides)
+            expect.renumbered = sum(1 << t for t in self.renumbered_tables(plan))
+            return expect
         if opcode == OP_TABLE_MODE:
             self.managed[table] = bool(bits(b0, 40, 1))
         return Expect(opcode, tag, ST_OK, 0, modes=self.modes())
+
+
+def renumbered_pool(pool, used, grow, per_bank, banks):
+    # An empty table takes the whole new size as its pool, a table with
+    # entries moves pool_end by one bank.
+    if not used:
+        return (0, banks * per_bank)
+    first, end = pool
+    return (first, end + per_bank if grow else end - per_bank)
 
 
 # BIT LAYOUTS AT THE UNIT PORTS
@@ -454,20 +600,21 @@ class PortLayout:
             word = put(word << width, 0, width, fields.get(name, 0))
         return word
 
-    def pack_resp(self, status, stamp, hit, err_bank=0, err_row=0, owner=0):
+    def pack_resp(self, status, stamp, hit, err_bank=0, err_row=0, owner=0, moved=0):
         slot = (err_bank << self.row_w) | err_row
-        word = (((status << 32 | stamp) << 1 | hit) << self.slot_w) | slot
+        word = ((((status << 1 | moved) << 32 | stamp) << 1 | hit) << self.slot_w) | slot
         return word << 13 | owner
 
     def unpack_resp(self, word):
-        return {"status": bits(word, 13 + self.slot_w + 33, 2),
+        return {"status": bits(word, 13 + self.slot_w + 34, 2),
+                "moved": bits(word, 13 + self.slot_w + 33, 1),
                 "stamp": bits(word, 13 + self.slot_w + 1, 32),
                 "hit": bits(word, 13 + self.slot_w, 1),
                 "err_slot": bits(word, 13, self.slot_w),
                 "owner": bits(word, 0, 13)}
 
     def resp_width(self):
-        return 2 + 32 + 1 + self.slot_w + 13
+        return 2 + 1 + 32 + 1 + self.slot_w + 13
 
     def slot_fields(self, slot):
         return slot >> self.row_w, slot & ((1 << self.row_w) - 1)

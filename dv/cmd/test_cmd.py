@@ -88,8 +88,8 @@ async def test_every_reason(dut):
     bench.set_used(cm.A6, True)
     bench.move(a4_bank, cm.A6, 0, name="move into an A6 that holds rules")
     await bench.drain()
-    # Reason 15 is reserved and never reported.
-    expected = set(range(1, 14)) | {16}
+    # Reasons 15 and 16 are reserved and never reported.
+    expected = set(range(1, 14))
     assert set(bench.reasons) == expected, f"reasons seen {sorted(bench.reasons)}"
     assert bench.reasons[4] == 3 and bench.reasons[5] == 3, bench.reasons
 
@@ -504,71 +504,24 @@ async def test_rule_query(dut):
 
 
 @cocotb.test()
-async def test_table_used_reason(dut):
-    # Every source and destination of a bank move against the used flag of
-    # each table, with the tables raw and then managed
-    bench = await new_bench(dut, 34)
-    tables = (cm.R4, cm.R6, cm.A4, cm.A6)
-    outcomes = Counter()
-    for managed in (0, 1):
-        for table in tables:
-            bench.mode(table, managed)
-        await bench.drain()
-        for source in (DEST_NONE,) + tables:
-            for dest in tables + (DEST_NONE,):
-                for used_table in (None,) + tables:
-                    for table in tables:
-                        bench.set_used(table, False)
-                    bench.move(0, source, 0, name="place the bank")
-                    await bench.drain()
-                    if used_table is not None:
-                        bench.set_used(used_table, True)
-                    command = bench.move(0, dest, bench.rng.randrange(16),
-                                         name=f"move {source} to {dest}")
-                    await bench.drain()
-                    refused = bool(managed) and used_table in (source, dest)
-                    want = (cm.ST_MALFORMED, 16) if refused else (cm.ST_OK, 0)
-                    assert (command.cpl["status"], command.cpl["detail"]) == want, command
-                    outcomes[want] += 1
-        for table in tables:
-            bench.set_used(table, False)
-        bench.move(0, DEST_NONE, 0)
-        await bench.drain()
-    # In managed mode a used table refuses the 9 moves that leave or join it.
-    assert outcomes[(cm.ST_MALFORMED, 16)] == 4 * 9, outcomes
-
-    # Reason 12 comes first, and a bank with valid rows is never offered.
-    for table in (cm.R4, cm.R6, cm.A4):
-        bench.mode(table, 0)
-    bench.move(0, cm.R4, 0)
-    bench.write(cm.R4, 0, 5)
-    await bench.drain()
-    bench.set_used(cm.A6, True)
-    busy = bench.move(0, cm.A6, 0, name="valid rows and a used table")
-    bench.write(cm.R4, 0, 5, valid=0)
-    held = bench.move(0, cm.A6, 0, name="used table")
-    await bench.drain()
-    bench.set_used(cm.A6, False)
-    free = bench.move(0, cm.A6, 0, name="table empty")
-    await bench.drain()
-    assert [c.cpl["detail"] for c in (busy, held, free)] == [12, 16, 0]
-
-
-@cocotb.test()
-async def test_table_reset_pulses(dut):
+async def test_renumber_pulses(dut):
+    # Each managed table that changes size is renumbered once, in the cycle
+    # after the switch, and the move completes after the engine's busy flag
+    # falls. A rank change within one table renumbers nothing.
     bench = await new_bench(dut, 35)
+    bench.renumber_busy = (12, 12)
     bench.mode(cm.A4, 1)
     bench.mode(cm.A6, 1)
     bench.mode(cm.R6, 1)
     steps = [
         (cm.A4, 0b0100),     # join
-        (cm.A4, 0b0100),     # new rank in its own table
+        (cm.A4, 0b0000),     # new rank in its own table
         (cm.A6, 0b1100),     # leave one managed table for the other
         (cm.R4, 0b1000),     # leave for a raw table
         (DEST_NONE, 0b0000),
         (cm.A6, 0b1000),
         (cm.R6, 0b1010),     # from an ACL table to a route table
-        (cm.R6, 0b0010),
+        (cm.R6, 0b0000),
         (cm.R4, 0b0010),
         (DEST_NONE, 0b0000),
     ]
@@ -578,26 +531,269 @@ async def test_table_reset_pulses(dut):
     raw = [bench.move(0, cm.A4, 0), bench.move(0, cm.A6, 0), bench.move(0, cm.R4, 0),
            bench.move(0, DEST_NONE, 0)]
     await bench.drain()
-    pulses = [(mask, command) for mask, command in bench.reset_pulses]
     expected = [(mask, command) for (_, mask), command in zip(steps, moves) if mask]
     expected += [(0b1000, raw[1]), (0b1001, raw[2]), (0b0001, raw[3])]
-    assert pulses == expected, [(m, c.name) for m, c in pulses]
-    for mask, command in pulses:
+    assert bench.renumber_pulses == expected, [(m, c.name) for m, c in bench.renumber_pulses]
+    for mask, command in bench.renumber_pulses:
         assert command.cpl["status"] == cm.ST_OK
+        assert command.cpl_cycle > command.renumber_cycle + 12, f"{command}: renumber skipped"
+    grows = [c.expect.plan.renumber for c in (moves[2], moves[6], raw[2])]
+    assert grows == [{"plo": (0b11, 0b10)}, {"plo": (0b10, 0), "cao": (0b10, 0b10)},
+                     {"plo": (0b10, 0), "cao": (0b01, 0b01)}], grows
 
-    # Refused moves pulse nothing.
+    # A table with entries renumbers too, and an empty one takes the whole
+    # new size as its pool.
     bench.move(1, cm.A6, 0)
-    bench.move(2 % bench.num_banks, cm.R6, 0)
     await bench.drain()
-    bench.set_used(cm.A6, True)
-    bench.set_used(cm.R6, True)
-    count = len(bench.reset_pulses)
+    per_bank = bench.model.entries_per_bank(cm.A6)
+    bench.set_pool(cm.A6, 0, per_bank - 1)
+    bench.move(0, cm.A6, 0, name="join an A6 with entries")
+    await bench.drain()
+    assert bench.pool[cm.A6] == (0, 2 * per_bank - 1), bench.pool
+    bench.move(0, DEST_NONE, 0, name="leave an A6 with entries")
+    bench.move(0, cm.A4, 0, name="join the raw A4")
+    await bench.drain()
+    assert bench.pool[cm.A6] == (0, per_bank - 1), bench.pool
+    assert bench.renumber_pulses[-2:] == [(0b1000, bench.sent[-3]), (0b1000, bench.sent[-2])]
+
+
+def slide_case(per_bank, first, end, rank):
+    # Rank, slide count and direction of a bank joining a one-bank table
+    # with pool [first, end): the reference for the hand-picked cases below
+    low, high = -(-first // per_bank), end // per_bank
+    if low <= high:
+        return min(max(rank, low), high), 0
+    up, down = first, per_bank - end
+    return (0, up) if up <= down else (1, down)
+
+
+async def clear_pool(bench, table, bank):
+    # Empties the table and takes the joined bank out again
+    bench.set_pool(table, 0, len(bench.model.bankmap.order[table])
+                   * bench.model.entries_per_bank(table))
+    bench.move(bank, DEST_NONE, 0, name="take the bank out")
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_move_rank_clamp(dut):
+    # A bank joins a managed A4 that holds entries: at a boundary that
+    # touches the pool, clamped, or with the entries of the pool's bank on
+    # the shorter side sliding across it.
+    bench = await new_bench(dut, 34)
+    bench.mode(cm.A4, 1)
+    bench.move(0, cm.A4, 0)
+    await bench.drain()
+    e = bench.model.entries_per_bank(cm.A4)
+    width = cm.WIDTH_LOG2[cm.A4]
+    cases = [
+        (0, e, 1, 1, 0),              # empty table: min(rank, n)
+        (0, e // 2, 1, 0, 0),         # pool touches boundary 0 only
+        (e // 2, e, 0, 1, 0),         # pool touches boundary 1 only
+        (e, e, 0, 1, 0),              # full, pool at the end
+        (0, 0, 1, 0, 0),              # full, pool at the start
+        (e // 4, e // 2, 1, 0, e // 4),      # up slide
+        (e // 2, 3 * e // 4, 0, 1, e // 4),  # down slide
+        (e // 4, 3 * e // 4, 1, 0, e // 4),  # a tie slides up
+        (1, e - 1, 1, 0, 1),
+        (e - 1, e - 1, 0, 1, 1),      # full, pool inside the bank: one down slide
+    ]
+    for first, end, rank, want_rank, want_slides in cases:
+        assert slide_case(e, first, end, rank) == (want_rank, want_slides)
+        bench.set_pool(cm.A4, first, end)
+        command = bench.move(1, cm.A4, rank, name=f"join pool [{first}, {end}) rank {rank}")
+        await bench.drain()
+        entry = bench.map.entries()[1]
+        assert (command.cpl["status"], command.cpl["moves"]) == (cm.ST_OK, want_slides), command
+        assert entry.assigned and entry.rank == want_rank, (command, entry)
+        ops = [op for op, _ in command.move_ops]
+        assert len(ops) == 3 * want_slides
+        if want_slides:
+            rows = [op["dst"] & ((1 << bench.layout.row_w) - 1) for op in ops[:want_slides]]
+            if want_rank == 0:
+                assert rows == [i << width for i in range(want_slides)], rows
+            else:
+                assert rows == [(e - 1 - i) << width for i in range(want_slides)], rows
+            kinds = [op["op"] for op in ops[want_slides:]]
+            assert kinds == [cm.SOP_MOVE, cm.SOP_INVALIDATE] * want_slides
+            # Every slide waits for its MOVE's answer before the INVALIDATE.
+            cycles = [cycle for _, cycle in command.move_ops[want_slides:]]
+            assert all(b > a + 1 for a, b in zip(cycles, cycles[1:]))
+        await clear_pool(bench, cm.A4, 1)
+
+    # A rank change within one table that holds entries: the freed boundary
+    # touches the pool, so nothing slides and nothing is renumbered.
+    bench.set_pool(cm.A4, e // 2, e)
+    bench.move(1, cm.A4, 1)
+    await bench.drain()
+    bench.set_pool(cm.A4, e // 2, 2 * e)
+    pulses = len(bench.renumber_pulses)
+    command = bench.move(1, cm.A4, 0, name="rank change in a table with entries")
+    await bench.drain()
+    assert command.cpl["moves"] == 0 and bench.map.entries()[1].rank == 1
+    assert len(bench.renumber_pulses) == pulses
+    await clear_pool(bench, cm.A4, 1)
+
+    if bench.num_banks >= 4:
+        # Three banks with the pool over the last two: ranks 1 to 3 touch it.
+        bench.move(1, cm.A4, 1)
+        bench.move(2, cm.A4, 2)
+        await bench.drain()
+        for rank, want in ((0, 1), (2, 2), (3, 3), (9, 3)):
+            bench.set_pool(cm.A4, e, 3 * e)
+            bench.move(3, cm.A4, rank, name=f"clamp rank {rank}")
+            await bench.drain()
+            assert bench.map.entries()[3].rank == want, (rank, bench.map.entries()[3])
+            await clear_pool(bench, cm.A4, 3)
+
+
+@cocotb.test()
+async def test_slide_check_failure(dut):
+    # An uncorrectable slide source fails the move before the switch: every
+    # source is still checked, nothing is written and nothing renumbered.
+    bench = await new_bench(dut, 44)
+    bench.mode(cm.A6, 1)
     bench.move(0, cm.A6, 0)
-    bench.move(1, DEST_NONE, 0)
-    bench.move(0, cm.R6, 0)
     await bench.drain()
-    assert len(bench.reset_pulses) == count
-    assert bench.reasons[16] == 3
+    e = bench.model.entries_per_bank(cm.A6)
+    bench.set_pool(cm.A6, e // 4, e // 2)
+    pulses = len(bench.renumber_pulses)
+    failed = bench.send(cm.bank_move(bench.next_tag(), 1, cm.A6, 1), "failed check",
+                        faults={"check_error": 2})
+    await bench.drain()
+    row = 2 << cm.WIDTH_LOG2[cm.A6]
+    assert (failed.cpl["status"], failed.cpl["detail"], failed.cpl["moves"]) == (
+        cm.ST_SHADOW_ERROR, row, 0), failed.cpl
+    assert len(failed.move_ops) == e // 4 and not failed.move_taken
+    assert not bench.map.entries()[1].assigned and len(bench.renumber_pulses) == pulses
+    assert int(dut.cmd_csr_table_frozen.value) == 0
+    again = bench.move(1, cm.A6, 1, name="the same move again")
+    await bench.drain()
+    assert (again.cpl["status"], again.cpl["moves"]) == (cm.ST_OK, e // 4)
+
+
+@cocotb.test()
+async def test_slide_failure_freezes(dut):
+    # A slide MOVE that fails leaves the switch in place, stops the slides,
+    # still renumbers, and freezes the joined table until reset.
+    bench = await new_bench(dut, 45)
+    for table in (cm.A4, cm.A6, cm.R4):
+        bench.mode(table, 1)
+    bench.move(0, cm.A4, 0)
+    await bench.drain()
+    e = bench.model.entries_per_bank(cm.A4)
+    width = cm.WIDTH_LOG2[cm.A4]
+    bench.set_pool(cm.A4, e // 2, 3 * e // 4)
+    failed = bench.send(cm.bank_move(bench.next_tag(), 1, cm.A4, 0), "failed slide",
+                        faults={"slide_error": 3})
+    await bench.drain()
+    src_row = (e - 4) << width
+    assert (failed.cpl["status"], failed.cpl["detail"], failed.cpl["moves"]) == (
+        cm.ST_SHADOW_ERROR, cm.DETAIL_FREEZES | src_row, 3), failed.cpl
+    assert failed.cpl["commit_seq"] == failed.move_stamp and failed.squash_cleared
+    assert bench.map.entries()[1].rank == 1 and bench.renumber_pulses[-1] == (0b0100, failed)
+    assert int(dut.cmd_csr_table_frozen.value) == 0b0100
+
+    # Refusals of the frozen table, after every MALFORMED check. The banks
+    # are emptied first, so that reason 12 does not hide the refusal.
+    bench.set_pool(cm.A4, 0, 2 * e)
+    rng = bench.rng
+    value, mask = cm.clean_ternary(cm.A4, rng)
+    refused = [
+        bench.insert(cm.A4, 1, 2, name="insert into a frozen table"),
+        bench.delete(cm.A4, 2, name="delete from a frozen table"),
+        bench.send(cm.rule_query(bench.next_tag(), cm.A4, 2, 1), "query of a frozen table"),
+        bench.move(1, DEST_NONE, 0, name="leave a frozen table"),
+        bench.move(2 % bench.num_banks, cm.A4, 0, name="join a frozen table"),
+    ]
+    format_first = [
+        (bench.send(cm.acl_insert(bench.next_tag(), cm.A4, 64, 1, 0, value, mask), "class 64"), 7),
+        (bench.write(cm.A4, 0, 0, name="SLOT_WRITE to the frozen table"), 10),
+        (bench.send(cm.bank_move(bench.next_tag(), 0, 6, 0), "destination 6"), 9),
+    ]
+    others = [bench.insert(cm.A6, 1, 2, script=EngineScript(status=cm.ST_TABLE_FULL))]
+    if bench.num_banks > 2:
+        others.append(bench.move(2, cm.R4, 0, name="a move elsewhere"))
+    await bench.drain()
+    for command in refused:
+        assert (command.cpl["status"], command.cpl["detail"]) == (
+            cm.ST_SHADOW_ERROR, cm.DETAIL_FROZEN), command
+        assert command.engine_req is None and not command.move_taken
+    for command, reason in format_first:
+        assert (command.cpl["status"], command.cpl["detail"]) == (cm.ST_MALFORMED, reason)
+    assert others[0].cpl["status"] == cm.ST_TABLE_FULL
+    assert all(c.cpl["status"] == cm.ST_OK for c in others[1:])
+    assert bench.map.entries()[1].rank == 1
+    assert int(dut.cmd_csr_table_frozen.value) == 0b0100
+
+    # A reset clears the freeze.
+    await bench.reset()
+    await bench.wait_cycles(bench.init_cycles + 10)
+    assert int(dut.cmd_csr_table_frozen.value) == 0
+    bench.mode(cm.A4, 1)
+    bench.move(0, cm.A4, 0)
+    bench.insert(cm.A4, 1, 2, script=EngineScript(status=cm.ST_TABLE_FULL))
+    await bench.drain()
+    assert bench.sent[-1].cpl["status"] == cm.ST_TABLE_FULL
+
+    # A failed down slide, from the first slide on
+    bench.set_pool(cm.A4, 3 * e // 4 - 1, 3 * e // 4)
+    failed = bench.send(cm.bank_move(bench.next_tag(), 1, cm.A4, 0), "failed first slide",
+                        faults={"slide_error": 0})
+    await bench.drain()
+    assert (failed.cpl["status"], failed.cpl["detail"], failed.cpl["moves"]) == (
+        cm.ST_SHADOW_ERROR, cm.DETAIL_FREEZES | (e - 1) << width, 0), failed.cpl
+    assert len(failed.move_ops) == e // 4 + 1
+
+
+@cocotb.test()
+async def test_engine_squash(dut):
+    # A chain MOVE that fails squashes the rest of the engine's command: it
+    # completes with SHADOW_ERROR and the moves written before, whatever the
+    # engine reports, and its table freezes.
+    bench = await managed_bench(dut, 46)
+    bench.mode(cm.R6, 1)
+    if bench.num_banks > 2:
+        bench.move(2, cm.R6, 0)
+    await bench.drain()
+    bench.set_used(cm.A4, True)
+    bench.set_used(cm.A6, True)
+
+    def chain(count, fail):
+        ops = []
+        for index in range(count):
+            op = bench.random_op()
+            op["op"] = cm.SOP_MOVE if index else cm.SOP_CHECK
+            ops.append(op)
+        ops.append(dict(bench.random_op(), op=cm.SOP_WRITE))
+        return EngineScript(ops=ops, moves=count, squash_op=fail, pipelined=True)
+
+    squashed = bench.insert(cm.A4, 5, 9, script=chain(6, 3), name="insert with a failed move")
+    refused = bench.delete(cm.A4, 9, name="delete after the freeze")
+    fine = bench.insert(cm.A6, 5, 9, script=EngineScript(ops=[bench.random_op()]))
+    first = bench.delete(cm.A6, 1, script=chain(4, 1), name="delete whose first move fails")
+    await bench.drain()
+    assert (squashed.cpl["status"], squashed.cpl["moves"]) == (cm.ST_SHADOW_ERROR, 2)
+    bank, row = bench.layout.slot_fields(squashed.script.ops[3]["src"])
+    assert squashed.cpl["detail"] == cm.DETAIL_FREEZES | bank << 8 | row
+    statuses = [resp["status"] for resp in squashed.engine_resps]
+    assert statuses[3:] == [cm.SOP_SHADOW_ERR, cm.SOP_SKIPPED, cm.SOP_SKIPPED, cm.SOP_SKIPPED]
+    assert [resp["moved"] for resp in squashed.engine_resps] == [0, 1, 1, 0, 0, 0, 0]
+    assert (refused.cpl["status"], refused.cpl["detail"]) == (cm.ST_SHADOW_ERROR,
+                                                              cm.DETAIL_FROZEN)
+    assert fine.cpl["status"] == cm.ST_OK
+    assert (first.cpl["status"], first.cpl["moves"]) == (cm.ST_SHADOW_ERROR, 0)
+    assert int(dut.cmd_csr_table_frozen.value) == 0b1100
+
+    # The route engine's tables freeze the same way.
+    if bench.num_banks > 2:
+        route = bench.route(cm.OP_ROUTE_INSERT, cm.R6, 64, 3, 0x2001 << 112, 5,
+                            script=chain(3, 2))
+        after = bench.route_query(cm.R6, 64, 3, 0x2001 << 112, 0, name="query after the freeze")
+        await bench.drain()
+        assert (route.cpl["status"], route.cpl["moves"]) == (cm.ST_SHADOW_ERROR, 1)
+        assert after.cpl["detail"] == cm.DETAIL_FROZEN
+        assert int(dut.cmd_csr_table_frozen.value) == 0b1110
 
 
 @cocotb.test()
@@ -909,7 +1105,7 @@ async def test_route_modes(dut):
                           "route query, one beat"),
                bench.move(0, DEST_NONE, 0, name="leave a table that holds a route")]
     await bench.drain()
-    assert [c.cpl["detail"] for c in managed] == [10, 0, 0, 4, 5, 2, 16]
+    assert [c.cpl["detail"] for c in managed] == [10, 0, 0, 4, 5, 2, 0]
     assert managed[2].cpl["hit"] == managed[2].engine_resps[0]["hit"]
     assert managed[1].engine_req["ad"] == 0xFFFFF
 
@@ -981,7 +1177,10 @@ def random_command(bench, acl_rate=0.0):
     if pick < 0.70:
         return cm.hit_query(tag, table, bank, row, rng.randrange(2), rng.getrandbits(128)), "HIT_QUERY"
     if pick < 0.76:
-        return cm.table_mode(tag, table, int(rng.random() < 0.3)), "TABLE_MODE"
+        # With the engines in the mix a managed table stays managed, since
+        # bank moves may now empty it of banks.
+        managed = int(rng.random() < 0.3 or (acl_rate > 0 and model.managed[table]))
+        return cm.table_mode(tag, table, managed), "TABLE_MODE"
     if pick < 0.84:
         op = rng.choice(cm.ROUTE_OPS)
         length = rng.randrange(34) if table != cm.R6 else rng.randrange(130)
@@ -1041,8 +1240,8 @@ async def test_random_engine(dut):
     bench = await run_random(dut, 501, 600, acl_rate=0.4, ok_share=5)
     engine = [c for c in bench.sent if c.expect.kind == "engine"]
     route = [c for c in engine if c.expect.engine["table_id"] in cm.ROUTE_TABLES]
-    dut._log.info("engine commands %d (route %d), table resets %d", len(engine), len(route),
-                  len(bench.reset_pulses))
+    dut._log.info("engine commands %d (route %d), renumber requests %d", len(engine),
+                  len(route), len(bench.renumber_pulses))
     assert len(engine) > 150, "too few engine commands"
     assert len(route) > 50, "too few route engine commands"
-    assert bench.reasons[16] > 0 and bench.reset_pulses, "no bank move met a managed table"
+    assert bench.renumber_pulses, "no bank move met a managed table"

@@ -202,6 +202,7 @@ class CsrBench:
         dut.writer_init_done.value = status.init_done
         dut.cmd_csr_busy.value = status.busy
         dut.cmd_csr_table_managed.value = status.managed
+        dut.cmd_csr_table_frozen.value = status.frozen
         dut.bankmap_csr_map.value = bank_map
         dut.writer_valid_count.value = counts
 

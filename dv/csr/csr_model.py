@@ -216,6 +216,7 @@ class Status:
     init_done: int = 0
     busy: int = 0
     managed: int = 0
+    frozen: int = 0
     bank_map: list = field(default_factory=list)  # (assigned, table, rank) per bank
     valid_count: list = field(default_factory=list)
     next_seq: int = 0
@@ -326,7 +327,7 @@ class CsrModel:
         if name == "ERR_INJECT":
             return self.inject
         if name == "TABLE_MODES":
-            return status.managed
+            return status.frozen << 4 | status.managed
         if name == "SCRUB_CTRL":
             return self.scrub_ctrl
         if name == "BANK_MAP":

@@ -542,7 +542,7 @@ async def access_rules(dut):
     size = bench.size
 
     # NONZERO STATE
-    bench.set_status(init_done=1, busy=1, managed=0b1010, next_seq=0x89AB_CDEF,
+    bench.set_status(init_done=1, busy=1, managed=0b1010, frozen=0b0110, next_seq=0x89AB_CDEF,
                      bank_map=[(1, bank % 4, bank % 3) for bank in range(size.banks)],
                      valid_count=[(bank * 37) % (size.rows + 1) for bank in range(size.banks)])
     await bench.write(cm.IRQ_TEST, 0b010101)
@@ -603,7 +603,7 @@ async def access_rules(dut):
     await expect_read(bench, cm.CONFIG, config, "CONFIG")
     await expect_read(bench, cm.STATUS, 0b11, "STATUS")
     await expect_read(bench, cm.SEQ, 0x89AB_CDEF, "SEQ")
-    await expect_read(bench, cm.TABLE_MODES, 0b1010, "TABLE_MODES")
+    await expect_read(bench, cm.TABLE_MODES, 0b0110_1010, "TABLE_MODES")
     read_only = [cm.ID, cm.CONFIG, cm.STATUS, cm.SEQ, cm.TABLE_MODES, cm.AD_ERR_SLOT, cm.SHADOW_ERR_SLOT,
                  cm.PARITY_ERR_SLOT]
     read_only += [cm.BANK_MAP + 4 * k for k in range(size.bank_map_words)]
@@ -828,7 +828,7 @@ async def random_traffic(dut):
     def random_status():
         bench.set_status(
             init_done=rng.getrandbits(1), busy=rng.getrandbits(1), managed=rng.getrandbits(4),
-            next_seq=rng.getrandbits(32),
+            frozen=rng.getrandbits(4), next_seq=rng.getrandbits(32),
             bank_map=[(rng.getrandbits(1), rng.getrandbits(2), rng.randrange(size.banks))
                       for _ in range(size.banks)],
             valid_count=[rng.randrange(size.rows + 1) for _ in range(size.banks)])
