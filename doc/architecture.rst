@@ -227,8 +227,9 @@ Positions. The engine works in entry positions of its table: position ``e``
 is entry ``e`` in table order, held by the bank of rank ``e / E`` at row
 ``(e mod E) * w``, where ``w`` is the entry width and ``E = BANK_ROWS / w``
 the entries per bank. A position is turned into a slot through the committed
-bank map when an operation is issued. Banks join or leave a managed table
-only while it holds no entry, so stored positions never go stale.
+bank map when an operation is issued. A bank move that changes the size of
+a managed table renumbers the stored positions (see Bank moves in managed
+tables).
 
 State per ACL table, in registers:
 
@@ -242,8 +243,8 @@ State per ACL table, in registers:
   ``bottom[31]`` is one past the last pool position.
 - The pool is positions ``top[32]`` to ``bottom[31] - 1``.
 
-When a bank joins or leaves an empty managed table, every ``top`` is set to
-0 and every ``bottom`` to the new entry count.
+When a bank joins or leaves the table, every ``bottom`` moves by one bank of
+entries and ``top`` stays, so an empty table keeps the pool ``[0, N)``.
 
 Rule ids are shared by the two ACL tables. The rule map keeps, per 12-bit
 id, a live bit in flops (cleared by reset) and the table, class and position
@@ -416,8 +417,55 @@ is counted in the completion. Either way the engine's idle output stays low
 until the last walk has finished, and ``sol_cmd`` holds the next command's
 last beat until then.
 
-Bank moves of managed tables. A bank joins, leaves or changes rank in a
-managed table, route or ACL, only while the table holds no entry (reason 16
-otherwise).
-The splice and slide of a bank into a table that holds entries are not built
-yet.
+Bank moves in managed tables
+----------------------------
+
+A BANK_MOVE takes an empty bank, so in a managed table the bank lies wholly
+in the pool. ``sol_cmd_move`` runs the move in five steps:
+
+#. Rank. In a raw destination the bank takes ``min(rank, n)``. In a managed
+   destination with pool ``[pf, pe)`` it is spliced at a bank boundary that
+   touches the pool, the ranks ``lo = ceil(pf / E)`` to ``hi = floor(pe /
+   E)``, and takes the command's rank clamped to that range. A rank change
+   within one table first takes the bank out (``pe - E``), and the freed
+   boundary always touches the pool. When ``lo > hi`` the pool lies inside
+   the bank ``P`` of rank ``k = floor(pf / E)``, with ``up = pf - kE``
+   entries before it and ``down = (k+1)E - pe`` after it. The bank is then
+   spliced before ``P`` when ``up <= down`` and after it otherwise, and the
+   entries on that side slide across it.
+#. Checks. Every slide source is CHECKed. An uncorrectable source fails the
+   move with SHADOW_ERROR before anything is written.
+#. Commit. ``sol_bankmap`` switches the map at a lookup boundary. The bank is
+   empty, so no lookup answer changes.
+#. Slides. Entry ``i`` of ``P`` moves to row ``i * w`` of the new bank: up
+   slides in ascending order, down slides in descending order, so every two
+   distinct entries stay in table order. Each MOVE is answered before the
+   INVALIDATE that retires its source, so an entry is held twice only during
+   its own copy. At most ``E / 2`` entries slide.
+#. Renumber. The engine of every managed table that changed size adds or
+   subtracts ``E`` to ``pool_end`` (and ``bottom[31..63]``) and to every
+   stored position at or past the old ``pool_end``. A slid entry needs no
+   special case, because a down slide puts it exactly ``E`` further on and an
+   up slide back at its old position. ``sol_plo`` scans the live ids of its
+   rule map, and ``sol_trie`` scans its node store up to the never-used mark
+   (each node records its table). A table without entries only moves its
+   bounds, and a rank change within one table changes no position.
+
+The completion carries the switch stamp as ``commit_seq`` and the slides as
+moves. The next command waits for the renumber.
+
+Move-source upset
+-----------------
+
+A source checked clean can still turn uncorrectable before its MOVE. The
+MOVE then writes nothing and reports the shadow error. Engine chains stream
+their moves, so the following MOVE would overwrite the source that failed.
+The writer therefore squashes every later command-port operation, which
+writes nothing and answers SKIPPED, until ``sol_cmd`` ends the command. The
+command completes with SHADOW_ERROR and its table is frozen: lookups keep
+answering from it, and every later update, query or bank move of the table
+is refused until reset. No entry is lost. At most one entry is present
+twice, next to itself in table order with the same value and data, so
+lookups answer as before an insert or after a delete. We freeze rather than
+roll back because a delete has already committed before its ripple runs,
+and undoing the ripple would leave a free slot outside the pool.

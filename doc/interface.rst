@@ -388,7 +388,9 @@ Completion
      - HIT_QUERY: the entry's hit bit before any clear, 0 on failure
    * - [127:96]
      - detail: the failing slot for SHADOW_ERROR (bank in [15:8], row in
-       [7:0]), the reason code for MALFORMED, 0 otherwise
+       [7:0]) with [16] set when the command froze its table and [17] set
+       (slot 0) when it was refused because its table is frozen, the
+       reason code for MALFORMED, 0 otherwise
 
 .. list-table::
    :header-rows: 1
@@ -410,7 +412,9 @@ Completion
      - format or state check failed; no state change
    * - SHADOW_ERROR
      - 0x04
-     - a move source in the shadow store is uncorrectable; no moves
+     - a move source in the shadow store is uncorrectable (no moves, or the
+       moves made before a source failed after its check), or the table is
+       frozen (no state change)
 
 Checks
 ~~~~~~
@@ -471,13 +475,9 @@ earlier command left. A command that fails a check changes nothing.
    * - 14
      - ACL insert to a live rule id with another class
      - ACL_INSERT (state)
-   * - 15
+   * - 15, 16
      - not used (reserved)
      - none
-   * - 16
-     - the bank would join, leave or change rank in a managed table that
-       holds entries
-     - BANK_MOVE (state)
 
 When several checks fail, the lowest reason number is reported. The form of
 HIT_QUERY follows the table's mode, so its reasons 4, 5 and 8 are state
@@ -496,12 +496,32 @@ BANK_MOVE
 ~~~~~~~~~
 
 Moves an empty bank (no valid row) from its table, or from no table, to the
-destination table or to no table. In a raw table the bank takes rank
-``min(rank, n)``, where ``n`` is the number of banks the table owns without
-it, and the banks at that rank and behind it move back by one. Leaving a
-table closes the gap. A move to the bank's own table changes its rank only.
-The switch commits at a sequence number like any other command. Because the
-bank is empty, no lookup answer changes.
+destination table or to no table. Leaving a table closes the gap. In a raw
+table the bank takes rank ``min(rank, n)``, where ``n`` is the number of
+banks the table owns without it, and the banks at that rank and behind it
+move back by one. A move to the bank's own raw table changes its rank only.
+
+In a managed table, with or without entries, the bank is placed next to the
+free entries. Let ``E`` be the entries per bank (256 for R4, 128 for R6 and
+A4, 64 for A6) and let the table's free entries be the positions ``pf`` to
+``pe - 1`` in table order, taken after the bank has left when it moves
+within its own table. The bank takes the command's rank clamped to the
+range ``ceil(pf / E)`` to ``floor(pe / E)``, so an empty managed table
+behaves as a raw one. When that range is empty the free entries lie inside
+one bank ``P`` of rank ``k = floor(pf / E)``. The bank then takes rank ``k``
+when ``pf - kE <= (k+1)E - pe`` and rank ``k + 1`` otherwise, and the entries
+of ``P`` between the new bank and the free entries slide across it: each
+moves to the same row of the new bank, at most ``E / 2`` of them.
+
+Every slide source is checked in the shadow store first, and an
+uncorrectable one fails the command with SHADOW_ERROR, no switch and no
+moves. The switch then commits at a sequence number like any other command,
+and because the bank is empty no lookup answer changes. The slides follow
+the switch. Each copies one entry and then retires its source, so lookups
+keep answering from the state after the switch, and hit bits stay with
+their entries. The completion carries the switch's sequence number and the
+number of slides as moves. A BANK_MOVE that joins or leaves a frozen table
+is refused (Frozen tables).
 
 TABLE_MODE
 ~~~~~~~~~~
@@ -574,8 +594,8 @@ routes that cover it in table order (chain-ancestor order).
 - A move source in the shadow store that is uncorrectable fails an insert,
   or a delete before its commit, with SHADOW_ERROR before any write, with
   the first failing slot in the detail. A delete never fails on the shadow
-  word of the route it removes, and a delete that has committed always
-  completes OK. When the source of its restore hop (below) is uncorrectable,
+  word of the route it removes, and a delete that has committed completes
+  OK unless a source turns uncorrectable after its check (Frozen tables). When the source of its restore hop (below) is uncorrectable,
   the hop is skipped, the slot is reported in the detail, and the
   shadow-error counter and interrupt cause 2 record it as for any failed
   check.
@@ -608,6 +628,28 @@ bookkeeping of an insert runs after its completion is queued, while a
 delete's completion follows its bookkeeping and restore hop. The next
 command's last beat waits for the bookkeeping either way
 (``s_axis_cmd_tready`` stays low).
+
+Frozen tables
+~~~~~~~~~~~~~
+
+Every move source is checked before a command writes anything, but a
+second upset can make a checked source uncorrectable before its move. That
+move writes nothing and is counted and captured as any shadow error (cause
+2). Every later slot operation of the command writes nothing, the command
+completes with SHADOW_ERROR, detail[16] set and the source's slot, and its
+moves field counts the moves made before the failure. The command's table
+(for BANK_MOVE the table the slides ran in) is then frozen, as
+TABLE_MODES[7:4] shows:
+
+- Lookups keep answering from it. No entry is lost. At most one entry is
+  present twice, in two places next to each other in table order, with the
+  same value and associated data, so lookups answer as before a failed
+  insert or after a failed delete, and the slides of a failed BANK_MOVE
+  leave every entry exactly once.
+- Every later ROUTE_*, ACL_* and HIT_QUERY command of the table, and every
+  BANK_MOVE that joins or leaves it, completes with SHADOW_ERROR, detail[17]
+  set, and changes nothing. Format checks (MALFORMED) come first.
+- The other tables are not affected. A reset clears the freeze.
 
 Hit bits
 --------
@@ -685,7 +727,8 @@ write clearing it (reads never clear).
    * - 0x0020
      - TABLE_MODES
      - RO
-     - bit ``t`` set when table ``t`` is managed
+     - bit ``t`` set when table ``t`` is managed, bit ``4 + t`` when it is
+       frozen
    * - 0x0030
      - SCRUB_CTRL
      - RW
