@@ -337,8 +337,7 @@ module sol_cmd_move
   logic checks_done;
   logic renumber_open;
 
-  assign checks_done = answer_left_q == '0
-      || (answer_left_q == ENTRY_IDX_W'(1) && writer_move_resp_valid);
+  assign checks_done = answer_left_q == ENTRY_IDX_W'(1) && writer_move_resp_valid;
 
   always_comb begin
     state_next = state_q;

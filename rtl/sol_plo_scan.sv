@@ -89,10 +89,8 @@ module sol_plo_scan
       probe_valid_q <= 1'b0;
     end else if (plo_scan_start) begin
       probe_valid_q <= 1'b0;
-    end else if (probe_next) begin
-      probe_valid_q <= 1'b1;
-    end else if (probe_done) begin
-      probe_valid_q <= 1'b0;
+    end else begin
+      probe_valid_q <= probe_next;
     end
   end
 
