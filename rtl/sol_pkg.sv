@@ -285,6 +285,7 @@ package sol_pkg;
   // Bank move bookkeeping of one engine's two tables (index 0 R4 or A4,
   // 1 R6 or A6): stored positions from pool_end on move by one bank
   typedef struct packed {
+    logic [1:0] drop;  // forget the table: entries out of the engine, no banks
     logic [1:0] en;
     logic [1:0] grow;  // 1: plus one bank of entries, 0: minus one
   } renumber_t;
