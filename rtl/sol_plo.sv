@@ -185,6 +185,12 @@ module sol_plo
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_count_q <= '0;
+    end else if (cmd_plo_renumber_valid) begin
+      for (int index = 0; index < NUM_ACL_TABLES; index++) begin
+        if (cmd_plo_renumber.drop[index]) begin
+          live_count_q[index] <= '0;
+        end
+      end
     end else if (bound_update) begin
       live_count_q[request_a6] <= (kind_q == KIND_INSERT) ? live_count_q[request_a6] + 1'b1
                                                          : live_count_q[request_a6] - 1'b1;
@@ -226,6 +232,10 @@ module sol_plo
   logic      scan_write_table_a6;
   class_t    scan_write_class;
   position_t scan_write_position;
+  logic      scan_kill;
+  logic      map_live_en;
+  rule_id_t  map_live_id;
+  logic      map_live_value;
 
   // The scan owns the map while it runs, and the engine is idle then.
   assign request_read  = state_q == ST_READ;
@@ -234,6 +244,10 @@ module sol_plo
   assign map_probe_id  = plo_cmd_renumber_busy ? scan_probe_id : request_q.rule_id;
   assign map_read_en   = request_read || scan_read_en;
   assign map_read_id   = plo_cmd_renumber_busy ? scan_id : request_q.rule_id;
+
+  assign map_live_en    = bound_update || scan_kill;
+  assign map_live_id    = plo_cmd_renumber_busy ? scan_id : request_q.rule_id;
+  assign map_live_value = !plo_cmd_renumber_busy && kind_q == KIND_INSERT;
 
   always_comb begin
     map_write_en = update_valid_q || finish_insert || scan_write_en;
@@ -273,20 +287,21 @@ module sol_plo
       .plo_map_write_table_a6(map_write_table_a6),
       .plo_map_write_class   (map_write_class),
       .plo_map_write_position(map_write_position),
-      .plo_map_live_en       (bound_update),
-      .plo_map_live_id       (request_q.rule_id),
-      .plo_map_live_value    (kind_q == KIND_INSERT)
+      .plo_map_live_en       (map_live_en),
+      .plo_map_live_id       (map_live_id),
+      .plo_map_live_value    (map_live_value)
   );
 
   // RENUMBER SCAN
-  // Only the live ids of tables that hold rules need new positions, and the
-  // pool end before the move splits the stored positions.
+  // Only tables that hold rules need the scan, for new positions or for a
+  // drop, and the pool end before the move splits the stored positions.
   renumber_t                                      scan_renumber;
   logic      [NUM_ACL_TABLES-1:0][POSITION_W-1:0] scan_from;
 
   always_comb begin
     scan_renumber.en   = cmd_plo_renumber.en & plo_cmd_table_used;
     scan_renumber.grow = cmd_plo_renumber.grow;
+    scan_renumber.drop = cmd_plo_renumber.drop & plo_cmd_table_used;
     for (int index = 0; index < NUM_ACL_TABLES; index++) begin
       scan_from[index] = bound_q[index][POOL_END];
     end
@@ -312,7 +327,8 @@ module sol_plo
       .scan_map_write_en      (scan_write_en),
       .scan_map_write_table_a6(scan_write_table_a6),
       .scan_map_write_class   (scan_write_class),
-      .scan_map_write_position(scan_write_position)
+      .scan_map_write_position(scan_write_position),
+      .scan_map_kill          (scan_kill)
   );
 
   // DECISION

@@ -1,4 +1,4 @@
-// Class bounds of both ACL tables, moved by inserts, deletes and bank moves.
+// Class bounds of both ACL tables, moved by inserts, deletes, bank moves and drops.
 module sol_plo_bounds
   import sol_pkg::*;
 #(
@@ -36,6 +36,7 @@ module sol_plo_bounds
   logic      [    NUM_BOUNDS-1:0] bound_in_range;
   logic                           class_upper;
   logic      [NUM_ACL_TABLES-1:0] renumber_table;
+  logic      [NUM_ACL_TABLES-1:0] drop_table;  // back to a table with no banks
   position_t [NUM_ACL_TABLES-1:0] renumber_step;
 
   assign bound_sel   = bound_q[plo_bounds_table_a6];
@@ -63,6 +64,7 @@ module sol_plo_bounds
   // BANK MOVES
   // Plus or minus one bank of entries, as a two's complement step
   assign renumber_table = plo_bounds_renumber_valid ? plo_bounds_renumber.en : '0;
+  assign drop_table = plo_bounds_renumber_valid ? plo_bounds_renumber.drop : '0;
 
   always_comb begin
     for (int index = 0; index < NUM_ACL_TABLES; index++) begin
@@ -78,7 +80,9 @@ module sol_plo_bounds
     end else begin
       for (int index = 0; index < NUM_ACL_TABLES; index++) begin
         for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
-          if (renumber_table[index] && bound >= POOL_END) begin
+          if (drop_table[index]) begin
+            bound_q[index][bound] <= '0;
+          end else if (renumber_table[index] && bound >= POOL_END) begin
             bound_q[index][bound] <= bound_q[index][bound] + renumber_step[index];
           end else if (plo_bounds_update && plo_bounds_table_a6 == 1'(index)
               && bound_in_range[bound]) begin

@@ -36,6 +36,11 @@ module sol_plo_chk
     input logic           [POSITION_W-1:0]                                 map_position,
     input logic                                                            map_read_en,
     input logic                                                            map_write_en,
+    input logic           [ RULE_ID_W-1:0]                                 map_write_id,
+    input logic                                                            map_write_table_a6,
+    input logic                                                            map_live_en,
+    input logic           [ RULE_ID_W-1:0]                                 map_live_id,
+    input logic                                                            map_live_value,
     input logic                                                            scan_write_en,
     input logic                                                            scan_write_table_a6,
     input logic           [   CLASS_W-1:0]                                 scan_write_class,
@@ -93,6 +98,13 @@ module sol_plo_chk
   logic request_read_q;
   logic [1:0] renumber_q;  // tables renumbered at the last edge
   logic [1:0] renumber_grow_q;
+  logic [1:0] drop_q;  // tables dropped at the last edge
+  logic [1:0] dropped_q;  // tables of the last pulse's drop
+  logic scan_busy_q;
+  logic scan_ended;
+  logic [NUM_RULES-1:0] shadow_live_q;
+  logic [NUM_RULES-1:0] shadow_a6_q;
+  logic [1:0][RULE_ID_W:0] shadow_count;  // live ids per table
   bounds_t [1:0] past_bound_q;
   logic bounds_renumbered;
   logic [1:0] shrink_in_pool;
@@ -165,12 +177,20 @@ module sol_plo_chk
       request_read_q <= 1'b0;
       renumber_q <= '0;
       renumber_grow_q <= '0;
+      drop_q <= '0;
+      dropped_q <= '0;
+      scan_busy_q <= 1'b0;
       past_bound_q <= '0;
       scan_cycles_q <= '0;
     end else begin
       request_read_q <= request_read;
       renumber_q <= cmd_plo_renumber_valid ? cmd_plo_renumber.en : '0;
       renumber_grow_q <= cmd_plo_renumber.grow;
+      drop_q <= cmd_plo_renumber_valid ? cmd_plo_renumber.drop : '0;
+      if (cmd_plo_renumber_valid) begin
+        dropped_q <= cmd_plo_renumber.drop;
+      end
+      scan_busy_q  <= plo_cmd_renumber_busy;
       past_bound_q <= bound_q;
       if (!plo_cmd_renumber_busy) begin
         scan_cycles_q <= '0;
@@ -186,13 +206,43 @@ module sol_plo_chk
       for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
         position_t expected;
         expected = past_bound_q[index][bound];
-        if (renumber_q[index] && bound >= POOL_END) begin
+        if (drop_q[index]) begin
+          expected = '0;
+        end else if (renumber_q[index] && bound >= POOL_END) begin
           expected = renumber_grow_q[index] ? expected + bank_entries(index) :
               expected - bank_entries(index);
         end
         if (bound_q[index][bound] != expected) begin
           bounds_renumbered = 1'b0;
         end
+      end
+    end
+  end
+
+  assign scan_ended = scan_busy_q && !plo_cmd_renumber_busy;
+
+  // RULE MAP SHADOW
+  // Live bits and tables as the engine writes them, to count the live ids
+  // of each table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_live_q <= '0;
+      shadow_a6_q   <= '0;
+    end else begin
+      if (map_live_en) begin
+        shadow_live_q[map_live_id] <= map_live_value;
+      end
+      if (map_write_en) begin
+        shadow_a6_q[map_write_id] <= map_write_table_a6;
+      end
+    end
+  end
+
+  always_comb begin
+    shadow_count = '0;
+    for (int id = 0; id < NUM_RULES; id++) begin
+      if (shadow_live_q[id]) begin
+        shadow_count[shadow_a6_q[id]] = shadow_count[shadow_a6_q[id]] + 1'b1;
       end
     end
   end
@@ -309,7 +359,22 @@ module sol_plo_chk
   assert property (cmd_plo_renumber_valid |=> plo_cmd_renumber_busy);
 
   a_renumber_bounds :
-  assert property (renumber_q != '0 |-> bounds_renumbered);
+  assert property (renumber_q != '0 || drop_q != '0 |-> bounds_renumbered);
+
+  // A dropped table is no longer renumbered, and the other one may be.
+  a_drop_alone :
+  assert property (cmd_plo_renumber_valid |-> (cmd_plo_renumber.drop & cmd_plo_renumber.en) == '0);
+
+  a_drop_dead :
+  assert property (scan_ended && dropped_q[0] |-> shadow_count[0] == '0);
+
+  a_drop_dead_a6 :
+  assert property (scan_ended && dropped_q[1] |-> shadow_count[1] == '0);
+
+  // The drop scan clears the live bits after the count has gone to zero.
+  a_live_ids :
+  assert property (!plo_cmd_renumber_busy |-> shadow_count[0] == (RULE_ID_W + 1)'(live_count_q[0])
+      && shadow_count[1] == (RULE_ID_W + 1)'(live_count_q[1]));
 
   a_renumber_shrink :
   assert property (cmd_plo_renumber_valid && cmd_plo_renumber.en[0] && !cmd_plo_renumber.grow[0]
@@ -459,6 +524,11 @@ bind sol_plo sol_plo_chk #(
     .map_position          (map_position),
     .map_read_en           (map_read_en),
     .map_write_en          (map_write_en),
+    .map_write_id          (map_write_id),
+    .map_write_table_a6    (map_write_table_a6),
+    .map_live_en           (map_live_en),
+    .map_live_id           (map_live_id),
+    .map_live_value        (map_live_value),
     .scan_write_en         (scan_write_en),
     .scan_write_table_a6   (scan_write_table_a6),
     .scan_write_class      (scan_write_class),

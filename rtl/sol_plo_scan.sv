@@ -1,4 +1,4 @@
-// Renumber scan that moves the stored positions past the pool after a bank move.
+// Rule map scan for the renumber after a bank move and for a table drop.
 module sol_plo_scan
   import sol_pkg::*;
 #(
@@ -21,7 +21,8 @@ module sol_plo_scan
     output logic                                       scan_map_write_en,
     output logic                                       scan_map_write_table_a6,
     output logic      [   CLASS_W-1:0]                 scan_map_write_class,
-    output logic      [POSITION_W-1:0]                 scan_map_write_position
+    output logic      [POSITION_W-1:0]                 scan_map_write_position,
+    output logic                                       scan_map_kill
 );
 
   typedef logic [POSITION_W-1:0] position_t;
@@ -35,6 +36,7 @@ module sol_plo_scan
   logic            busy_q;
   logic      [1:0] tables_q;
   logic      [1:0] grow_q;
+  logic      [1:0] drop_q;
   position_t [1:0] from_q;
   rule_id_t        next_id_q;
   logic            ids_left_q;
@@ -55,14 +57,16 @@ module sol_plo_scan
       busy_q     <= 1'b0;
       tables_q   <= '0;
       grow_q     <= '0;
+      drop_q     <= '0;
       next_id_q  <= '0;
       ids_left_q <= 1'b0;
     end else if (plo_scan_start) begin
       busy_q     <= 1'b1;
       tables_q   <= plo_scan_renumber.en;
       grow_q     <= plo_scan_renumber.grow;
+      drop_q     <= plo_scan_renumber.drop;
       next_id_q  <= '0;
-      ids_left_q <= plo_scan_renumber.en != '0;
+      ids_left_q <= (plo_scan_renumber.en | plo_scan_renumber.drop) != '0;
     end else begin
       if (finish) begin
         busy_q <= 1'b0;
@@ -122,5 +126,8 @@ module sol_plo_scan
   assign step = bank_entries(map_scan_table_a6);
   assign scan_map_write_position = grow_q[map_scan_table_a6] ? map_scan_position + step
                                                               : map_scan_position - step;
+
+  // DROP
+  assign scan_map_kill = word_valid_q && drop_q[map_scan_table_a6];
 
 endmodule

@@ -79,6 +79,7 @@ class PloBench:
         self.record = None
         self.request_state = None
         self.done_event = Event()
+        self.pool_after_pulse = None
         self.errors = []
         self.worst = {}
         self.worst_done = {}
@@ -179,11 +180,17 @@ class PloBench:
         counts = self.model.class_counts(table)
         return sum(counts[:pm.HALF_CLASSES]), capacity - sum(counts[pm.HALF_CLASSES:])
 
-    async def renumber(self, grow, shrink):
-        """One renumber pulse; returns the cycles of plo_cmd_renumber_busy."""
+    async def renumber(self, grow, shrink, drop=()):
+        """One renumber pulse; returns the cycles of plo_cmd_renumber_busy.
+
+        The pool ports seen in the first busy cycle are kept in pool_after_pulse.
+        """
         dut = self.dut
         enable = 0
         grow_bits = 0
+        drop_bits = 0
+        for table in drop:
+            drop_bits |= 1 << (table - pm.TBL_A4)
         for table in grow:
             enable |= 1 << (table - pm.TBL_A4)
             grow_bits |= 1 << (table - pm.TBL_A4)
@@ -191,10 +198,11 @@ class PloBench:
             enable |= 1 << (table - pm.TBL_A4)
         await FallingEdge(dut.clk)
         assert not int(dut.plo_cmd_renumber_busy.value)
-        dut.cmd_plo_renumber.value = (enable << 2) | grow_bits
+        dut.cmd_plo_renumber.value = (drop_bits << 4) | (enable << 2) | grow_bits
         dut.cmd_plo_renumber_valid.value = 1
         await FallingEdge(dut.clk)
         dut.cmd_plo_renumber_valid.value = 0
+        self.pool_after_pulse = self.pool_ports()
         busy = 0
         while int(dut.plo_cmd_renumber_busy.value):
             assert not int(dut.plo_cmd_req_ready.value), "request ready during a renumber"
@@ -203,13 +211,14 @@ class PloBench:
         assert busy >= 1, "no busy cycle after the renumber pulse"
         return busy
 
-    async def move_bank(self, bank, dest, rank=0):
+    async def move_bank(self, bank, dest, rank=0, drop=None):
         """BANK_MOVE of an empty bank as the command unit runs it.
 
         The rank is clamped to the boundaries that touch the destination's
         pool, or the bank is spliced next to the bank that holds the pool
         and the entries between slide into it. The map switches, the slides
-        are applied to the array, and the engine renumbers.
+        are applied to the array, and the engine renumbers. A drop of the
+        other table can share the renumber pulse (see drop_table).
         Returns the slide kind and the busy cycles.
         """
         dut = self.dut
@@ -274,12 +283,65 @@ class PloBench:
             self.hits[dst] = self.hits.pop(src, 0)
         grow = [dest] if dest is not None else []
         shrink = [source] if source is not None else []
-        scanned = any(self.model.live_count(table) for table in grow + shrink)
-        busy = await self.renumber(grow, shrink)
+        dropped = [drop] if drop is not None else []
+        assert drop not in grow + shrink, "a dropped table is not renumbered"
+        scanned = any(self.model.live_count(table) for table in grow + shrink + dropped)
         expected = pm.NUM_RULES + 1 + len(self.model.rules) if scanned else 1
+        busy = await self.renumber(grow, shrink, dropped)
         assert busy == expected, f"renumber busy {busy} cycles, expected {expected}"
+        if drop is not None:
+            self.check_dropped(drop)
+            await self.forget(drop)
         self.check_pool(f"bank {bank} {kind}")
         return kind, busy
+
+    # DROPS
+    async def drop_table(self, table):
+        """Drop of a table as the command unit runs it for TABLE_MODE raw.
+
+        The engine forgets the table's rules and bounds. The bench then does
+        what software does with the raw table: it invalidates the rows and
+        moves the banks out. Returns the forgotten ids and the busy cycles.
+        """
+        scanned = self.model.live_count(table) > 0
+        expected = pm.NUM_RULES + 1 + len(self.model.rules) if scanned else 1
+        busy = await self.renumber([], [], [table])
+        assert busy == expected, f"drop busy {busy} cycles, expected {expected}"
+        self.check_dropped(table)
+        ids = await self.forget(table)
+        self.check_pool(f"{pm.TABLE_NAMES[table]} dropped")
+        return ids, busy
+
+    def check_dropped(self, table):
+        """The bounds went to zero at the pulse, and the table holds no rule."""
+        index = table - pm.TBL_A4
+        name = pm.TABLE_NAMES[table]
+        for when, (firsts, ends) in (("at the pulse", self.pool_after_pulse),
+                                     ("after the scan", self.pool_ports())):
+            assert firsts[index] == 0 and ends[index] == 0, \
+                f"{name} pool ({firsts[index]}, {ends[index]}) {when} of its drop"
+        used = (int(self.dut.plo_cmd_table_used.value) >> index) & 1
+        assert used == 0, f"{name} still used after its drop"
+
+    async def forget(self, table):
+        ids = self.model.drop(table)
+        for slot in self.geometry[table].slots:
+            self.set_slot(slot, None)
+            self.hits.pop(slot, None)
+        for bank in self.geometry[table].banks:
+            self.banks[bank] = pm.BankEntry()
+        self.update_geometry()
+        await FallingEdge(self.dut.clk)
+        self.dut.bankmap_plo_map.value = self.layout.pack_map(self.banks)
+        return ids
+
+    def pool_ports(self):
+        dut = self.dut
+        width = len(dut.plo_cmd_pool_first) // 2
+        firsts = int(dut.plo_cmd_pool_first.value)
+        ends = int(dut.plo_cmd_pool_end.value)
+        return ([pm.field_of(firsts, index * width, width) for index in range(2)],
+                [pm.field_of(ends, index * width, width) for index in range(2)])
 
     def check_pool(self, where):
         """Engine pool ports and the array against the rule set."""

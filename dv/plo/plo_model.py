@@ -293,6 +293,13 @@ class RuleModel:
         elif outcome.kind == "delete":
             del self.rules[command.rule_id]
 
+    def drop(self, table):
+        """Forget every rule of the table; returns their ids."""
+        ids = list(self.table_rules(table))
+        for rule_id in ids:
+            del self.rules[rule_id]
+        return ids
+
     def best_class(self, table, key):
         classes = [rule.acl_class for rule in self.rules.values()
                    if rule.table == table and rule.matches(key)]

@@ -539,3 +539,111 @@ async def test_renumber_longest(dut):
     dut._log.info("longest renumber: %d cycles for %d rules (%s)", busy, capacity, kind)
     bench.answer_checks = True
     await exercise(bench, A4)
+
+
+def banks_of(bench, table):
+    return {bank: (item.table, item.rank) for bank, item in enumerate(bench.banks)
+            if item.assigned and item.table == table}
+
+
+async def check_forgotten(bench, table, ids, other):
+    """Every id of the dropped table is dead, and some go to the other table."""
+    rng = bench.rng
+    for rule_id in rng.sample(ids, min(6, len(ids))):
+        expect(await bench.execute(bench.delete(table, rule_id)), pm.ST_KEY_MISSING, 0)
+        expect(await bench.execute(bench.query(table, rule_id)), pm.ST_KEY_MISSING, 0)
+        expect(await bench.execute(bench.query(other, rule_id)), pm.ST_KEY_MISSING, 0)
+    room = bench.geometry[other].capacity - bench.model.live_count(other)
+    for rule_id in rng.sample(ids, min(4, len(ids), room)):
+        expect(await bench.execute(bench.insert(other, rng.randrange(pm.NUM_CLASSES), rule_id)),
+               pm.ST_OK)
+    bench.free_ids.extend(rule_id for rule_id in ids if rule_id not in bench.model.rules)
+    bench.rng.shuffle(bench.free_ids)
+
+
+@cocotb.test()
+async def test_drop_table(dut):
+    """A dropped A4 forgets its rules and bounds, A6 keeps its own, and A4 comes back"""
+    bench = await new_bench(dut, 17)
+    bench.hit_rate = 0.0
+    rng = bench.rng
+    num_banks = bench.layout.num_banks
+    if num_banks >= 8:
+        assignment = {3: (A4, 0), 7: (A4, 1), 5: (A6, 0), 9: (A6, 1)}
+    else:
+        assignment = {0: (A4, 0), 1: (A6, 0)}
+    await bench.assign_banks(assignment)
+    for table, share in ((A4, 0.6), (A6, 0.5)):
+        count = int(bench.geometry[table].capacity * share)
+        await fill(bench, table, [rng.randrange(pm.NUM_CLASSES) for _ in range(count)])
+    kept = dict(bench.model.table_rules(A6))
+    marked = rng.sample(list(kept), 3)
+    for rule_id in marked:
+        bench.hit_rule(rule_id)
+
+    ids, busy = await bench.drop_table(A4)
+    dut._log.info("drop of %d A4 rules: busy %d cycles", len(ids), busy)
+    assert bench.model.table_rules(A6) == kept
+    await check_forgotten(bench, A4, ids, A6)
+
+    # A6 as it was, then filled to every slot
+    for rule_id in marked:
+        record = await bench.execute(bench.query(A6, rule_id, hit_clear=1))
+        assert record.result["hit"] == 1, f"rule {rule_id} lost its hit"
+    await exercise(bench, A6)
+
+    # A4 grows from an empty table again
+    assignment = banks_of(bench, A6)
+    free = [bank for bank in range(num_banks) if bank not in assignment]
+    assignment.update({bank: (A4, rank) for rank, bank in enumerate(free[:2])})
+    await bench.assign_banks(assignment)
+    await exercise(bench, A4)
+
+    # A drop of a table that holds nothing moves only its bounds
+    for rule_id in list(bench.model.table_rules(A4)):
+        expect(await bench.execute(bench.delete(A4, rule_id)), pm.ST_OK)
+    _, busy = await bench.drop_table(A4)
+    assert busy == 1, f"drop of an empty table busy {busy} cycles"
+
+
+@cocotb.test()
+async def test_drop_with_renumber(dut):
+    """One pulse drops A4 and grows A6 by a bank"""
+    bench = await new_bench(dut, 18)
+    bench.hit_rate = 0.0
+    rng = bench.rng
+    num_banks = bench.layout.num_banks
+    a6_entries = bench.per_bank(A6)
+    assignment = {0: (A4, 0)}
+    if num_banks >= 3:
+        # Lower rules only, so the new bank takes rank 0 and every A6 rule moves on
+        assignment[1] = (A6, 0)
+    await bench.assign_banks(assignment)
+    await fill(bench, A4, [rng.randrange(pm.NUM_CLASSES)
+                           for _ in range(bench.geometry[A4].capacity // 2)])
+    if num_banks >= 3:
+        await fill(bench, A6, [rng.randrange(pm.HALF_CLASSES, pm.NUM_CLASSES)
+                               for _ in range(a6_entries // 2)])
+    kept = dict(bench.model.table_rules(A6))
+    former = list(bench.model.table_rules(A4))
+
+    free = next(bank for bank, item in enumerate(bench.banks) if not item.assigned)
+    kind, busy = await bench.move_bank(free, A6, 0, drop=A4)
+    assert kind == "clamp"
+    dut._log.info("drop of %d A4 rules with an A6 grow: busy %d cycles", len(former), busy)
+    assert bench.model.table_rules(A6) == kept
+    if kept:
+        assert bench.pool_of(A6)[0] == 0
+        assert min(bench.position_of_rule(rule_id) for rule_id in kept) >= a6_entries
+    await check_forgotten(bench, A4, former, A6)
+    await exercise(bench, A6)
+
+    # A4 back on a bank A6 gives up
+    for rule_id in list(bench.model.table_rules(A6)):
+        expect(await bench.execute(bench.delete(A6, rule_id)), pm.ST_OK)
+    assignment = banks_of(bench, A6)
+    bank, _ = max(assignment.items(), key=lambda item: item[1][1])
+    del assignment[bank]
+    assignment[bank] = (A4, 0)
+    await bench.assign_banks(assignment)
+    await exercise(bench, A4)
