@@ -83,6 +83,8 @@ module sol_cmd
     DISP_MOVE_WAIT,
     DISP_ENGINE,
     DISP_ENGINE_WAIT,
+    DISP_DROP,
+    DISP_DROP_WAIT,
     DISP_COMPLETE
   } disp_state_e;
 
@@ -158,6 +160,7 @@ module sol_cmd
   logic      [ NUM_REASONS:1] state_fail;
   logic      [  REASON_W-1:0] reason;
   logic                       frozen_fail;
+  logic                       table_drop;  // TABLE_MODE raw of a frozen table
 
   assign bank_index = bank_idx_t'(fields_q2.bank);
   assign bank_owned = bankmap_cmd_map[bank_index].assigned
@@ -205,7 +208,8 @@ module sol_cmd
     state_fail[RSN_OWNER] = op_slot_q2 && !engine_query && !bank_owned;
     state_fail[RSN_BANK_BUSY] = fields_q2.opcode == OP_BANK_MOVE
         && writer_cmd_valid_count[bank_index] != '0;
-    state_fail[RSN_TABLE_BANKS] = fields_q2.opcode == OP_TABLE_MODE && table_owns_banks;
+    state_fail[RSN_TABLE_BANKS] = fields_q2.opcode == OP_TABLE_MODE && table_owns_banks
+        && !table_drop;
   end
 
   assign reason = (format_reason_q3 != RSN_NONE) ? format_reason_q3 : lowest_reason(state_fail);
@@ -216,6 +220,11 @@ module sol_cmd
       OP_ACL_DELETE, OP_HIT_QUERY} && table_frozen_q[fields_q2.table_id])
       || (fields_q2.opcode == OP_BANK_MOVE && ((move_left | move_joined) & table_frozen_q) != '0);
 
+  // The way out of a freeze keeps the table's banks, so reason 13 is waived
+  // for it alone.
+  assign table_drop = fields_q2.opcode == OP_TABLE_MODE && !fields_q2.managed
+      && table_frozen_q[fields_q2.table_id];
+
   // DISPATCH
   typedef struct packed {
     status_e               status;
@@ -224,6 +233,7 @@ module sol_cmd
     logic [MOVE_CNT_W-1:0] moves;
     logic                  hit;
     logic                  freeze;  // a failed move left the table frozen
+    logic                  thaw;    // the engine forgot the frozen table
   } cpl_info_t;
 
   cpl_info_t                       cpl_q;
@@ -239,6 +249,8 @@ module sol_cmd
   logic                            squash_seen_q;
   logic           [MOVE_CNT_W-1:0] moved_count_q;
   slot_t                           shadow_err_slot_q;
+  logic                            drop_pulse;
+  logic                            drop_busy;
 
   // The engine of the command's table answers it.
   assign engine_req_ready = route_engine ? cao_cmd_req_ready : plo_cmd_req_ready;
@@ -264,6 +276,8 @@ module sol_cmd
             disp_state_next = DISP_OP;
           end else if (fields_q2.opcode == OP_BANK_MOVE) begin
             disp_state_next = DISP_MOVE;
+          end else if (table_drop) begin
+            disp_state_next = DISP_DROP;
           end else begin
             disp_state_next = DISP_COMPLETE;
           end
@@ -292,6 +306,16 @@ module sol_cmd
       end
       DISP_ENGINE_WAIT: begin
         if (engine_done) begin
+          disp_state_next = DISP_COMPLETE;
+        end
+      end
+      DISP_DROP: begin
+        if (!drop_busy && (!route_engine || cao_cmd_idle)) begin
+          disp_state_next = DISP_DROP_WAIT;
+        end
+      end
+      DISP_DROP_WAIT: begin
+        if (!drop_pulse && !drop_busy) begin
           disp_state_next = DISP_COMPLETE;
         end
       end
@@ -329,6 +353,7 @@ module sol_cmd
       cpl_next.moves  = '0;
       cpl_next.hit    = 1'b0;
       cpl_next.freeze = 1'b0;
+      cpl_next.thaw   = reason == RSN_NONE && table_drop;
     end else if (disp_state_q == DISP_OP_WAIT && writer_cmd_resp_valid) begin
       cpl_next.seq = writer_cmd_resp.stamp;
       if (writer_cmd_resp.status == SOP_SHADOW_ERR) begin
@@ -499,6 +524,10 @@ module sol_cmd
   logic      move_start;
   logic      move_op_ready;
   logic      move_resp_valid;
+  logic      move_plo_renumber_valid;
+  renumber_t move_plo_renumber;
+  logic      move_cao_renumber_valid;
+  renumber_t move_cao_renumber;
 
   assign move_start = disp_state_q == DISP_MOVE;
   assign move_op_ready = move_active && writer_cmd_op_ready;
@@ -533,16 +562,47 @@ module sol_cmd
       .cmd_bankmap_move_rank    (cmd_bankmap_move_rank),
       .bankmap_cmd_move_done    (bankmap_cmd_move_done),
       .bankmap_cmd_move_stamp   (bankmap_cmd_move_stamp),
-      .cmd_plo_renumber_valid   (cmd_plo_renumber_valid),
-      .cmd_plo_renumber         (cmd_plo_renumber),
+      .cmd_plo_renumber_valid   (move_plo_renumber_valid),
+      .cmd_plo_renumber         (move_plo_renumber),
       .plo_cmd_renumber_busy    (plo_cmd_renumber_busy),
-      .cmd_cao_renumber_valid   (cmd_cao_renumber_valid),
-      .cmd_cao_renumber         (cmd_cao_renumber),
+      .cmd_cao_renumber_valid   (move_cao_renumber_valid),
+      .cmd_cao_renumber         (move_cao_renumber),
       .cao_cmd_renumber_busy    (cao_cmd_renumber_busy),
       .move_cmd_done            (move_done),
       .move_cmd_result          (move_result),
       .move_cmd_result_stamped  (move_result_stamped)
   );
+
+  // ENGINE DROP
+  // TABLE_MODE raw of a frozen table first makes its engine forget it,
+  // through the renumber port with only the drop bit set. The pulse leaves
+  // an idle engine, and busy follows from the next cycle on.
+  logic      plo_drop_q;
+  logic      cao_drop_q;
+  renumber_t drop_renumber;
+
+  assign drop_pulse = plo_drop_q || cao_drop_q;
+  assign drop_busy  = route_engine ? cao_cmd_renumber_busy : plo_cmd_renumber_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plo_drop_q <= 1'b0;
+      cao_drop_q <= 1'b0;
+    end else begin
+      plo_drop_q <= disp_state_q == DISP_DROP && !drop_busy && !route_engine;
+      cao_drop_q <= disp_state_q == DISP_DROP && !drop_busy && route_engine && cao_cmd_idle;
+    end
+  end
+
+  always_comb begin
+    drop_renumber = '0;
+    drop_renumber.drop[fields_q2.table_id[0]] = 1'b1;
+  end
+
+  assign cmd_plo_renumber_valid = move_plo_renumber_valid || plo_drop_q;
+  assign cmd_plo_renumber = plo_drop_q ? drop_renumber : move_plo_renumber;
+  assign cmd_cao_renumber_valid = move_cao_renumber_valid || cao_drop_q;
+  assign cmd_cao_renumber = cao_drop_q ? drop_renumber : move_cao_renumber;
 
   // COMPLETION QUEUE
   completion_t cpl_entry;
@@ -593,13 +653,16 @@ module sol_cmd
   end
 
   // FROZEN TABLES
-  // Only a reset clears a freeze.
+  // A freeze is left by a reset, or for one table by TABLE_MODE raw once
+  // its engine has forgotten it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_frozen_q <= '0;
     end else if (cpl_push && cpl_q.freeze) begin
       table_frozen_q[fields_q2.opcode == OP_BANK_MOVE ? table_e'(fields_q2.dest[1:0])
           : fields_q2.table_id] <= 1'b1;
+    end else if (cpl_push && cpl_q.thaw) begin
+      table_frozen_q[fields_q2.table_id] <= 1'b0;
     end
   end
 

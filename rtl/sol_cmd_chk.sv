@@ -57,7 +57,9 @@ module sol_cmd_chk
     input logic cpl_push,
     input opcode_e cpl_opcode,
     input status_e cpl_status,
-    input seq_t cpl_commit_seq
+    input seq_t cpl_commit_seq,
+    input table_e cpl_table,
+    input logic cpl_managed  // TABLE_MODE field of the completing command
 );
 
   logic out_of_reset_q;
@@ -82,6 +84,13 @@ module sol_cmd_chk
   logic move_op_accept;
   logic seq_seen_q;
   seq_t last_commit_seq_q;
+  logic [NUM_TABLES-1:0] drop_tables;  // tables named by a drop pulse this cycle
+  logic [NUM_TABLES-1:0] dropped_q;  // tables the open command dropped
+  logic drop_single;
+  logic [NUM_TABLES-1:0] frozen_q;
+  logic [NUM_TABLES-1:0] thawed;
+  logic push_q;
+  logic [NUM_TABLES-1:0] push_dropped_q;
 
   assign last_accept = s_axis_cmd_tvalid && s_axis_cmd_tready && s_axis_cmd_tlast;
   assign any_engine_open = engine_open_q || cao_open_q;
@@ -160,6 +169,39 @@ module sol_cmd_chk
       move_done_q  <= bankmap_cmd_move_done;
     end
   end
+
+  // Table order R4, R6, A4, A6 puts the ACL engine's drop bits on top.
+  assign drop_tables = {
+    cmd_plo_renumber_valid ? cmd_plo_renumber.drop : 2'b00,
+    cmd_cao_renumber_valid ? cmd_cao_renumber.drop : 2'b00
+  };
+
+  assign drop_single = (drop_tables & (drop_tables - 1'b1)) == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_q <= '0;
+    end else if (cpl_push) begin
+      dropped_q <= '0;
+    end else begin
+      dropped_q <= dropped_q | drop_tables;
+    end
+  end
+
+  // Freeze bits that fell at the last edge, and what that edge pushed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frozen_q       <= '0;
+      push_q         <= 1'b0;
+      push_dropped_q <= '0;
+    end else begin
+      frozen_q       <= cmd_csr_table_frozen;
+      push_q         <= cpl_push;
+      push_dropped_q <= dropped_q;
+    end
+  end
+
+  assign thawed = frozen_q & ~cmd_csr_table_frozen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,8 +304,8 @@ module sol_cmd_chk
   assert property (!engine_open_q |-> !cmd_plo_op_ready && !cmd_plo_resp_valid);
 
   a_renumber_after_move :
-  assert property (cmd_plo_renumber_valid |-> move_done_q && cmd_plo_renumber.en != '0
-      && (cmd_plo_renumber.grow & ~cmd_plo_renumber.en) == '0);
+  assert property (cmd_plo_renumber_valid && cmd_plo_renumber.drop == '0 |-> move_done_q
+      && cmd_plo_renumber.en != '0 && (cmd_plo_renumber.grow & ~cmd_plo_renumber.en) == '0);
 
   a_renumber_idle :
   assert property (cmd_plo_renumber_valid |-> !engine_open_q && !cmd_plo_req_valid
@@ -326,8 +368,8 @@ module sol_cmd_chk
   assert property (!cao_open_q |-> !cmd_cao_op_ready && !cmd_cao_resp_valid);
 
   a_cao_renumber_after_move :
-  assert property (cmd_cao_renumber_valid |-> move_done_q && cmd_cao_renumber.en != '0
-      && (cmd_cao_renumber.grow & ~cmd_cao_renumber.en) == '0);
+  assert property (cmd_cao_renumber_valid && cmd_cao_renumber.drop == '0 |-> move_done_q
+      && cmd_cao_renumber.en != '0 && (cmd_cao_renumber.grow & ~cmd_cao_renumber.en) == '0);
 
   a_cao_renumber_idle :
   assert property (cmd_cao_renumber_valid |-> cao_cmd_idle && !cao_open_q && !cmd_cao_req_valid
@@ -405,8 +447,39 @@ module sol_cmd_chk
   a_squash_ends :
   assert property (cpl_push && writer_cmd_squash |-> cmd_writer_squash_clear);
 
-  a_frozen_sticky :
-  assert property (($past(cmd_csr_table_frozen) & ~cmd_csr_table_frozen) == '0);
+  // TABLE MODE RAW OF A FROZEN TABLE
+  // A drop names one frozen table of its engine, outside every bank move,
+  // and at most once a command. The freeze ends only with the completion of
+  // the TABLE_MODE that sent it.
+  a_drop_alone :
+  assert property (drop_tables != '0 |-> drop_single && !move_open_q && !move_done_q
+      && !move_switched_q && dropped_q == '0 && cmd_open_q);
+
+  a_drop_word :
+  assert property (cmd_plo_renumber_valid && cmd_plo_renumber.drop != '0 |->
+      cmd_plo_renumber.en == '0 && cmd_plo_renumber.grow == '0);
+
+  a_cao_drop_word :
+  assert property (cmd_cao_renumber_valid && cmd_cao_renumber.drop != '0 |->
+      cmd_cao_renumber.en == '0 && cmd_cao_renumber.grow == '0);
+
+  a_drop_frozen :
+  assert property (drop_tables != '0 |-> (drop_tables & ~cmd_csr_table_frozen) == '0
+      && (drop_tables & ~cmd_csr_table_managed) == '0);
+
+  a_drop_completion :
+  assert property (cpl_push && dropped_q != '0 |-> cpl_opcode == OP_TABLE_MODE
+      && cpl_status == ST_OK && !cpl_managed && dropped_q == NUM_TABLES'(1 << cpl_table));
+
+  a_raw_mode_drops :
+  assert property (cpl_push && cpl_opcode == OP_TABLE_MODE && cpl_status == ST_OK && !cpl_managed
+      && cmd_csr_table_frozen[cpl_table] |-> dropped_q[cpl_table]);
+
+  a_push_after_drop :
+  assert property (cpl_push |-> drop_tables == '0);
+
+  a_frozen_clears :
+  assert property (thawed != '0 |-> push_q && thawed == push_dropped_q);
 
   // COMPLETIONS
   a_push_room :
@@ -487,5 +560,7 @@ bind sol_cmd sol_cmd_chk u_cmd_chk (
     .cpl_push               (cpl_push),
     .cpl_opcode             (cpl_entry.opcode),
     .cpl_status             (cpl_entry.status),
-    .cpl_commit_seq         (cpl_entry.commit_seq)
+    .cpl_commit_seq         (cpl_entry.commit_seq),
+    .cpl_table              (fields_q2.table_id),
+    .cpl_managed            (fields_q2.managed)
 );

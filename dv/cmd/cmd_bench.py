@@ -124,6 +124,8 @@ class Command:
         self.squash_moves = None
         self.squash_cleared = False
         self.renumber_cycle = None
+        self.drop_cycle = None
+        self.drop_busy_end = None  # last cycle of the engine's busy flag after the drop
         self.engine_result = None
         self.done_seq = None
         self.done_cycle = None
@@ -191,6 +193,7 @@ class CmdBench:
         self.pops = 0
         self.sink_frames = 0
         self.renumber_pulses = []  # (mask of tables, command)
+        self.drop_pulses = []  # (engine, table, command)
         self.renumber_busy = (1, 6)
         self.clear_counts()
         self.reset_state()
@@ -319,6 +322,7 @@ class CmdBench:
                 self.model.frozen.add(expect.engine["table_id"])
         else:
             assert script is None, f"{name}: the model sends it to no engine"
+        expect.frozen = self.model.frozen_mask()
         self.sent.append(command)
         self.source.send_nowait(AxiStreamFrame(tdata=list(beats)))
         return command
@@ -424,6 +428,7 @@ class CmdBench:
         busy = int(dut.cmd_csr_busy.value)
 
         self.check_modes(int(dut.cmd_csr_table_managed.value))
+        self.check_frozen(int(dut.cmd_csr_table_frozen.value))
         if self.busy_due:
             assert busy, "busy low after a last beat was accepted"
         self.busy_due = False
@@ -506,6 +511,10 @@ class CmdBench:
         tables = 0
         for name, port in self.ports.items():
             valid = int(port.renumber_valid.value)
+            word = int(port.renumber.value)
+            if valid and word >> 4:
+                self.take_drop(name, port, word)
+                continue
             if command is None:
                 assert not valid, f"cycle {self.cycle}: renumber request to {name} unasked"
                 continue
@@ -514,7 +523,6 @@ class CmdBench:
                 f"{command}: renumber request to {name} {valid}, expected {want}")
             if not valid:
                 continue
-            word = int(port.renumber.value)
             en, grow = word >> 2 & 3, word & 3
             assert (en, grow) == want, f"{command}: renumber {name} {(en, grow)} expected {want}"
             assert self.busy_left[name] == 0 and self.engine is None
@@ -532,6 +540,34 @@ class CmdBench:
             command.renumber_cycle = self.cycle
             if tables:
                 self.renumber_pulses.append((tables, command))
+
+    def take_drop(self, name, port, word):
+        # TABLE_MODE raw of a frozen table: one drop request to its engine,
+        # while the engine is idle, with only the table's drop bit set. The
+        # engine then holds no entry of the table and no bank.
+        command = self.current()
+        table = command.expect.drop
+        assert command.expect.kind == "drop", f"{command}: drop request to {name} unasked"
+        assert command.drop_cycle is None, f"{command}: second drop request"
+        assert table in port.tables, f"{command}: drop of {cm.TABLE_NAMES[table]} sent to {name}"
+        want = 1 << (4 + port.tables.index(table))
+        assert word == want, f"{command}: renumber word {word:#04x} expected {want:#04x}"
+        assert self.busy_left[name] == 0 and self.engine is None, f"{command}: engine busy"
+        assert name != "cao" or self.cao_idle, f"{command}: drop before the route engine's idle"
+        self.busy_left[name] = self.rng.randint(*self.renumber_busy)
+        command.drop_cycle = self.cycle
+        command.drop_busy_end = self.cycle + self.busy_left[name]
+        self.pool[table] = (0, 0)
+        self.table_used[table] = False
+        self.drop_pulses.append((name, table, command))
+
+    def check_frozen(self, frozen):
+        # Like the modes, the freeze register follows the completions.
+        first = max(self.popped - 1, self.epoch)
+        allowed = {self.sent[index].expect.frozen for index in range(first, self.accepted)}
+        if self.popped == self.epoch:
+            allowed.add(0)
+        assert frozen in allowed, f"cycle {self.cycle}: frozen {frozen:#06b}, allowed {allowed}"
 
     def check_modes(self, modes):
         # The mode register shows the state after some completed prefix of
@@ -773,6 +809,11 @@ class CmdBench:
                 f"{name}: squash clear {command.squash_cleared}")
         else:
             assert command.op is None and command.move_stamp is None, f"{name}: acted"
+            if expect.kind == "drop":
+                assert command.drop_cycle is not None, f"{name}: completed without the drop"
+                assert cpl["status"] != cm.ST_OK or command.cpl_cycle > command.drop_busy_end + 1, (
+                    f"{name}: completed at cycle {command.cpl_cycle} before the engine's busy "
+                    f"flag fell after cycle {command.drop_busy_end}")
             low, high = command.accept_seq, self.search_seq
             assert low <= cpl["commit_seq"] <= high, (
                 f"{name}: commit {cpl['commit_seq']} outside {low}..{high}")

@@ -245,6 +245,8 @@ class Expect:
     plan: MovePlan = None
     renumbered: int = 0  # bit t for table t
     modes: int = 0  # table modes once the command has completed
+    frozen: int = 0  # frozen tables once the command has completed
+    drop: int = None  # the table its engine forgets
 
 
 def ternary_rows(beats, table):
@@ -298,6 +300,15 @@ class CmdModel:
 
     def modes(self):
         return sum(1 << table for table in range(4) if self.managed[table])
+
+    def frozen_mask(self):
+        return sum(1 << table for table in self.frozen)
+
+    def drops(self, beats):
+        # TABLE_MODE raw is the way out of a freeze, banks and all.
+        b0 = beats[0]
+        return (bits(b0, 0, 8) == OP_TABLE_MODE and not bits(b0, 40, 1)
+                and bits(b0, 32, 2) in self.frozen)
 
     def owner(self, bank):
         return self.bankmap.table_of(bank)
@@ -376,7 +387,8 @@ class CmdModel:
             fail.add(11)
         if opcode == OP_BANK_MOVE and self.valid_rows[bank]:
             fail.add(12)
-        if opcode == OP_TABLE_MODE and self.bankmap.owns_banks(table):
+        if (opcode == OP_TABLE_MODE and self.bankmap.owns_banks(table)
+                and not self.drops(beats)):
             fail.add(13)
         return fail
 
@@ -552,6 +564,13 @@ class CmdModel:
             self.apply_move(bank, dest, plan, slides)
             expect.renumbered = sum(1 << t for t in self.renumbered_tables(plan))
             return expect
+        if self.drops(beats):
+            # The engine forgets the table, whose banks and rows stay.
+            self.frozen.discard(table)
+            self.managed[table] = False
+            self.table_used[table] = False
+            self.pool[table] = (0, 0)
+            return Expect(opcode, tag, ST_OK, 0, kind="drop", drop=table, modes=self.modes())
         if opcode == OP_TABLE_MODE:
             self.managed[table] = bool(bits(b0, 40, 1))
         return Expect(opcode, tag, ST_OK, 0, modes=self.modes())

@@ -796,6 +796,132 @@ async def test_engine_squash(dut):
         assert int(dut.cmd_csr_table_frozen.value) == 0b1110
 
 
+def failing_chain(bench, count, fail):
+    # A CHECK, count - 1 chain MOVEs and a WRITE, with MOVE fail squashed
+    ops = []
+    for index in range(count):
+        op = bench.random_op()
+        op["op"] = cm.SOP_MOVE if index else cm.SOP_CHECK
+        ops.append(op)
+    ops.append(dict(bench.random_op(), op=cm.SOP_WRITE))
+    return EngineScript(ops=ops, moves=count, squash_op=fail, pipelined=True)
+
+
+@cocotb.test()
+async def test_frozen_table_raw(dut):
+    # TABLE_MODE raw leaves a freeze: the engine forgets the table through a
+    # drop request, and the table keeps its banks and rows as a raw table.
+    # Every other TABLE_MODE of a table that owns banks stays reason 13.
+    bench = await managed_bench(dut, 47)
+    bench.renumber_busy = (12, 12)
+    e = bench.model.entries_per_bank(cm.A4)
+    width = cm.ROWS_PER_ENTRY[cm.A4]
+    not_frozen = [bench.mode(cm.A4, 0, name="TABLE_MODE raw of a managed A4 with banks"),
+                  bench.mode(cm.A6, 0, name="TABLE_MODE raw of a managed A6 with banks")]
+    await bench.drain()
+    assert [c.cpl["detail"] for c in not_frozen] == [13, 13]
+    assert not bench.drop_pulses
+
+    # Freeze both ACL tables, A4 with entries in its first rows
+    bench.set_pool(cm.A4, e // 4, e)
+    bench.set_used(cm.A6, True)
+    bench.insert(cm.A4, 5, 9, script=failing_chain(bench, 4, 2), name="freeze A4")
+    bench.delete(cm.A6, 3, script=failing_chain(bench, 3, 1), name="freeze A6")
+    await bench.drain()
+    assert int(dut.cmd_csr_table_frozen.value) == 0b1100
+
+    # Refusals before the way out
+    tag = bench.next_tag
+    refused = [
+        (bench.insert(cm.A4, 1, 2, name="insert into the frozen A4"),
+         cm.ST_SHADOW_ERROR, cm.DETAIL_FROZEN),
+        (bench.send(cm.rule_query(tag(), cm.A4, 2, 1), "query of the frozen A4"),
+         cm.ST_SHADOW_ERROR, cm.DETAIL_FROZEN),
+        (bench.move(1, DEST_NONE, 0, name="leave the frozen A6"),
+         cm.ST_SHADOW_ERROR, cm.DETAIL_FROZEN),
+        (bench.mode(cm.A4, 1, name="TABLE_MODE managed of the frozen A4"), cm.ST_MALFORMED, 13),
+        (bench.send(cm.table_mode(tag(), cm.A4, 0) + [0], "TABLE_MODE raw, two beats"),
+         cm.ST_MALFORMED, 2),
+    ]
+    await bench.drain()
+    for command, status, detail in refused:
+        assert (command.cpl["status"], command.cpl["detail"]) == (status, detail), command
+    assert not bench.drop_pulses and int(dut.cmd_csr_table_frozen.value) == 0b1100
+
+    # The way out for A4 alone: one drop request to the ACL engine, and the
+    # completion once its busy flag has fallen
+    raw = bench.mode(cm.A4, 0, name="TABLE_MODE raw of the frozen A4")
+    still = bench.insert(cm.A6, 1, 2, name="insert into the frozen A6")
+    await bench.drain()
+    assert (raw.cpl["status"], raw.cpl["detail"], raw.cpl["moves"]) == (cm.ST_OK, 0, 0)
+    assert bench.drop_pulses == [("plo", cm.A4, raw)]
+    assert raw.cpl_cycle > raw.drop_busy_end + 1 and raw.drop_busy_end == raw.drop_cycle + 12
+    assert raw.accept_seq <= raw.cpl["commit_seq"] <= bench.search_seq
+    assert (still.cpl["status"], still.cpl["detail"]) == (cm.ST_SHADOW_ERROR, cm.DETAIL_FROZEN)
+    assert int(dut.cmd_csr_table_frozen.value) == 0b1000
+    assert int(dut.cmd_csr_table_managed.value) == 0b1000
+    assert bench.pool[cm.A4] == (0, 0) and not bench.table_used[cm.A4]
+    entry = bench.map.entries()[0]
+    assert entry.assigned and entry.table == cm.A4, "the raw A4 lost its bank"
+
+    # A raw table with rows: slot commands work, its mode is held by its
+    # banks, and once emptied and moved away it can be managed again.
+    rows = sorted(bench.valid_rows[0])
+    assert rows == list(range((e // 4) * width)), rows
+    after = [bench.mode(cm.A4, 0, name="TABLE_MODE raw again"),
+             bench.query(cm.A4, 0, 0, 1, name="raw query of the former frozen A4"),
+             bench.write(cm.A4, 0, rows[-1] + 1, name="SLOT_WRITE to the raw A4")]
+    for row in range(0, rows[-1] + 2, width):
+        bench.write(cm.A4, 0, row, valid=0, name=f"invalidate row {row}")
+    await bench.drain()
+    assert [c.cpl["detail"] for c in after] == [13, 0, 0]
+    assert all(c.cpl["status"] == cm.ST_OK for c in bench.sent[-(e // 4) - 1:])
+    assert not bench.valid_rows[0]
+    pulses = len(bench.renumber_pulses)
+    again = [bench.move(0, DEST_NONE, 0, name="move the emptied bank away"),
+             bench.mode(cm.A4, 1, name="TABLE_MODE managed without banks"),
+             bench.move(0, cm.A4, 0, name="join the managed A4 again"),
+             bench.insert(cm.A4, 3, 7, script=EngineScript(ops=[bench.random_op()],
+                                                           used_after={cm.A4: True}))]
+    await bench.drain()
+    assert [c.cpl["status"] for c in again] == [cm.ST_OK] * 4
+    assert bench.renumber_pulses[pulses:] == [(0b0100, again[2])]
+    assert again[2].expect.plan.renumber == {"plo": (0b01, 0b01)}
+    assert bench.pool[cm.A4] == (0, e), bench.pool
+    assert int(dut.cmd_csr_table_managed.value) == 0b1100
+    assert len(bench.drop_pulses) == 1
+
+    # A6 leaves its freeze the same way, through the other drop bit.
+    raw_a6 = bench.mode(cm.A6, 0, name="TABLE_MODE raw of the frozen A6")
+    await bench.drain()
+    assert raw_a6.cpl["status"] == cm.ST_OK
+    assert bench.drop_pulses[1:] == [("plo", cm.A6, raw_a6)]
+    assert int(dut.cmd_csr_table_frozen.value) == 0
+    assert int(dut.cmd_csr_table_managed.value) == 0b0100
+
+    # The route engine's tables, behind a route command with long
+    # bookkeeping so the drop waits for the engine's idle flag
+    if bench.num_banks > 2:
+        bench.mode(cm.R6, 1)
+        bench.mode(cm.R4, 1)
+        bench.move(2, cm.R6, 0)
+        await bench.drain()
+        bench.set_used(cm.R6, True)
+        frozen = bench.route(cm.OP_ROUTE_INSERT, cm.R6, 64, 3, 0x2001 << 112, 5,
+                             script=failing_chain(bench, 3, 2))
+        busy = bench.route(cm.OP_ROUTE_DELETE, cm.R4, 8, 0, 0x0A000000,
+                           script=EngineScript(status=cm.ST_KEY_MISSING, bookkeeping=(40, 40)))
+        raw_r6 = bench.mode(cm.R6, 0, name="TABLE_MODE raw of the frozen R6")
+        query = bench.query(cm.R6, 2, 0, 0, name="raw query of the former frozen R6")
+        await bench.drain()
+        assert frozen.cpl["detail"] & cm.DETAIL_FREEZES
+        assert raw_r6.cpl["status"] == cm.ST_OK and query.cpl["status"] == cm.ST_OK
+        assert bench.drop_pulses[2:] == [("cao", cm.R6, raw_r6)]
+        assert raw_r6.drop_cycle > busy.idle_cycle
+        assert int(dut.cmd_csr_table_frozen.value) == 0
+        assert int(dut.cmd_csr_table_managed.value) == 0b0101
+
+
 @cocotb.test()
 async def test_engine_stamps(dut):
     bench = await managed_bench(dut, 36)
