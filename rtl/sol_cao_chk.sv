@@ -76,8 +76,10 @@ module sol_cao_chk
   route_pos_t [1:0] entry_count;  // from the bank map
   route_pos_t [1:0] size_q;  // from the renumber pulses
   route_pos_t [1:0] end_expected_q;
-  route_pos_t [1:0] first_before_q;
+  route_pos_t [1:0] first_expected_q;
   logic             renumber_past_q;
+  logic       [1:0] dropped_q;  // tables dropped by the last pulse
+  logic             busy_last_q;
 
   assign request_accept = cmd_cao_req_valid && cao_cmd_req_ready;
   assign op_accept = cao_cmd_op_valid && cmd_cao_op_ready;
@@ -166,14 +168,24 @@ module sol_cao_chk
     if (!rst_n) begin
       size_q <= '0;
       end_expected_q <= '0;
-      first_before_q <= '0;
+      first_expected_q <= '0;
       renumber_past_q <= 1'b0;
+      dropped_q <= '0;
+      busy_last_q <= 1'b0;
     end else begin
       renumber_past_q <= cmd_cao_renumber_valid;
-      first_before_q  <= cao_cmd_pool_first;
+      busy_last_q <= cao_cmd_renumber_busy;
+      if (cmd_cao_renumber_valid) begin
+        dropped_q <= cmd_cao_renumber.drop;
+      end
       for (int index = 0; index < 2; index++) begin
-        end_expected_q[index] <= cao_cmd_pool_end[index];
-        if (cmd_cao_renumber_valid && cmd_cao_renumber.en[index]) begin
+        first_expected_q[index] <= cao_cmd_pool_first[index];
+        end_expected_q[index]   <= cao_cmd_pool_end[index];
+        if (cmd_cao_renumber_valid && cmd_cao_renumber.drop[index]) begin
+          size_q[index] <= '0;
+          first_expected_q[index] <= '0;
+          end_expected_q[index] <= '0;
+        end else if (cmd_cao_renumber_valid && cmd_cao_renumber.en[index]) begin
           if (cmd_cao_renumber.grow[index]) begin
             size_q[index] <= size_q[index] + BANK_ENTRIES[index];
             end_expected_q[index] <= cao_cmd_pool_end[index] + BANK_ENTRIES[index];
@@ -273,8 +285,21 @@ module sol_cao_chk
       || int'(cao_cmd_pool_end[1]) - int'(cao_cmd_pool_first[1]) >= int'(BANK_ENTRIES[1])));
 
   a_renumber_bounds :
-  assert property (renumber_past_q |-> cao_cmd_pool_first == first_before_q
+  assert property (renumber_past_q |-> cao_cmd_pool_first == first_expected_q
       && cao_cmd_pool_end == end_expected_q);
+
+  // DROP
+  // A dropped table owns no bank in the engine's view and holds no route.
+  a_drop_alone :
+  assert property (cmd_cao_renumber_valid |-> (cmd_cao_renumber.drop & cmd_cao_renumber.en) == '0);
+
+  a_drop_empty :
+  assert property (renumber_past_q |-> (!dropped_q[0] || routes_q[0] == '0
+      && !cao_cmd_table_used[0]) && (!dropped_q[1] || routes_q[1] == '0 && !cao_cmd_table_used[1]));
+
+  a_drop_nodes_freed :
+  assert property (busy_last_q && !cao_cmd_renumber_busy
+      |-> (!dropped_q[0] || live_nodes_q[0] == '0) && (!dropped_q[1] || live_nodes_q[1] == '0));
 
   a_used :
   assert property (cao_cmd_table_used[0] == (routes_q[0] != '0)

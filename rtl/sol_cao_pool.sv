@@ -40,7 +40,8 @@ module sol_cao_pool
 
   // POOL
   // A bank that joins or leaves the table moves the pool end and every
-  // position past it by one bank of entries, and pool_first stays.
+  // position past it by one bank of entries, and pool_first stays. A dropped
+  // table is left with no entry and no bank.
   route_pos_t [1:0] pool_first_q;
   route_pos_t [1:0] pool_end_q;
   logic             pool_first_up;
@@ -79,7 +80,10 @@ module sol_cao_pool
       pool_end_q   <= '0;
     end else begin
       for (int index = 0; index < 2; index++) begin
-        if (cao_pool_renumber_valid && cao_pool_renumber.en[index]) begin
+        if (cao_pool_renumber_valid && cao_pool_renumber.drop[index]) begin
+          pool_first_q[index] <= '0;
+          pool_end_q[index]   <= '0;
+        end else if (cao_pool_renumber_valid && cao_pool_renumber.en[index]) begin
           if (cao_pool_renumber.grow[index]) begin
             pool_end_q[index] <= pool_end_q[index] + BANK_ENTRIES[index];
           end else begin
@@ -109,7 +113,9 @@ module sol_cao_pool
       routes_q <= '0;
     end else begin
       for (int index = 0; index < 2; index++) begin
-        if (pool_update && !hop_q && request_r6 == 1'(index)) begin
+        if (cao_pool_renumber_valid && cao_pool_renumber.drop[index]) begin
+          routes_q[index] <= '0;
+        end else if (pool_update && !hop_q && request_r6 == 1'(index)) begin
           routes_q[index] <= (cao_pool_insert) ? routes_q[index] + 1'b1 : routes_q[index] - 1'b1;
         end
       end

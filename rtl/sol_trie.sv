@@ -146,7 +146,11 @@ module sol_trie
       root_wt_q    <= '0;
     end else begin
       for (int index = 0; index < 2; index++) begin
-        if (root_write && table_sel == 1'(index)) begin
+        if (cao_trie_renumber_valid && cao_trie_renumber.drop[index]) begin
+          root_valid_q[index] <= 1'b0;
+          root_node_q[index]  <= '0;
+          root_wt_q[index]    <= '0;
+        end else if (root_write && table_sel == 1'(index)) begin
           root_valid_q[index] <= up_carry_q.valid;
           root_node_q[index]  <= up_carry_q.node;
           root_wt_q[index]    <= up_carry_q.valid ? up_carry_q.wt : '0;
@@ -277,8 +281,13 @@ module sol_trie
   node_id_t          bump_q;
   node_id_t          peek_node;
   logic              alloc_take;
-  logic              free_push;
+  logic              free_push;  // the walk frees a node
+  logic              scan_push;
+  logic              list_push;
   node_id_t          free_node;
+  node_id_t          scan_node;
+  logic              scan_table_q;
+  logic              scan_free_q;  // live node of a dropped table
   node_id_t          new_q_node_q;
   node_id_t          new_b_node_q;
   logic              alloc_link_valid_q;
@@ -297,7 +306,7 @@ module sol_trie
     if (!rst_n) begin
       free_valid_q <= 1'b0;
       free_head_q  <= '0;
-    end else if ((alloc_take && free_valid_q) || free_push) begin
+    end else if ((alloc_take && free_valid_q) || list_push) begin
       free_valid_q <= alloc_take ? alloc_link_valid_q : 1'b1;
       free_head_q  <= alloc_take ? alloc_link_node_q : free_node;
     end
@@ -377,7 +386,8 @@ module sol_trie
   );
 
   assign free_push = state_q == T_UP_WRITE && free_q;
-  assign free_node = write_node_q;
+  assign list_push = free_push || scan_push;
+  assign free_node = scan_push ? scan_node : write_node_q;
 
   // LIVE NODES
   always_ff @(posedge clk or negedge rst_n) begin
@@ -385,10 +395,10 @@ module sol_trie
       live_nodes_q <= '0;
     end else begin
       for (int index = 0; index < 2; index++) begin
-        if (table_sel == 1'(index)) begin
-          if (alloc_take && !free_push) begin
+        if ((scan_push ? scan_table_q : table_sel) == 1'(index)) begin
+          if (alloc_take && !list_push) begin
             live_nodes_q[index] <= live_nodes_q[index] + 1'b1;
-          end else if (free_push && !alloc_take) begin
+          end else if (list_push && !alloc_take) begin
             live_nodes_q[index] <= live_nodes_q[index] - 1'b1;
           end
         end
@@ -406,21 +416,30 @@ module sol_trie
   node_id_t          scan_first;
   node_id_t          scan_second;
   logic              scan_second_used;
+  logic              scan_read_valid;
   logic              scan_last;
   logic              scan_needed;
   logic              scan_load;
+  logic              scan_write;
   trie_node_t        scan_record_q;
   logic              scan_change_q;
   trie_node_t        scan_record;
   logic              scan_change;
+  logic              scan_free;
+  trie_node_t        free_record;
 
   assign scan_first = node_id_t'(scan_node_q);
   assign scan_second = node_id_t'(scan_node_q) | node_id_t'(1);
   assign scan_second_used = (scan_node_q | node_count_t'(1)) < node_count_t'(bump_q);
   assign scan_last = scan_node_q + node_count_t'(2) >= node_count_t'(bump_q);
-  assign scan_needed = (cao_trie_renumber.en[0] && live_nodes_q[0] != '0)
-      || (cao_trie_renumber.en[1] && live_nodes_q[1] != '0);
+  assign scan_needed = ((cao_trie_renumber.en[0] || cao_trie_renumber.drop[0])
+      && live_nodes_q[0] != '0) || ((cao_trie_renumber.en[1] || cao_trie_renumber.drop[1])
+      && live_nodes_q[1] != '0);
   assign scan_load = state_q == T_SCAN_READ_SECOND || state_q == T_SCAN_WRITE_FIRST;
+  assign scan_read_valid = state_q == T_SCAN_READ_SECOND || scan_second_used;
+  assign scan_write = state_q == T_SCAN_WRITE_FIRST || state_q == T_SCAN_WRITE_SECOND;
+  assign scan_node = (state_q == T_SCAN_WRITE_FIRST) ? scan_first : scan_second;
+  assign scan_push = scan_write && scan_free_q;
 
   always_ff @(posedge clk) begin
     if (cao_trie_renumber_valid) begin
@@ -441,19 +460,22 @@ module sol_trie
   always_comb begin
     logic       table_r6;
     logic       live;
+    logic       renumbered;
     route_pos_t shift;
     table_r6 = ram_rdata.table_r6;
-    live = scan_renumber_q.en[table_r6] && (ram_rdata.is_prefix || ram_rdata.child[1].valid);
+    live = ram_rdata.is_prefix || ram_rdata.child[1].valid;
+    renumbered = live && scan_renumber_q.en[table_r6];
     shift = bank_entries(table_r6);
     scan_record = ram_rdata;
     scan_change = 1'b0;
-    if (live && ram_rdata.is_prefix && ram_rdata.pos >= scan_limit_q[table_r6]) begin
+    scan_free = live && scan_renumber_q.drop[table_r6];
+    if (renumbered && ram_rdata.is_prefix && ram_rdata.pos >= scan_limit_q[table_r6]) begin
       scan_record.pos = scan_renumber_q.grow[table_r6] ? ram_rdata.pos + shift
           : ram_rdata.pos - shift;
       scan_change = 1'b1;
     end
     for (int side = 0; side < 2; side++) begin
-      if (live && ram_rdata.child[side].valid
+      if (renumbered && ram_rdata.child[side].valid
           && ram_rdata.child[side].hcld_pos >= scan_limit_q[table_r6]) begin
         scan_record.child[side].hcld_pos = scan_renumber_q.grow[table_r6]
             ? ram_rdata.child[side].hcld_pos + shift : ram_rdata.child[side].hcld_pos - shift;
@@ -465,15 +487,26 @@ module sol_trie
   always_ff @(posedge clk) begin
     if (scan_load) begin
       scan_record_q <= scan_record;
+      scan_table_q  <= ram_rdata.table_r6;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_change_q <= 1'b0;
+      scan_free_q   <= 1'b0;
     end else if (scan_load) begin
-      scan_change_q <= scan_change && (state_q == T_SCAN_READ_SECOND || scan_second_used);
+      scan_change_q <= scan_change && scan_read_valid;
+      scan_free_q   <= scan_free && scan_read_valid;
     end
+  end
+
+  // A dropped node links to the list head of its own write cycle, which the
+  // first node of the pair may have just taken.
+  always_comb begin
+    free_record = '0;
+    free_record.child[0].valid = free_valid_q;
+    free_record.child[0].node = free_head_q;
   end
 
   assign trie_cao_renumber_busy = state_q inside {T_SCAN_READ_FIRST, T_SCAN_READ_SECOND,
@@ -517,10 +550,10 @@ module sol_trie
         ram_addr = scan_second;
       end
       T_SCAN_WRITE_FIRST, T_SCAN_WRITE_SECOND: begin
-        ram_en    = scan_change_q;
+        ram_en    = scan_change_q || scan_free_q;
         ram_we    = 1'b1;
-        ram_addr  = (state_q == T_SCAN_WRITE_FIRST) ? scan_first : scan_second;
-        ram_wdata = scan_record_q;
+        ram_addr  = scan_node;
+        ram_wdata = scan_free_q ? free_record : scan_record_q;
       end
       default: ;
     endcase

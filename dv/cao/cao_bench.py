@@ -202,14 +202,14 @@ class CaoBench:
         self.check_used()
         self.check_pools()
 
-    async def renumber(self, en, grow, wait=True):
+    async def renumber(self, en, grow, wait=True, drop=0):
         """One renumber pulse with the engine idle, then the busy time of the scan."""
         dut = self.dut
         if wait:
             await FallingEdge(dut.clk)
         assert int(dut.cao_cmd_idle.value) and int(dut.cao_cmd_req_ready.value), \
             "renumber while the engine is busy"
-        dut.cmd_cao_renumber.value = (en << 2) | grow
+        dut.cmd_cao_renumber.value = (drop << 4) | (en << 2) | grow
         dut.cmd_cao_renumber_valid.value = 1
         await FallingEdge(dut.clk)
         dut.cmd_cao_renumber_valid.value = 0
@@ -242,16 +242,20 @@ class CaoBench:
         return [bank for rank, bank in enumerate(geometry.banks)
                 if pool_first <= rank * geometry.per_bank and (rank + 1) * geometry.per_bank <= pool_end]
 
-    async def bank_move(self, bank, dest, rank=0):
+    async def bank_move(self, bank, dest, rank=0, drop=None):
         """BANK_MOVE of an empty bank to table dest, or None to leave its table: the rank
-        rule and slides of a managed destination, the map switch, then one renumber."""
+        rule and slides of a managed destination, the map switch, then one renumber.
+        drop: a route table that the same pulse forgets, and that the bank may leave."""
         layout = self.layout
         entry = self.banks[bank]
         source = entry.table if entry.assigned else None
         assert source != dest
+        if drop is not None:
+            assert dest != drop
+            self.forget(drop)
         assert not any(layout.slot(bank, row) in self.array for row in range(layout.bank_rows)), \
             f"bank {bank} holds entries"
-        if source in cm.ROUTE_TABLES:
+        if source in cm.ROUTE_TABLES and source != drop:
             assert bank in self.empty_banks(source), f"bank {bank} is not wholly in the pool"
         banks = [cm.BankEntry(b.assigned, b.table, b.rank) for b in self.banks]
 
@@ -301,15 +305,15 @@ class CaoBench:
         self.stats["slides"] += len(slides)
         self.banks = banks
         changed = {table: (1 if table == dest else -1) for table in (source, dest)
-                   if table in cm.ROUTE_TABLES}
+                   if table in cm.ROUTE_TABLES and table != drop}
         for table, sign in changed.items():
             self.renumber_model(table, sign)
         await FallingEdge(self.dut.clk)
         self.dut.bankmap_cao_map.value = layout.pack_map(self.banks)
-        if changed:
+        if changed or drop is not None:
             en = sum(1 << table for table in changed)
             grow = sum(1 << table for table, sign in changed.items() if sign > 0)
-            await self.renumber(en, grow)
+            await self.renumber(en, grow, drop=0 if drop is None else 1 << drop)
         await FallingEdge(self.dut.clk)
         self.check_used()
         self.check_pools()
@@ -318,9 +322,43 @@ class CaoBench:
         self.check_store()
         return len(slides)
 
-    def check_store(self):
-        """Every live node of the trie store against the model's trie: the table, the position
-        of a prefix and the highest position under each child."""
+    # DROP
+    def forget(self, table):
+        """The bench's side of a drop: the table holds no route and owns no bank in the
+        engine. Software invalidates its rows, here at once in the writer's array."""
+        for slot in self.geometry[table].slots:
+            self.set_slot(slot, None)
+            self.hits.pop(slot, None)
+        for owner, (owner_table, _) in list(self.owners.items()):
+            if owner_table == table:
+                del self.owners[owner]
+        self.rules[table] = {}
+        self.models[table] = RouteTable(cm.ROUTE_TRIE_W, 0, **HARDWARE)
+        self.geometry[table] = cm.TableGeometry(self.layout, [], table)
+
+    async def unmap(self, table):
+        """Takes every bank of a forgotten table out of the map stub, with no renumber."""
+        self.banks = [cm.BankEntry() if entry.assigned and entry.table == table else entry
+                      for entry in self.banks]
+        await FallingEdge(self.dut.clk)
+        self.dut.bankmap_cao_map.value = self.layout.pack_map(self.banks)
+
+    async def drop(self, *tables):
+        """One renumber pulse that forgets the tables, their banks still in the map, then the
+        banks out of the map stub."""
+        for table in tables:
+            self.forget(table)
+        cycles = await self.renumber(0, 0, drop=sum(1 << table for table in tables))
+        for table in tables:
+            await self.unmap(table)
+        await FallingEdge(self.dut.clk)
+        self.check_used()
+        self.check_pools()
+        self.check_store()
+        self.check_free_list()
+        return cycles
+
+    def node_fields(self):
         layout = self.layout
         rows = layout.num_banks * layout.bank_rows
         pos_w = cm.clog2(rows + 1)
@@ -332,12 +370,51 @@ class CaoBench:
         summary_w = layout.width(summary)
         fields = [("table_r6", 1), ("key", cm.ROUTE_TRIE_W), ("len", len_w), ("is_prefix", 1),
                   ("pos", pos_w), ("child1", summary_w), ("child0", summary_w)]
+        return fields, summary
+
+    def read_node(self, node):
+        """One record of the node store, with its children unpacked"""
+        fields, summary = self.node_fields()
+        memory = self.dut.u_seq.u_trie.u_nodes.g_flops.mem
+        record = self.layout.unpack(fields, int(memory[node].value))
+        children = [self.layout.unpack(summary, record[f"child{side}"]) for side in (0, 1)]
+        return record, children
+
+    def live_counts(self):
+        """The trie's own live node count of each table"""
+        word = int(self.dut.u_seq.u_trie.live_nodes_q.value)
+        width = len(self.dut.u_seq.u_trie.live_nodes_q) // 2
+        return [cm.field_of(word, width * table, width) for table in cm.ROUTE_TABLES]
+
+    def check_free_list(self):
+        """The free list from its head: only free nodes below the bump pointer, each once, and
+        with the live nodes every node ever handed out. Returns its length."""
         trie = self.dut.u_seq.u_trie
-        memory = trie.u_nodes.g_flops.mem
+        bump = int(trie.bump_q.value)
+        valid = int(trie.free_valid_q.value)
+        node = int(trie.free_head_q.value)
+        seen = set()
+        while valid:
+            assert node < bump and node not in seen, \
+                f"free list reaches node {node} {'twice' if node in seen else f'at or past bump {bump}'}"
+            seen.add(node)
+            record, children = self.read_node(node)
+            assert not record["is_prefix"] and not children[1]["valid"], f"free list holds live node {node}"
+            valid, node = children[0]["valid"], children[0]["node"]
+        live = self.live_counts()
+        assert len(seen) + sum(live) == bump, \
+            f"free list of {len(seen)} and live nodes {live} against bump pointer {bump}"
+        self.stats["free_list_checks"] += 1
+        return len(seen)
+
+    def check_store(self):
+        """Every live node of the trie store against the model's trie: the table, the position
+        of a prefix and the highest position under each child. The live nodes of each table are
+        the model's prefixes and branch points, as many as the trie counts."""
+        trie = self.dut.u_seq.u_trie
         live = Counter()
         for node in range(int(trie.bump_q.value)):
-            record = layout.unpack(fields, int(memory[node].value))
-            children = [layout.unpack(summary, record[f"child{side}"]) for side in (0, 1)]
+            record, children = self.read_node(node)
             if not record["is_prefix"] and not children[1]["valid"]:
                 continue
             table = record["table_r6"]
@@ -355,6 +432,13 @@ class CaoBench:
                 if expected is not None:
                     assert child["hcld_pos"] == expected.hcld_slot, \
                         f"{where}: child {side} hcld_pos {child['hcld_pos']}, model {expected.hcld_slot}"
+        counts = self.live_counts()
+        for table in cm.ROUTE_TABLES:
+            nodes = sum(1 for node in self.models[table].trie.nodes.values()
+                        if node.is_prefix or (node.left is not None and node.right is not None))
+            assert live[table] == nodes == counts[table], \
+                f"{cm.TABLE_NAMES[table]}: {live[table]} live nodes in the store, trie count " \
+                f"{counts[table]}, model {nodes}"
         self.stats["store_checks"] += 1
 
     def renumber_model(self, table, sign):

@@ -1,3 +1,5 @@
+from types import SimpleNamespace
+
 import cocotb
 from cocotb.triggers import FallingEdge
 
@@ -652,6 +654,141 @@ async def test_renumber(dut):
         await churn(bench, R4, 40)
         await churn(bench, R6, 40)
     dut._log.info("renumber busy cycles %s, slides %d", bench.scan_cycles, bench.stats["slides"])
+    log_worst(dut, bench)
+
+
+def spread_route(bench, table):
+    """Mostly 24-bit leaves, so that the trie nears two nodes a route, and some nested ones"""
+    rng = bench.rng
+    if rng.random() < 0.15:
+        return small_route(bench, table, (0, 1))
+    return cm.RouteName(table, rng.randrange(4), rng.getrandbits(24), 24)
+
+
+async def fill_to(bench, table, share):
+    while len(bench.live(table)) < share * bench.capacity(table):
+        record = await bench.execute(bench.insert(spread_route(bench, table)))
+        assert record.result["status"] == cm.ST_OK
+
+
+def store_state(bench):
+    trie = bench.dut.u_seq.u_trie
+    return int(trie.bump_q.value), bench.live_counts()
+
+
+async def last_node_odd(bench, table):
+    """With the free list empty, one new leaf makes the last node handed out one of the
+    table's, and a route under a leaf takes one node more if the count is even. The scan's
+    last pair then has no second node."""
+    trie = bench.dut.u_seq.u_trie
+    assert not int(trie.free_valid_q.value)
+    while True:
+        leaf = spread_route(bench, table)
+        if leaf.length == 24 and leaf not in bench.live(table):
+            break
+    expect(await bench.execute(bench.insert(leaf)), cm.ST_OK)
+    bump, _ = store_state(bench)
+    if bump % 2 == 0:
+        under = cm.RouteName(table, leaf.vrf, leaf.bits << 1, 25)
+        expect(await bench.execute(bench.insert(under)), cm.ST_OK)
+    bump, _ = store_state(bench)
+    record, children = bench.read_node(bump - 1)
+    live = record["is_prefix"] or children[1]["valid"]
+    assert bump % 2 == 1 and record["table_r6"] == table and live, \
+        f"last node {bump - 1} of {bump}: table {record['table_r6']}, live {live}"
+
+
+@cocotb.test()
+async def test_drop(dut):
+    """A dropped table gives every node back, leaves the other table as it was, and grows again from no bank"""
+    bench = await new_bench(dut, 40)
+    num_banks = bench.layout.num_banks
+    many = num_banks > 2
+    r4_banks = list(range(num_banks * 3 // 4 if many else 1))
+    r6_banks = [bank for bank in range(num_banks) if bank not in r4_banks]
+    await bench.assign_banks({**{bank: (R4, rank) for rank, bank in enumerate(r4_banks)},
+                              **{bank: (R6, rank) for rank, bank in enumerate(r6_banks)}})
+    bench.full_check_every = 97 if many else 1
+    bench.lookup_rate = 0.2
+    rng = bench.rng
+    num_nodes = 2 * num_banks * bench.layout.bank_rows
+
+    await fill_to(bench, R6, 0.6)
+    await fill_to(bench, R4, 0.9)
+    await last_node_odd(bench, R4)
+    r4_routes = bench.live(R4)
+    r6_before = {name: bench.position_of(name) for name in bench.live(R6)}
+    bump_at_drop, live_at_drop = store_state(bench)
+    assert live_at_drop[R4] > 0 and live_at_drop[R6] > 0
+
+    # Drop R4. In the release build one of its banks joins R6 at the same pulse.
+    if many:
+        await bench.bank_move(r4_banks[0], R6, rank=rng.randrange(len(r6_banks) + 1), drop=R4)
+        await bench.unmap(R4)
+    else:
+        cycles = await bench.drop(R4)
+        assert cycles >= bump_at_drop, f"scan of {bump_at_drop} nodes busy for {cycles} cycles"
+        for name, position in r6_before.items():
+            assert bench.position_of(name) == position, f"{name} moved by the drop of R4"
+    bench.check_store()
+    freed = bench.check_free_list()
+    bump, live = store_state(bench)
+    assert live[R4] == 0 and live[R6] == live_at_drop[R6] and bump == bump_at_drop
+    assert freed >= live_at_drop[R4], f"{freed} free nodes after {live_at_drop[R4]} R4 nodes were dropped"
+    assert bench.capacity(R4) == 0 and bench.pool(R4) == (0, 0)
+    dut._log.info("drop of R4: %d nodes freed of %d live, free list %d", live_at_drop[R4],
+                  live_at_drop[R4] + live_at_drop[R6], freed)
+
+    # R4 holds nothing and has no room
+    for name in rng.sample(r4_routes, 3):
+        expect(await bench.execute(bench.query(name)), cm.ST_KEY_MISSING)
+        expect(await bench.execute(bench.delete(name)), cm.ST_KEY_MISSING)
+    full = await bench.execute(bench.insert(r4_routes[0]))
+    expect(full, cm.ST_TABLE_FULL)
+    assert not full.ops
+
+    # R6 to every slot, on the freed nodes
+    for bank in r4_banks[1:] if many else []:
+        await bench.bank_move(bank, R6, rank=rng.randrange(len(bench.geometry[R6].banks) + 1))
+    await fill_to(bench, R6, 1.0)
+    assert bench.pool(R6)[0] == bench.pool(R6)[1]
+    bench.check_table(R6, SimpleNamespace(last_move=None), "R6 full", full=True)
+    bench.check_store()
+    free_left = bench.check_free_list()
+    bump, live = store_state(bench)
+    taken = live[R6] - live_at_drop[R6]
+    dut._log.info("R6 full: %d nodes, bump pointer %d of %d, %d free", live[R6], bump, num_nodes,
+                  free_left)
+    if many:
+        assert bump_at_drop + taken > num_nodes, \
+            f"R6 took {taken} nodes with the bump pointer at {bump_at_drop}, so the freed nodes were not needed"
+    assert bump - bump_at_drop == max(0, taken - freed), \
+        f"bump pointer {bump_at_drop} to {bump} while R6 took {taken} nodes and {freed} were free"
+
+    # R4 grows again from no bank and fills
+    if many:
+        bank = await free_a_bank(bench, R6)
+    else:
+        bank = r4_banks[0]
+    await bench.bank_move(bank, R4, rank=rng.randrange(2))
+    assert bench.pool(R4) == (0, bench.capacity(R4))
+    await fill_to(bench, R4, 1.0)
+    bench.check_table(R4, SimpleNamespace(last_move=None), "R4 full", full=True)
+    bench.check_store()
+    bench.check_free_list()
+
+    # Both tables at one pulse, with free nodes spread through the store
+    await churn(bench, R4, 40)
+    await churn(bench, R6, 40)
+    bump, live = store_state(bench)
+    assert bump > sum(live), "no free node before the second drop"
+    await bench.drop(R4, R6)
+    assert bench.check_free_list() == bump and store_state(bench) == (bump, [0, 0])
+    await bench.bank_move(bank, R6)
+    await fill_to(bench, R6, 0.5)
+    bench.check_store()
+    bench.check_free_list()
+    dut._log.info("renumber busy cycles %s", bench.scan_cycles)
     log_worst(dut, bench)
 
 

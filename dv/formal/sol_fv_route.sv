@@ -180,7 +180,7 @@ module sol_fv_route
 
   assign bankmap_cao_map[0] = '{assigned: 1'b1, table_id: TBL_R4, rank: '0};
   assign cmd_cao_renumber_valid = !started_q;
-  assign cmd_cao_renumber = '{en: 2'b01, grow: 2'b01};
+  assign cmd_cao_renumber = '{drop: 2'b00, en: 2'b01, grow: 2'b01};
 
   assign request_len = (cmd_len > LEN_W'(ADDR_W)) ? LEN_W'(ADDR_W) : cmd_len;
   assign request_kind = (cmd_kind == 2'd1) ? KIND_DELETE :
