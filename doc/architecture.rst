@@ -464,7 +464,12 @@ The writer therefore squashes every later command-port operation, which
 writes nothing and answers SKIPPED, until ``sol_cmd`` ends the command. The
 command completes with SHADOW_ERROR and its table is frozen: lookups keep
 answering from it, and every later update, query or bank move of the table
-is refused until reset. No entry is lost. At most one entry is present
+is refused. TABLE_MODE raw ends the freeze without a reset. ``sol_cmd``
+then sends the engine a drop request on its renumber port: ``sol_plo``
+clears the live bits of the table's rule ids, and ``sol_trie`` pushes every
+live node of the table onto the free list (a live node holds a prefix or
+has two children, a free one neither), and both leave the table with no
+entries and no banks. The rows stay in the banks as a raw table. No entry is lost. At most one entry is present
 twice, next to itself in table order with the same value and data, so
 lookups answer as before an insert or after a delete. We freeze rather than
 roll back because a delete has already committed before its ripple runs,

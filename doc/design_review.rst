@@ -293,22 +293,28 @@ ACL engine
      - serious
      - A full managed ACL table cannot gain a bank without deleting its
        rules.
-     - None yet: the splice and slide are not built.
-     - Known issue
+     - The bank is spliced next to the pool, with a slide of at most
+       ``E / 2`` entries when the pool lies inside one bank (Bank move
+       review).
+     - ``top_bankmove: bankmove_grow_a4``, ``bankmove_grow_a6``
    * - E4
      - serious
      - BANK_MOVE of an empty bank within a managed table re-ranks the table
        under its stored positions.
-     - Reason 16 refuses any bank move into, out of or within a managed table
-       that holds entries.
-     - ``cmd: test_reason_16`` cases
+     - A rank change within a managed table takes the command's rank
+       clamped to the boundaries that touch the pool, so no stored position
+       changes. Reason 16 is retired.
+     - ``cmd: test_move_rank_clamp``, ``top_bankmove: bankmove_across``
    * - E5
      - moderate
      - A second upset between a source's CHECK and its MOVE leaves the
        command with no defined outcome, and a word that stays uncorrectable
        blocks every insert below it.
-     - None yet. A single upset is covered by the CHECK write-back (M5).
-     - Known issue
+     - The writer squashes the rest of the command, the command fails with
+       SHADOW_ERROR and its table is frozen until TABLE_MODE raw or a reset
+       (Bank move review, B2 to B5).
+     - ``writer: move_source_upset_squash``,
+       ``top_bankmove_errors: upset_acl_insert`` and the other upset tests
    * - E6
      - moderate
      - The replace of a live rule differed from the interface's present-key
@@ -426,10 +432,9 @@ edge) were then reviewed the same way (U1 to U6).
        bank behind the entries, outside the pool, so inserts fail with 256
        rows free.
      - In a managed table a rank change is a leave followed by a splice at
-       the pool. Until the splice is built, reason 16 refuses every bank move
-       of a managed table that holds entries.
-     - ``top_tables``, reason 16 cases; the splice waits for the bank
-       reassignment work (README known issues)
+       the pool.
+     - ``top_bankmove`` rank change followed by a fill to every slot,
+       ``cmd: test_move_rank_clamp``
    * - U1
      - serious
      - In a path-compressed trie no node may stand at ``q``. Insert 01/2
@@ -467,9 +472,9 @@ edge) were then reviewed the same way (U1 to U6).
      - A managed route table that holds one route cannot give away a bank
        that lies wholly in its pool (reason 16), and a full table can never
        gain a bank.
-     - None in this release. Bank moves of managed tables that hold entries
-       are a listed known issue.
-     - README known issues
+     - Bank moves of managed tables that hold entries are built (Bank move
+       review).
+     - ``top_bankmove``
    * - U6
      - minor
      - After a delete ripples 01/2 into the slot of 00/2, HIT_QUERY of 01/2
@@ -478,6 +483,140 @@ edge) were then reviewed the same way (U1 to U6).
        every WRITE, first MOVE and INVALIDATE, and ORs in a retired source's
        bit.
      - ``top_route: route_hit_query_after_move``
+
+Bank move review
+----------------
+
+The plan for bank moves in managed tables that hold entries (splice next to
+the pool, slides, renumbering of the stored positions) and for the outcome
+of a source that turns uncorrectable after its check was reviewed by a
+reviewer who got the requirements and the changed plan (B1 to B10). The
+way out of the frozen state by TABLE_MODE raw was reviewed the same way
+(C rows).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 36 28 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - B1
+     - moderate
+     - The bounds move at the renumber pulse. A scan that compares stored
+       positions with the live ``pool_end`` misses every entry between the
+       old and the new end when a bank joins, and a later delete then
+       invalidates a free row while the rule keeps answering.
+     - The scan compares with the pool end latched before the pulse.
+     - ``plo: test_renumber``, ``cao: test_renumber`` (store check)
+   * - B2
+     - moderate
+     - A frozen insert still marks its rule id live in the shared rule map,
+       so the other ACL table refuses that id (reason 14).
+     - An insert whose commit WRITE was answered SKIPPED leaves the rule
+       map unchanged.
+     - ``top_bankmove_errors: upset_acl_insert`` (the id goes into A6)
+   * - B3
+     - moderate
+     - A delete that commits and then freezes had no defined commit
+       sequence number, and the specification still said a committed delete
+       always completes OK.
+     - A freezing command reports the stamp of its commit operation (the
+       engine's or the switch's), written or skipped. Detail[16] marks the
+       freeze, and the interface states that a delete or BANK_MOVE with it
+       has committed.
+     - ``top_bankmove_errors: upset_route_delete``, ``upset_acl_delete``
+   * - B4
+     - moderate
+     - Only a reset, which empties all four tables, leaves the frozen state.
+     - TABLE_MODE raw of a frozen table ends the freeze. The engine forgets
+       the table and its rows stay as a raw table.
+     - ``top_frozen_recovery``
+   * - B5
+     - minor
+     - A table freezes even when the failed MOVE was the first write of an
+       insert, so nothing was written.
+     - None. The engines have already issued the rest of the chain and its
+       bookkeeping when the answer arrives.
+     - README known issues
+   * - B6
+     - minor
+     - The order of the frozen refusal against the MALFORMED reasons was not
+       defined.
+     - Every MALFORMED reason wins. TABLE_MODES shows a freeze from the
+       cycle its completion is queued.
+     - ``top_bankmove_errors`` (a class over 63 on a frozen table)
+   * - B7
+     - minor
+     - The duplicate left by a freeze is not always next to its source in
+       table order; entries of the same class, or unrelated prefixes, can
+       lie between the two copies.
+     - The interface says only that the two copies carry the same value and
+       data, which keeps every answer right.
+     - ``top_bankmove_errors`` upset tests (copies counted)
+   * - B8
+     - minor
+     - A failed slide must not stop the renumber of the table the bank
+       left.
+     - The renumber pulse follows the switch, before the slides, whatever
+       they do.
+     - ``cmd: test_slide_failure_freezes``
+   * - B9
+     - minor
+     - A scan of the whole node store reads nodes never written and free
+       nodes with stale fields.
+     - The scan stops at the never-used mark, rewrites ``pos`` only of
+       prefix nodes and ``hcld_pos`` only of present children, and never
+       touches a free node.
+     - ``cao: test_renumber`` (store check)
+   * - B10
+     - minor
+     - An uncorrectable source on the chosen slide side fails the BANK_MOVE
+       even when the other side could slide.
+     - None. The command fails with SHADOW_ERROR and changes nothing, and
+       software can retry after a scrub or move another bank.
+     - README known issues
+   * - C1
+     - serious
+     - If a freed trie node kept its prefix flag or its second child, the
+       forget would take it for a live node and push it on the free list a
+       second time, and two routes of the other table would share a node.
+     - A free writes the node with no prefix and no children except its
+       list link, so the forget tells live and free nodes apart exactly. The
+       trie checker asserts it.
+     - ``cao: test_drop``, ``top_frozen_recovery``
+   * - C2
+     - moderate
+     - After TABLE_MODE raw the host does not know where the engine placed
+       each entry, so a SLOT_WRITE removes an entry it cannot name.
+     - None in the design. The interface gives an invalidation order (from
+       the last entry back to the first) that keeps every answer right or a
+       miss while the table is emptied.
+     - ``top_frozen_recovery``
+   * - C3
+     - moderate
+     - The way back to a managed table passes through an empty table, so
+       its lookups miss until the entries are inserted again.
+     - None. A freeze needs two upsets of one word within one command, and
+       the outage is limited to the frozen table. Listed in the README.
+     - README known issues
+   * - C4
+     - minor
+     - The engines' renumber port allowed a pulse only after a map switch.
+     - A drop pulse may follow a TABLE_MODE raw while the engine is idle.
+       Drop and renumber of one table never come together.
+     - ``cmd: test_frozen_table_raw``, ``plo: test_drop_table``,
+       ``cao: test_drop``
+   * - C5
+     - minor
+     - The texts on the freeze, TABLE_MODE and reason 13 contradicted the
+       change, and the timing of the mode switch was not stated.
+     - The interface states the exception to reason 13, the commit point and
+       when TABLE_MODES changes. A lookup searches raw and managed tables
+       alike, so the mode never changes an answer.
+     - Specification text
 
 Proofs
 ------

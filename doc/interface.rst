@@ -470,7 +470,7 @@ earlier command left. A command that fails a check changes nothing.
      - the bank holds valid rows
      - BANK_MOVE (state)
    * - 13
-     - the table owns banks
+     - the table owns banks, unless it is frozen and set raw
      - TABLE_MODE (state)
    * - 14
      - ACL insert to a live rule id with another class
@@ -528,7 +528,8 @@ TABLE_MODE
 
 Sets a table that owns no banks to raw or managed. Every table can be
 managed: the route tables by the route engine and the ACL tables by the ACL
-engine.
+engine. A frozen table can also be set raw while it owns banks (Frozen
+tables).
 
 HIT_QUERY
 ~~~~~~~~~
@@ -649,7 +650,20 @@ TABLE_MODES[7:4] shows:
 - Every later ROUTE_*, ACL_* and HIT_QUERY command of the table, and every
   BANK_MOVE that joins or leaves it, completes with SHADOW_ERROR, detail[17]
   set, and changes nothing. Format checks (MALFORMED) come first.
-- The other tables are not affected. A reset clears the freeze.
+- The other tables are not affected.
+
+TABLE_MODE raw clears the freeze of one table, and a reset clears them all.
+The raw mode is taken although the table owns banks, and the table keeps its
+rows, so no lookup answer changes: a lookup searches a raw and a managed
+table alike. Its engine forgets it first: the rule ids of a frozen ACL
+table become dead, and the routes of a frozen route table leave the trie,
+whose nodes return to the shared store. The command commits at the first
+lookup not yet searched when it is decided, and TABLE_MODES changes with
+its completion. Software can then invalidate the rows with SLOT_WRITE, move
+the emptied banks away, make the table managed again once it owns no banks,
+and insert its entries again. Invalidating every entry from the last entry
+of the last bank back to the first keeps every answer right or a miss,
+because an entry is removed only after every entry behind it in table order.
 
 Hit bits
 --------
