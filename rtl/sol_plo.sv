@@ -159,6 +159,7 @@ module sol_plo
   logic                         bound_update;
   logic                         update_q;  // FINISH of a successful insert or delete
   logic                         commit_skipped_q;
+  logic                         commit_skipped;  // also the commit answer arriving now
 
   assign bound_sel = bound_q[request_a6];
   assign bound_update = update_q;
@@ -745,6 +746,9 @@ module sol_plo
 
   // An insert whose commit was squashed behind a failed move leaves the rule
   // map alone, because the rule id is shared with the other ACL table.
+  assign commit_skipped = commit_skipped_q
+      || (resp_fire && resp_tag.commit && cmd_plo_resp.status == SOP_SKIPPED);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_skipped_q <= 1'b0;
@@ -810,7 +814,7 @@ module sol_plo
     end else begin
       state_q <= state_next;
       ready_q <= state_next == ST_IDLE;
-      update_q <= state_q == ST_DRAIN && drained && !failed_q && !commit_skipped_q
+      update_q <= state_q == ST_DRAIN && drained && !failed_q && !commit_skipped
           && (kind_q == KIND_INSERT || kind_q == KIND_DELETE);
     end
   end

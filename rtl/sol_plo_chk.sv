@@ -44,7 +44,8 @@ module sol_plo_chk
     input logic                                                            scan_write_en,
     input logic                                                            scan_write_table_a6,
     input logic           [   CLASS_W-1:0]                                 scan_write_class,
-    input logic           [POSITION_W-1:0]                                 scan_write_position
+    input logic           [POSITION_W-1:0]                                 scan_write_position,
+    input logic           [ RULE_ID_W-1:0]                                 scan_next_id
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -490,6 +491,10 @@ module sol_plo_chk
   a_map_port :
   assert property (!(map_read_en && map_write_en));
 
+  // The scan's id counter is control state, so reset must leave it known.
+  a_scan_counter_known :
+  assert property (!$isunknown(scan_next_id));
+
 endmodule
 
 bind sol_plo sol_plo_chk #(
@@ -532,5 +537,6 @@ bind sol_plo sol_plo_chk #(
     .scan_write_en         (scan_write_en),
     .scan_write_table_a6   (scan_write_table_a6),
     .scan_write_class      (scan_write_class),
-    .scan_write_position   (scan_write_position)
+    .scan_write_position   (scan_write_position),
+    .scan_next_id          (u_scan.next_id_q)
 );
