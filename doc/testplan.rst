@@ -323,6 +323,44 @@ Tests
      - ``test_top_route_repair``
      - deletes in tries 45 and 52 levels deep, with the depth and latency
        reported against the targets
+   * - ``bankmove_grow_r4``, ``bankmove_grow_r6``, ``bankmove_grow_a4``,
+       ``bankmove_grow_a6``
+     - ``test_top_bankmove``
+     - a managed table 95% full of one bank grows by a bank with the pool at
+       the splice boundary, then with an up slide and a down slide, and is
+       filled to every entry; BANK_MOVE commit latency and completion time
+       reported
+   * - ``bankmove_across``
+     - ``test_top_bankmove``
+     - emptied banks moved route to ACL, R6 to R4, ACL to route and A4 to A6
+       while both tables hold entries, a rank change within a managed table
+       that holds entries, route and ACL updates between the moves
+   * - ``upset_acl_insert``, ``upset_acl_delete``, ``upset_route_insert``,
+       ``upset_route_delete``, ``upset_bank_move_slide``,
+       ``upset_bank_move_down_slide``
+     - ``test_top_bankmove_errors``
+     - a move source made uncorrectable between its check and its move
+       (two flips planted in its check write-back): SHADOW_ERROR with
+       detail[16], counter, capture and interrupt, the frozen bit, every
+       later command of the table refused, the other table of the engine
+       still working, and the copies of each entry counted
+   * - ``bank_move_bad_source``
+     - ``test_top_bankmove_errors``
+     - an uncorrectable slide source fails the BANK_MOVE with no switch and
+       no moves
+   * - ``repairs_meet_slides``
+     - ``test_top_bankmove_errors``
+     - parity repairs and associated-data refreshes on rows that slides are
+       copying, under lookups
+   * - ``reset_inside_bank_move``
+     - ``test_top_bankmove_errors``
+     - reset during the checks, the slides and the renumber, then an access
+       on every port at the first edge the interface allows
+   * - frozen recovery tests
+     - ``test_top_frozen_recovery``
+     - TABLE_MODE raw of a frozen A4, R4 and R6, the invalidation, bank moves
+       and re-insertion that follow, and the other table of the engine
+       filled to every entry with the freed rule ids and trie nodes
 
 Every route test turns on the bank-write monitor. After every bank write
 it checks chain-ancestor order in each managed route table and that no
@@ -349,7 +387,7 @@ Cover points
      - every opcode and unknown opcodes against OK, MALFORMED, TABLE_FULL and
        KEY_MISSING, where the opcode can reach the status
    * - ``top.cmd.reason``
-     - reasons 1 to 14 and 16
+     - reasons 1 to 14
    * - ``top.route.opcode_x_status``
      - ROUTE_INSERT, ROUTE_DELETE and HIT_QUERY on a managed route table
        against every status they can reach
@@ -383,6 +421,12 @@ Cover points
        consecutive cycles, per table
    * - ``top.commit.bank_move``
      - the same for a BANK_MOVE commit
+   * - ``top.bankmove.kind``
+     - a join with no slide, with an up slide and with a down slide, a
+       leave, a rank change and a move between the two engines, each in a
+       managed table that holds entries
+   * - ``top.bankmove.frozen_refusal``
+     - a command refused because its table is frozen
    * - ``top.csr.register_x_access``
      - reads of every register, writes of every writable one, partial
        strobes on RW registers, unmapped addresses
@@ -391,8 +435,10 @@ Not covered yet
 ---------------
 
 - SHADOW_ERROR from an uncorrectable move source of a managed ACL table,
-  because the model does not know which slots a move reads. For routes the
-  tests predict the moved slots with the placement model and cover it.
+  and the frozen state, by the reference model. The model does not know
+  which slots a move reads. ``test_top_bankmove_errors`` and
+  ``test_top_frozen_recovery`` check these cases against expectations
+  written in the tests, from the slots the bank-write monitor reports.
 - An uncorrectable shadow word met by an associated-data refresh.
 - A scrub repair of an ACL rule that the ACL engine is moving (the route
   case is covered).

@@ -31,7 +31,10 @@ between two commands.
   that feed range bits into the ACL key, byte crossbar for a 160-bit route key
   and a 320-bit ACL key.
 - Four tables (IPv4 and IPv6 routes, IPv4 and IPv6 ACLs) with 1, 2 or 4 rows
-  per entry, banks assigned to tables at run time by BANK_MOVE.
+  per entry, banks assigned to tables at run time by BANK_MOVE, also to and
+  from managed tables that hold entries: the bank is spliced next to the
+  free pool, at most half a bank of entries slides across it, and the
+  engine renumbers its stored positions.
 - Ordered commands with a commit sequence number in every completion:
   ROUTE_INSERT, ROUTE_DELETE, ACL_INSERT, ACL_DELETE, SLOT_WRITE,
   BANK_MOVE, TABLE_MODE and HIT_QUERY.
@@ -45,7 +48,9 @@ between two commands.
   by 12-bit rule ids.
 - Single slot writer with a SECDED shadow store of every row, associated
   data under SECDED with refresh on error, per-row hit bits, error
-  injection, counters and one interrupt.
+  injection, counters and one interrupt. A move source that turns
+  uncorrectable after its check stops the command and freezes its table
+  (lookups still answered, updates refused) until TABLE_MODE raw or reset.
 - Background scrub of every bank row's parity and of every shadow word.
 
 The ports, registers and command formats are in doc/interface.rst. The units
@@ -85,6 +90,8 @@ tools/README.rst.
 | route delete latency in deep tries | R4 at trie depth 45, the deepest an IPv4 trie can be: worst 206 cycles (target 256); R6 at depth 52: worst 238 cycles (target 640) | `make test` (top_route_repair) |
 | route tables filled through the engine | every entry of an R4 and an R6 table filled in three orders, then TABLE_FULL with no moves | `make test` (top_route_fill) |
 | distance bound over the generated traces | no prefix over the bound in the latency runs; S2 leaves 4 prefixes over it by one | `make test` (top_route_latency, top_route) |
+| BANK_MOVE into and out of managed tables that hold entries, tables 95% full of one bank, lookups every cycle during the moves (no latency target) | worst commit 75 cycles after the last beat (A4, 58 slides), R4 68, R6 45, A6 43; worst completion 4,379 cycles (A4), 2,119 when only route tables change size | `make test` (top_bankmove) |
+| renumber scans at the release size | ACL engine 6,017 cycles with 1,920 A4 rules (one cycle per rule id, one more per live id); route engine two cycles per trie node ever handed out, so at most 16,384 (1,188 the longest seen) | `make test` (plo, cao) |
 | bank parity sweep | about 1,016 cycles per pass at the release size (limit 20,000) | `make test` (top_scrub) |
 | synthesis, release, RTL with the route engine | about 1.61 million cells, 499,606 um2, +21 ps estimated slack at 400 MHz | `make synth` |
 | synthesis, layout build, RTL with the route engine | 209,174 cells, 45,535 um2, +6 ps estimated slack at 400 MHz | `make synth` |
@@ -110,11 +117,13 @@ tools/README.rst.
   update always holds.
 - The side choice counts LC(q) rather than LC(x), which loses the balance in
   some Case II inserts (doc/design_review.rst, U3).
-- A bank cannot join, leave or change rank in a managed table, route or ACL,
-  that holds entries (reason 16), because the splice and slide are not built
-  (doc/design_review.rst, T5 and U5).
-- A second shadow upset between a source's CHECK and its MOVE has no defined
-  outcome (doc/design_review.rst, E5).
+- A table freezes even when the move that failed after its check was the
+  command's first write, so nothing had changed (doc/design_review.rst, B5).
+  Leaving the frozen state empties the table: TABLE_MODE raw keeps its rows
+  answering, but the way back to a managed table goes through invalidating
+  every entry and inserting it again (C2, C3).
+- A BANK_MOVE whose slide source is uncorrectable fails, even when the other
+  side of the pool could have slid (B10).
 - The route engine's proofs (`make formal`) are bounded at 22 to 30 cycles,
   about one command from reset, so they never reach a move, a ripple or a
   hop. The completion bound is not proved. The same properties run as
