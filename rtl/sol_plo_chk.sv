@@ -403,8 +403,26 @@ module sol_plo_chk
       bound_q[scan_write_table_a6], scan_write_class, scan_write_position
   ));
 
+  // A command that met a failed move leaves its table frozen, with rule map
+  // places that the bounds no longer follow. Its drop clears the mark.
+  logic [1:0] stale_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= '0;
+    end else begin
+      if (request_open_q && cmd_plo_resp_valid && (cmd_plo_resp.status == SOP_SKIPPED
+          || (cmd_plo_resp.status == SOP_SHADOW_ERR && checks_open_q == '0))) begin
+        stale_q[request_table_q == TBL_A6] <= 1'b1;
+      end
+      if (cmd_plo_renumber_valid) begin
+        stale_q <= stale_q & ~cmd_plo_renumber.drop;
+      end
+    end
+  end
+
   a_map_in_class :
-  assert property (request_read_q && map_live |-> in_class(
+  assert property (request_read_q && map_live && !stale_q[map_table_a6] |-> in_class(
       bound_q[map_table_a6], map_class, map_position
   ));
 
