@@ -3,6 +3,7 @@ import pytest
 from solmodel import (
     LAYOUT,
     Completion,
+    Placement,
     Profile,
     Reason,
     Reg,
@@ -46,8 +47,8 @@ class Harness:
         self.seq = 0
         self.cycle = 100
 
-    def run(self, beats, seen=None):
-        return self.model.command(beats, self.seq, seen=seen)
+    def run(self, beats, seen=None, placement=None):
+        return self.model.command(beats, self.seq, seen=seen, placement=placement)
 
     def answers(self, header):
         return self.model.answers(self.cycle, header, A4_PROFILE)
@@ -164,7 +165,21 @@ def test_full_table_and_replace(managed):
     assert insert(h, 0, 0, 2, 0x5, 0x2000).status == Status.OK
     assert h.model.read_register(Reg.VALID_COUNT).value == 2 * capacity
     h.run(bank_move(3, 1, 4))
-    assert h.run(bank_move(4, 1, Table.A4)).detail == Reason.MANAGED_BANK_MOVE
+
+    # The pool closed at the middle of bank 0, so the bank goes in before it and the upper half slides up
+    middle = capacity // 2
+    closed = Placement(pools={Table.A4: [(middle, middle)]}, valid={0: 2 * capacity})
+    joined = h.run(bank_move(4, 1, Table.A4, 1), placement=closed)
+    assert joined.status == Status.OK and joined.moves == middle
+    assert h.model.banks[1].rank == 0 and h.model.banks[0].rank == 1
+    assert h.model.capacity(Table.A4) == 2 * capacity
+
+    # The new bank takes a full table's worth of rules
+    for rule_id in range(capacity, 2 * capacity):
+        assert insert(h, rule_id, rule_id % 64, 1, rule_id, 0x1000 + rule_id).status == Status.OK
+    full = insert(h, 2 * capacity, 0, 1, 0x99, 0x9999)
+    assert full.status == Status.TABLE_FULL and full.moves == 0
+    assert len(h.model.held(Table.A4)) == 2 * capacity
 
 
 def test_moves_come_from_the_completion_within_the_bound(managed):
@@ -184,15 +199,47 @@ def test_bank_moves_of_managed_tables(managed):
     assert h.run(bank_move(1, 1, Table.A4, 0)).status == Status.OK
     assert h.model.banks[1].rank == 0 and h.model.banks[0].rank == 1
     insert(h, 7, 0, 1, 0x7, 0x7)
-    # Either bank can hold the rule, so leaving gives reason 12 or 16
-    assert h.model.check_options(bank_move(2, 1, 4)) == [Reason.BANK_NOT_EMPTY, Reason.MANAGED_BANK_MOVE]
-    seen = Completion(Opcode.BANK_MOVE, Status.MALFORMED, 2, 0, detail=Reason.MANAGED_BANK_MOVE)
-    assert h.run(bank_move(2, 1, 4), seen=seen).detail == Reason.MANAGED_BANK_MOVE
+    per_bank = LAYOUT.entries_per_bank(Table.A4)
+
+    # Either bank can hold the rule, so leaving gives reason 12 or succeeds
+    assert h.model.check_options(bank_move(2, 1, 4)) == [0, Reason.BANK_NOT_EMPTY]
     assert h.model.read_register(Reg.VALID_COUNT).accepts(2, 0)
-    h.run(acl_delete(3, Table.A4, 7))
-    assert h.run(bank_move(4, 1, 4)).status == Status.OK
-    assert h.run(bank_move(5, 0, 4)).status == Status.OK
-    assert h.run(table_mode(6, Table.A4, False)).status == Status.OK
+    seen = Completion(Opcode.BANK_MOVE, Status.MALFORMED, 2, 0, detail=Reason.BANK_NOT_EMPTY)
+    assert h.run(bank_move(2, 1, 4), seen=seen).detail == Reason.BANK_NOT_EMPTY
+
+    # An upper class rule sits at position 0, in bank 1
+    at_first = Placement(pools={Table.A4: [(1, 2 * per_bank)]}, valid={0: 0, 1: 2})
+    assert h.run(bank_move(2, 1, 4), placement=at_first).detail == Reason.BANK_NOT_EMPTY
+    left = h.run(bank_move(3, 0, 4), placement=at_first)
+    assert left.status == Status.OK and left.moves == 0
+    assert h.model.capacity(Table.A4) == per_bank and h.model.banks[1].rank == 0
+    assert h.model.read_register(Reg.VALID_COUNT + 4).value == 2
+
+    # Rank 0 does not meet the pool [1, E), so the bank is clamped to rank 1
+    joined = h.run(bank_move(4, 0, Table.A4, 0), placement=Placement(pools={Table.A4: [(1, per_bank)]}))
+    assert joined.status == Status.OK and joined.moves == 0
+    assert h.model.banks[1].rank == 0 and h.model.banks[0].rank == 1
+    assert h.model.capacity(Table.A4) == 2 * per_bank
+    left = h.run(bank_move(5, 0, 4), placement=Placement(pools={Table.A4: [(1, 2 * per_bank)]}, valid={0: 0}))
+    assert left.status == Status.OK and h.model.capacity(Table.A4) == per_bank
+
+    # Two rules above the pool and one below it: the one below is nearer, so it slides down past the new bank
+    insert(h, 8, 2, 2, 0x8, 0x8)
+    insert(h, 9, 40, 3, 0x9, 0x9)
+    inside = Placement(pools={Table.A4: [(2, per_bank - 1)]}, valid={1: 6})
+    joined = h.run(bank_move(6, 0, Table.A4, 0), placement=inside)
+    assert joined.status == Status.OK and joined.moves == 1
+    assert h.model.banks[1].rank == 0 and h.model.banks[0].rank == 1
+    assert h.model.capacity(Table.A4) == 2 * per_bank
+    assert insert(h, 10, 63, 4, 0xA, 0xA).status == Status.OK
+    assert len(h.model.held(Table.A4)) == 4
+
+    # Emptied, the table gives its banks back
+    for tag, rule_id in enumerate((7, 8, 9, 10), 7):
+        assert h.run(acl_delete(tag, Table.A4, rule_id)).status == Status.OK
+    assert h.run(bank_move(11, 1, 4)).status == Status.OK
+    assert h.run(bank_move(12, 0, 4)).status == Status.OK
+    assert h.run(table_mode(13, Table.A4, False)).status == Status.OK
 
 
 def test_hit_register_clear_of_a_managed_row_opens_the_bits(managed):

@@ -5,9 +5,11 @@ from solmodel import (
     ChainForest,
     Completion,
     ModelError,
+    Placement,
     Profile,
     Reason,
     Reg,
+    Splice,
     Status,
     Table,
     TcamModel,
@@ -21,7 +23,7 @@ from solmodel import (
     slot_write,
     table_mode,
 )
-from solmodel.commands import beat0
+from solmodel.commands import Command, beat0
 from solmodel.spec import Opcode
 
 R4_PROFILE = 2
@@ -55,8 +57,8 @@ class Harness:
         for bank, table in banks:
             assert self.run(bank_move(2, bank, table, 9)).status == Status.OK
 
-    def run(self, beats, seen=None):
-        return self.model.command(beats, self.seq, seen=seen)
+    def run(self, beats, seen=None, placement=None):
+        return self.model.command(beats, self.seq, seen=seen, placement=placement)
 
     def next_hop(self, vrf, address, table=Table.R4):
         profile = R4_PROFILE if table == Table.R4 else R6_PROFILE
@@ -182,14 +184,28 @@ def test_bank_moves_of_managed_route_tables():
     assert h.run(bank_move(2, 1, 4)).status == Status.OK
     assert h.model.capacity(Table.R4) == LAYOUT.bank_rows
     insert(h, 8, 1, 0x0A000000, 0x5)
-    assert h.run(bank_move(3, 1, Table.R4, 0)).detail == Reason.MANAGED_BANK_MOVE
-    assert h.run(bank_move(4, 0, 4)).detail == Reason.BANK_NOT_EMPTY
+    rows = LAYOUT.bank_rows
+
+    # The route lies on one side of the pool, and either side gives a boundary that meets it
+    join = bank_move(3, 1, Table.R4, 0)
+    assert h.model.splice_choices(Command(join)) == [Splice(rank=0), Splice(rank=1)]
+    joined = h.run(join, placement=Placement(pools={Table.R4: [(1, rows)]}, valid={0: 1}))
+    assert joined.status == Status.OK and joined.moves == 0
+    assert h.model.banks[0].rank == 0 and h.model.banks[1].rank == 1
+    assert h.model.capacity(Table.R4) == 2 * rows
+    assert insert(h, 16, 1, 0x0A0B0000, 0x6).status == Status.OK
+    assert h.next_hop(1, 0x0A0B0C0D) == 0x6
+
+    both_in_bank_0 = Placement(pools={Table.R4: [(2, 2 * rows)]}, valid={0: 2, 1: 0})
+    assert h.run(bank_move(4, 0, 4), placement=both_in_bank_0).detail == Reason.BANK_NOT_EMPTY
     assert h.run(slot_write(5, Table.R4, 0, 0, 0, 0, 0)).detail == Reason.TABLE_MODE
     assert h.run(table_mode(6, Table.R4, False)).detail == Reason.TABLE_OWNS_BANKS
+    delete(h, 16, 1, 0x0A0B0000)
     delete(h, 8, 1, 0x0A000000)
-    assert h.run(bank_move(7, 0, 4)).status == Status.OK
-    assert h.run(table_mode(8, Table.R4, False)).status == Status.OK
-    assert h.run(route_insert(9, Table.R4, 8, 1, 0x0A000000, 1)).detail == Reason.TABLE_MODE
+    assert h.run(bank_move(7, 1, 4)).status == Status.OK
+    assert h.run(bank_move(8, 0, 4)).status == Status.OK
+    assert h.run(table_mode(9, Table.R4, False)).status == Status.OK
+    assert h.run(route_insert(10, Table.R4, 8, 1, 0x0A000000, 1)).detail == Reason.TABLE_MODE
 
 
 def test_reset_empties_the_route_tables():

@@ -11,8 +11,9 @@ UNREACHABLE_STATUS += [(op, "TABLE_FULL") for op in OPCODES if op not in ("ACL_I
 UNREACHABLE_STATUS += [(op, "KEY_MISSING") for op in OPCODES
                        if op not in ("ACL_DELETE", "HIT_QUERY", "ROUTE_DELETE")]
 
-# Reason 15 went away when the route tables became manageable.
-REASONS = [reason for reason in range(1, 17) if reason != 15]
+# Reason 15 went away when the route tables became manageable, and 16 when
+# banks could move in managed tables that hold entries.
+REASONS = list(range(1, 15))
 
 MANAGED_OPCODES = ["ACL_INSERT", "ACL_DELETE", "HIT_QUERY"]
 MANAGED_STATUSES = ["OK", "TABLE_FULL", "KEY_MISSING", "MALFORMED"]
@@ -126,6 +127,22 @@ def route_winner(table):
 
 @CoverPoint("top.acl.tie", vname="rules", bins=[True])
 def acl_tie(rules):
+    pass
+
+
+# How a BANK_MOVE met managed tables that hold entries: a join at a bank
+# boundary of the pool or with an up or down slide, a leave, a rank change
+# within one table, a bank taken from one engine's table to the other's
+BANK_MOVE_KINDS = ["join", "join_up", "join_down", "leave", "rank", "cross_engine"]
+
+
+@CoverPoint("top.bankmove.kind", vname="kind", bins=BANK_MOVE_KINDS)
+def bank_move(kind):
+    pass
+
+
+@CoverPoint("top.bankmove.frozen_refusal", vname="opcode", bins=["update", "BANK_MOVE"])
+def frozen_refusal(opcode):
     pass
 
 

@@ -36,9 +36,10 @@ from solmodel import (  # noqa: E402
     TcamModel,
     to_bytes,
 )
+from solmodel.banks import UP, Placement, Splice, splice  # noqa: E402
 from solmodel.commands import Command  # noqa: E402
 from solmodel.routes import ChainForest, decode_route  # noqa: E402
-from solmodel.spec import DEST_NONE, ROUTE_TABLES, ROWS_PER_ENTRY, ROW_BITS, ones  # noqa: E402
+from solmodel.spec import ACL_TABLES, DEST_NONE, NUM_CLASSES, ROUTE_TABLES, ROWS_PER_ENTRY, ROW_BITS, ones  # noqa: E402
 from solgen import RawTables, standard_profiles, standard_ranges  # noqa: E402
 from solmodel.model import OKAY  # noqa: E402
 from solmodel.spec import Reg  # noqa: E402
@@ -514,7 +515,9 @@ class TcamEnv:
         target = min(max(commit, self.model.next_seq), self.req_count)
         while self.model.next_seq < target:
             self._check_lookup(self.lookups[self.model.next_seq])
-        predicted = self.model.command(record.beats, target, seen=seen, cycles=(record.accept_cycle, self.cycle))
+        placement = getattr(record, "placement", None)
+        predicted = self.model.command(record.beats, target, seen=seen, cycles=(record.accept_cycle, self.cycle),
+                                       placement=placement)
         predicted = Completion(**{**predicted.__dict__, "commit_seq": commit})
         record.seen = seen
         record.predicted = predicted
@@ -546,6 +549,10 @@ class TcamEnv:
             coverage.route_update(opcode, route_status, case, seen.moves)
             if route_form and seen.status == Status.OK:
                 coverage.route_hit_query(seen.hit)
+        if seen.status == Status.SHADOW_ERROR and seen.detail >> 17 & 1:
+            coverage.frozen_refusal("BANK_MOVE" if seen.opcode == Opcode.BANK_MOVE else "update")
+        if seen.opcode == Opcode.BANK_MOVE and seen.status == Status.OK:
+            self._cover_bank_move()
         if seen.status != Status.OK:
             return
         straddled = 0 < commit < self.req_count and self.lookups[commit].cycle == self.lookups[commit - 1].cycle + 1
@@ -555,6 +562,24 @@ class TcamEnv:
                 coverage.commit_boundary(command.table.name)
         if seen.opcode == Opcode.BANK_MOVE and straddled:
             coverage.bank_move_boundary(True)
+
+    def _cover_bank_move(self):
+        case = self.model.last_bank_move
+        if case is None or case.splice is None:
+            return
+        if case.source is not None and case.source == case.destination:
+            if case.source_held:
+                coverage.bank_move("rank")
+            return
+        if case.destination_held:
+            kinds = {None: "join", "up": "join_up", "down": "join_down"}
+            coverage.bank_move(kinds[case.splice.direction])
+        if case.source_held:
+            coverage.bank_move("leave")
+        managed = case.managed
+        if case.source is not None and case.destination is not None and managed[case.source] \
+                and managed[case.destination] and (case.source in ROUTE_TABLES) != (case.destination in ROUTE_TABLES):
+            coverage.bank_move("cross_engine")
 
     # CLOCK AND RESET
 
@@ -811,6 +836,23 @@ class TableWindow:
     commit_cycle: int = None
 
 
+@dataclass
+class MoveWindow:
+    """A BANK_MOVE being followed: its possible splices and the slide writes seen so far."""
+
+    record: object
+    command: object
+    source: object
+    choices: list
+    pools: dict
+    lapses: dict
+    choice: Splice = None
+    neighbour: int = None
+    expected: list = field(default_factory=list)
+    step: int = 0
+    broken: bool = False
+
+
 class RouteMonitor:
     """Shadow copy of the banks, rebuilt from the writer's bank-write bus.
 
@@ -819,7 +861,11 @@ class RouteMonitor:
     the set of routes is the one before the running command until its commit
     and the one after it from then on. Each write is taken against the bank
     map of the commands that finished before it, which the monitor follows
-    from their completions.
+    from their completions. A BANK_MOVE switches the map at its first slide
+    write, or at its completion when nothing slides, and every slide must be
+    the copy of the next entry in slide order followed by the invalidate of
+    its source. The occupied positions of the managed ACL tables are followed
+    too, so that the pool of every managed table is known when a bank joins.
     """
 
     def __init__(self, env):
@@ -836,9 +882,13 @@ class RouteMonitor:
         self.map = [None] * cfg.num_banks  # (table, rank) of assigned banks
         self.managed = [False] * 4
         self.rows = {}
-        self.positions = {table: {} for table in ROUTE_TABLES}
-        self.counts = {table: {} for table in ROUTE_TABLES}
-        self.pool = {table: None for table in ROUTE_TABLES}
+        self.positions = {table: {} for table in Table}
+        self.counts = {table: {} for table in Table}
+        self.pool = {table: None for table in Table}
+        self.pool_exact = {table: False for table in Table}
+        self.move = None
+        self.free_at_open = {}
+        self.frozen = set()
         self.pending = deque()
         self.commands = []
         self.completions = 0
@@ -907,35 +957,37 @@ class RouteMonitor:
 
     def _apply_completion(self, record):
         seen = Completion.from_int(record.raw)
+        command = Command(record.beats)
+        if seen.opcode == Opcode.BANK_MOVE and self.move is not None:
+            self._finish_move(seen)
+            return
         if seen.status != Status.OK:
             return
-        command = Command(record.beats)
         if seen.opcode == Opcode.TABLE_MODE:
             self.managed[command.table] = command.managed
-        elif seen.opcode == Opcode.BANK_MOVE:
-            self._bank_move(command)
 
-    def _bank_move(self, command):
+    def _switch(self, command, rank):
+        """The bank map after a BANK_MOVE that took this rank."""
         bank = command.bank
         old = self.map[bank]
         touched = set()
         if old is not None:
-            table, rank = old
+            table, old_rank = old
             touched.add(table)
             for other, entry in enumerate(self.map):
-                if entry is not None and entry[0] == table and entry[1] > rank:
+                if entry is not None and entry[0] == table and entry[1] > old_rank:
                     self.map[other] = (table, entry[1] - 1)
             self.map[bank] = None
         if command.destination != DEST_NONE:
             table = Table(command.destination)
             touched.add(table)
             owned = [entry for entry in self.map if entry is not None and entry[0] == table]
-            rank = min(command.rank, len(owned))
+            rank = min(rank, len(owned))
             for other, entry in enumerate(self.map):
                 if entry is not None and entry[0] == table and entry[1] >= rank:
                     self.map[other] = (table, entry[1] + 1)
             self.map[bank] = (table, rank)
-        for table in touched & set(ROUTE_TABLES):
+        for table in touched:
             self._rebuild(table)
 
     def table_entries(self, table):
@@ -957,18 +1009,24 @@ class RouteMonitor:
     def _rebuild(self, table):
         self.positions[table] = {}
         self.counts[table] = {}
-        self.pool[table] = None
         if not self.managed[table]:
             return
         for bank, entry in enumerate(self.map):
             if entry is None or entry[0] != table:
                 continue
             for row in range(0, self.config.bank_rows, ROWS_PER_ENTRY[table]):
-                key = self._route_at(table, bank, row)
+                key = self._entry_at(table, bank, row)
                 if key is not None:
                     position = self._position(bank, row)
                     self.positions[table][position] = key
                     self.counts[table][key] = self.counts[table].get(key, 0) + 1
+
+    def _entry_at(self, table, bank, row):
+        """The route of a route table's entry, or the rows of an ACL entry, None when invalid."""
+        if table in ROUTE_TABLES:
+            return self._route_at(table, bank, row)
+        rows = tuple(self.rows.get((bank, row + offset), (0, 0, 0)) for offset in range(ROWS_PER_ENTRY[table]))
+        return rows if rows[0][0] else None
 
     def _route_at(self, table, bank, row):
         width = ROWS_PER_ENTRY[table]
@@ -992,16 +1050,24 @@ class RouteMonitor:
         if bank >= self.config.num_banks:
             self.env.error(f"bank write to bank {bank}, outside the array")
             return
+        if self.move is not None:
+            self._slide(cycle, bank, row, width_log2, valid, x, y)
         for offset in range(1 << width_log2):
             self.rows[(bank, row + offset)] = (valid[offset], x[offset], y[offset])
         entry = self.map[bank]
-        if entry is None or entry[0] not in ROUTE_TABLES or not self.managed[entry[0]]:
+        if entry is None or not self.managed[entry[0]]:
             return
         table = entry[0]
         if 1 << width_log2 != ROWS_PER_ENTRY[table] or row % ROWS_PER_ENTRY[table]:
             self.env.error(f"{table.name} write to bank {bank} row {row} of {1 << width_log2} rows")
             return
         position = self._position(bank, row)
+        if table in ACL_TABLES:
+            self.positions[table].pop(position, None)
+            rows = self._entry_at(table, bank, row)
+            if rows is not None:
+                self.positions[table][position] = rows
+            return
         old = self.positions[table].pop(position, None)
         if old is not None:
             self._count(table, old, -1)
@@ -1075,6 +1141,10 @@ class RouteMonitor:
         self.window = index
         record = self.commands[index]
         command = Command(record.beats)
+        self.move = None
+        self.free_at_open = {table: self.table_entries(table) - len(self.positions[table]) for table in ACL_TABLES}
+        if command.opcode == Opcode.BANK_MOVE:
+            self._open_move(record, command)
         self.current = {}
         for table in ROUTE_TABLES:
             if not self.managed[table]:
@@ -1114,25 +1184,34 @@ class RouteMonitor:
             return
         self.closed = index
         record = self.commands[index]
+        free_before = self.free_at_open
         self._apply_completion(record)
         seen = Completion.from_int(record.raw)
         command = Command(record.beats)
+        for table in ACL_TABLES:
+            if self.managed[table]:
+                self._acl_pool(table, command, seen, free_before[table])
         for table, window in (self.current or {}).items():
             if not self.managed[table]:
                 continue
+            mine = command.table == table and command.opcode in (Opcode.ROUTE_INSERT, Opcode.ROUTE_DELETE)
+            froze = mine and seen.status == Status.SHADOW_ERROR and seen.detail >> 16 & 1
+            if froze:
+                self.frozen.add(table)
             counts = self.counts[table]
             doubled = [key for key, count in counts.items() if count > 1]
-            if doubled:
+            if doubled and not (table in self.frozen and self._adjacent_copies(table, doubled)):
                 self.env.error(f"{table.name}: after command tag 0x{seen.tag:04x} routes are valid twice: "
                                + ", ".join(key.describe(table) for key in doubled))
             changed = not (not window.gained and not window.lost)
-            mine = command.table == table and command.opcode in (Opcode.ROUTE_INSERT, Opcode.ROUTE_DELETE)
-            updated = mine and seen.status == Status.OK and (window.expected_gain or window.expected_loss)
+            # A delete has committed before the move that froze its table, an insert never commits
+            committed = seen.status == Status.OK or (froze and command.opcode == Opcode.ROUTE_DELETE)
+            updated = mine and committed and (window.expected_gain or window.expected_loss)
             if updated and window.commit_cycle is None:
                 self.env.error(f"{table.name}: command tag 0x{seen.tag:04x} completed OK without its commit write")
             if not updated and changed:
                 self.env.error(f"{table.name}: command tag 0x{seen.tag:04x} ({seen.describe()}) changed the routes")
-            if not updated and mine and self.positions[table] != window.positions:
+            if not updated and mine and not froze and self.positions[table] != window.positions:
                 self.env.error(f"{table.name}: command tag 0x{seen.tag:04x} ({seen.describe()}) moved routes")
             hop_failed = seen.opcode == Opcode.ROUTE_DELETE and seen.status == Status.OK and seen.detail
             if mine and (seen.status == Status.SHADOW_ERROR or hop_failed):
@@ -1140,6 +1219,234 @@ class RouteMonitor:
             if mine:
                 record.commit_write = window.commit_cycle
                 self._check_pool(table, record, seen)
+
+    # POOLS
+
+    def pool_candidates(self, table):
+        """Every (pool_first, pool_end) the writes so far allow for a managed table."""
+        entries = self.table_entries(table)
+        free = sorted(set(range(entries)) - set(self.positions[table]))
+        if free:
+            return [(free[0], free[-1] + 1)]
+        if self.pool[table] is None:
+            return [(position, position) for position in range(entries + 1)]
+        first, end = self.pool[table]
+        if self.pool_exact[table] and first == end:
+            return [(first, first)]
+        # A full table hides the pool: it closed at one of the last pool's ends
+        return [(first, first), (end, end)]
+
+    def _track_pool(self, table, seen):
+        entries = self.table_entries(table)
+        free = sorted(set(range(entries)) - set(self.positions[table]))
+        if not free:
+            return
+        if free[-1] - free[0] + 1 != len(free):
+            self.env.error(f"{table.name}: after command tag 0x{seen.tag:04x} the free positions are not one run "
+                           f"({len(free)} free from {free[0]} to {free[-1]})")
+            return
+        self.pool[table] = (free[0], free[-1] + 1)
+        self.pool_exact[table] = True
+
+    def _acl_pool(self, table, command, seen, free_before):
+        """An insert into the last free entry of an ACL table closes the pool on its class's side."""
+        free_after = self.table_entries(table) - len(self.positions[table])
+        if free_after or free_before != 1 or self.pool[table] is None:
+            self._track_pool(table, seen)
+            return
+        first, end = self.pool[table]
+        if command.opcode == Opcode.ACL_INSERT and command.table == table and seen.status == Status.OK:
+            upper = command.rule_class < NUM_CLASSES // 2
+            self.pool[table] = (end, end) if upper else (first, first)
+            self.pool_exact[table] = True
+
+    def _lapses(self):
+        """Distance-bound lapses of every managed route table whose pool is known."""
+        found = {}
+        for table in ROUTE_TABLES:
+            candidates = self.pool_candidates(table) if self.managed[table] else []
+            if len(candidates) != 1 or not self.positions[table]:
+                continue
+            first, end = candidates[0]
+            position = {key: pos for pos, key in self.positions[table].items()}
+            found[table] = ChainForest(table, position).distance_lapses(position, first, end)[0]
+        return found
+
+    # BANK MOVES
+
+    def _open_move(self, record, command):
+        cfg = self.config
+        placement = Placement()
+        for table in Table:
+            if not self.managed[table]:
+                continue
+            placement.pools[table] = self.pool_candidates(table)
+            for bank, entry in enumerate(self.map):
+                if entry is not None and entry[0] == table:
+                    placement.valid[bank] = sum(
+                        1 for row in range(cfg.bank_rows) if self.rows.get((bank, row), (0, 0, 0))[0])
+        record.placement = placement
+        if len(record.beats) != 1 or command.bank >= cfg.num_banks or command.destination > DEST_NONE:
+            return
+        source = self.map[command.bank][0] if self.map[command.bank] is not None else None
+        self.move = MoveWindow(record=record, command=command, source=source,
+                               choices=self._choices(command, placement), pools=dict(placement.pools),
+                               lapses=self._lapses())
+
+    def _choices(self, command, placement):
+        destination = command.destination
+        if destination == DEST_NONE:
+            return [Splice(rank=0)]
+        table = Table(destination)
+        owned = [bank for bank, entry in enumerate(self.map)
+                 if entry is not None and entry[0] == table and bank != command.bank]
+        if not self.managed[table]:
+            return [Splice(rank=min(command.rank, len(owned)))]
+        per_bank = self.config.entries_per_bank(table)
+        pools = placement.pools[table]
+        if self.map[command.bank] is not None and self.map[command.bank][0] == table:
+            pools = [(first, end - per_bank) for first, end in pools]
+        choices = []
+        for first, end in pools:
+            choice = splice(per_bank, first, end, command.rank)
+            if choice not in choices:
+                choices.append(choice)
+        return choices
+
+    def _bank_at(self, table, rank):
+        for bank, entry in enumerate(self.map):
+            if entry == (table, rank):
+                return bank
+        return None
+
+    def _take_choice(self, move, choice):
+        """Switch the map and list the slide writes the choice implies."""
+        command = move.command
+        move.choice = choice
+        self._switch(command, choice.rank)
+        if not choice.count:
+            return
+        table = Table(command.destination)
+        width = ROWS_PER_ENTRY[table]
+        move.neighbour = self._bank_at(table, choice.rank + 1 if choice.direction == UP else choice.rank - 1)
+        for index in choice.indices(self.config.entries_per_bank(table)):
+            move.expected.append(("copy", index * width))
+            move.expected.append(("retire", index * width))
+
+    def _slide(self, cycle, bank, row, width_log2, valid, x, y):
+        """Check one bank write of a BANK_MOVE against the slide order."""
+        move = self.move
+        command = move.command
+        if move.broken:
+            return
+        same = all(self.rows.get((bank, row + offset), (0, 0, 0)) == (valid[offset], x[offset], y[offset])
+                   for offset in range(1 << width_log2))
+        if move.choice is None:
+            table = Table(command.destination) if command.destination < DEST_NONE else None
+            per_bank = self.config.entries_per_bank(table) if table is not None else 0
+            index = row // ROWS_PER_ENTRY[table] if table is not None else -1
+            first = [choice for choice in move.choices if choice.count and bank == command.bank
+                     and index == (0 if choice.direction == UP else per_bank - 1)]
+            if not first:
+                if not same:
+                    move.broken = True
+                    self.env.error(f"BANK_MOVE tag 0x{command.tag:04x}: bank {bank} row {row} written in cycle {cycle}, "
+                                   f"which is no first slide of {move.choices}")
+                return
+            self._take_choice(move, first[0])
+        table = Table(command.destination)
+        width = ROWS_PER_ENTRY[table]
+        if move.step >= len(move.expected):
+            if not same:
+                move.broken = True
+                self.env.error(f"BANK_MOVE tag 0x{command.tag:04x}: bank {bank} row {row} written in cycle {cycle} "
+                               f"after its {move.choice.count} slides")
+            return
+        kind, slide_row = move.expected[move.step]
+        if kind == "copy":
+            source = [self.rows.get((move.neighbour, slide_row + offset), (0, 0, 0)) for offset in range(width)]
+            written = [(valid[offset], x[offset], y[offset]) for offset in range(width)]
+            good = (bank, row, 1 << width_log2) == (command.bank, slide_row, width) and written == source
+            what = f"copy of bank {move.neighbour} row {slide_row} to bank {command.bank}"
+        else:
+            good = (bank, row) == (move.neighbour, slide_row) and not any(valid[:width])
+            what = f"invalidate of bank {move.neighbour} row {slide_row}"
+        if not good:
+            if same:
+                return
+            move.broken = True
+            self.env.error(f"BANK_MOVE tag 0x{command.tag:04x}: write {move.step} in cycle {cycle} to bank {bank} "
+                           f"row {row} (valid {valid}), expected the {what}")
+            return
+        move.step += 1
+
+    def _finish_move(self, seen):
+        move = self.move
+        command = move.command
+        froze = seen.status == Status.SHADOW_ERROR and seen.detail >> 16 & 1
+        if seen.status != Status.OK and not froze:
+            if move.choice is not None:
+                self.env.error(f"BANK_MOVE tag 0x{seen.tag:04x} wrote slides but completed {seen.describe()}")
+            return
+        if move.choice is None:
+            fits = [choice for choice in move.choices
+                    if (choice.count == seen.moves if not froze else choice.count > seen.moves)]
+            if not fits:
+                self.env.error(f"BANK_MOVE tag 0x{seen.tag:04x} completed {seen.describe()}; the placement "
+                               f"allows {move.choices}")
+                fits = move.choices
+            self._take_choice(move, fits[0])
+        if move.choice is not None and not froze and move.choice.count != seen.moves:
+            same = [c for c in move.choices if c.direction == move.choice.direction and c.rank == move.choice.rank
+                    and c.count == seen.moves]
+            if same:
+                move.choice = same[0]
+                move.expected = move.expected[:2 * same[0].count]
+        slides = move.step // 2
+        if not froze and (move.step != len(move.expected) or seen.moves != move.choice.count):
+            self.env.error(f"BANK_MOVE tag 0x{seen.tag:04x}: {slides} slides written, {seen.moves} reported, "
+                           f"{move.choice.count} expected ({move.choice})")
+        if froze and (move.step != 2 * seen.moves):
+            self.env.error(f"BANK_MOVE tag 0x{seen.tag:04x}: {move.step} slide writes before the failure, "
+                           f"{seen.moves} moves reported")
+        self._move_pools(move, seen)
+
+    def _move_pools(self, move, seen):
+        """The pools after the switch: pool_end moves by one bank, pool_first stays."""
+        command = move.command
+        old = move.source
+        steps = {}
+        if old is not None and self.managed[old]:
+            steps[old] = -1
+        if command.destination < DEST_NONE and self.managed[command.destination]:
+            table = Table(command.destination)
+            steps[table] = steps.get(table, 0) + 1
+        for table, step in steps.items():
+            per_bank = self.config.entries_per_bank(table)
+            before = move.pools.get(table, [])
+            expected = [(first, end + step * per_bank) for first, end in before]
+            seen_pools = self.pool_candidates(table)
+            if len(seen_pools) == 1 and seen_pools[0] not in expected:
+                self.env.error(f"{table.name}: pool {seen_pools[0]} after BANK_MOVE tag 0x{seen.tag:04x}, "
+                               f"expected one of {expected}")
+            if len(seen_pools) == 1:
+                self.pool[table] = seen_pools[0]
+                self.pool_exact[table] = True
+            elif len(expected) == 1:
+                self.pool[table] = expected[0]
+                self.pool_exact[table] = True
+        after = self._lapses()
+        for table, count in after.items():
+            if count > move.lapses.get(table, count):
+                self.env.error(f"{table.name}: BANK_MOVE tag 0x{seen.tag:04x} raised the distance-bound lapses "
+                               f"from {move.lapses[table]} to {count}")
+
+    def _adjacent_copies(self, table, doubled):
+        """One route held twice with no other route between its copies, as a frozen table may hold."""
+        if len(doubled) != 1:
+            return False
+        places = sorted(position for position, key in self.positions[table].items() if key == doubled[0])
+        return len(places) == 2 and not any(places[0] < position < places[1] for position in self.positions[table])
 
     def _check_error_slot(self, table, seen):
         bank, row = seen.detail >> 8 & 0xFF, seen.detail & 0xFF
@@ -1160,6 +1467,7 @@ class RouteMonitor:
         if free:
             bounds = [(free[0], free[-1] + 1)]
             self.pool[table] = bounds[0]
+            self.pool_exact[table] = True
         elif self.pool[table] is not None:
             # A full table hides the pool: it closed at one of the last pool's ends
             first, end = self.pool[table]

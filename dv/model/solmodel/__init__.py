@@ -1,3 +1,4 @@
+from .banks import DOWN, UP, Placement, Splice, splice
 from .commands import (
     Command,
     Completion,

@@ -1,6 +1,7 @@
 from dataclasses import dataclass, field as dc_field
 from itertools import combinations, permutations, product
 
+from .banks import Splice, pool_after_leave, splice
 from .commands import Command, Completion, data_beats
 from .routes import ADDRESS_BITS, ChainForest, make_key, route_mask, route_value
 from .keys import PROFILE_WORD_MASKS, PortRange, Profile, acl_key, route_key, table_key
@@ -71,6 +72,8 @@ INJECT_AD = 0x3
 INJECT_SHADOW_SHIFT = 2
 INJECT_PARITY = 0x10
 MAX_OPEN_EVENTS = 4
+FROZEN_FAILED = 1 << 16  # detail of the command that froze its table
+FROZEN_REFUSED = 1 << 17  # detail of a later command of a frozen table
 
 
 class ModelError(Exception):
@@ -110,6 +113,18 @@ class Route(Entry):
     shadow_bad: bool = False
     slot: object = None  # (bank, row) of a planted fault
     fault_window: object = None  # (first, last) accept cycles in which a move may retire the faulty copy
+
+
+@dataclass
+class BankMoveCase:
+    """The tables a BANK_MOVE left and joined, for coverage."""
+
+    source: object
+    destination: object
+    source_held: bool
+    destination_held: bool
+    managed: tuple
+    splice: object = None
 
 
 @dataclass
@@ -272,6 +287,10 @@ class TcamModel:
             )
         ]
         self._order = {}
+        self.frozen = [False] * 4
+        self.last_bank_move = None
+        self.placement = None
+        self.exact_moves = None
 
     # TABLE STATE
 
@@ -293,6 +312,12 @@ class TcamModel:
         """Valid rows of a bank, or None when its managed table leaves the placement open."""
         state = self.banks[bank]
         if state.assigned and self.managed[state.table]:
+            placement = self.placement
+            if placement is not None and bank in placement.valid:
+                return placement.valid[bank]
+            # A frozen table can hold one entry twice
+            if self.frozen[state.table]:
+                return None
             rules = self.held(state.table)
             if not rules:
                 return 0
@@ -610,34 +635,12 @@ class TcamModel:
     def _bank_move_variants(self, command):
         """State reasons of a BANK_MOVE, one list per placement the model cannot tell apart."""
         bank = command.bank
-        if bank >= self.config.num_banks:
+        if bank >= self.config.num_banks or command.destination > DEST_NONE:
             return [[]]
-        state = self.banks[bank]
-        destination = command.destination
-        source = state.table if state.assigned else None
-        if destination == DEST_NONE:
-            target = None
-        elif destination < DEST_NONE:
-            target = destination
-        else:
-            return [[Reason.BANK_NOT_EMPTY]] if self.valid_rows(bank) else [[]]
-        if target is not None and target == source:
-            others = len(self.table_banks(target)) - 1
-            changes = min(command.rank, others) != state.rank
-        else:
-            changes = True
-        unsettled = False
-        if source is not None and self.managed[source] and self.held(source) and changes:
-            unsettled = True
-        if target is not None and self.managed[target] and self.held(target) and changes:
-            unsettled = True
-        managed_reason = [Reason.MANAGED_BANK_MOVE] if unsettled else []
         rows = self.valid_rows(bank)
         if rows is None:
-            return [[Reason.BANK_NOT_EMPTY] + managed_reason, managed_reason]
-        if rows:
-            return [[Reason.BANK_NOT_EMPTY] + managed_reason]
-        return [managed_reason]
+            return [[Reason.BANK_NOT_EMPTY], []]
+        return [[Reason.BANK_NOT_EMPTY]] if rows else [[]]
 
     def check_options(self, beats):
         """Every lowest failing reason (0 when none) that some placement allows."""
@@ -652,12 +655,14 @@ class TcamModel:
         """Lowest failing reason of a command, or 0, against the present state."""
         return self.check_options(beats)[0]
 
-    def command(self, beats, commit_seq, seen=None, cycles=(0, 0)):
+    def command(self, beats, commit_seq, seen=None, cycles=(0, 0), placement=None):
         """Execute one command at its commit number and predict its completion.
 
         Where the specification leaves a field open (the moves of a managed
-        update, a hit bit after a tie, reason 12 or 16 in a managed table), the
-        completion seen, when given, picks among the allowed values.
+        update, a hit bit after a tie, reason 12 in a managed table, a second
+        shadow upset), the completion seen, when given, picks among the
+        allowed values. placement is what the bank-write monitor knows of the
+        managed tables, which fixes where a bank joins one that holds entries.
         """
         if commit_seq < self.last_commit:
             raise ModelError(f"commit {commit_seq} below the previous {self.last_commit}")
@@ -667,6 +672,8 @@ class TcamModel:
             )
         self.last_commit = commit_seq
         self.moves_bound = 0
+        self.exact_moves = None
+        self.placement = placement
         command = Command(list(beats))
         opcode = command.opcode if command.beats else 0
         options = self.check_options(beats)
@@ -676,12 +683,23 @@ class TcamModel:
         hit = 0
         status = Status.MALFORMED if reason else Status.OK
         detail = reason
+        # Format checks come before the freeze, and the order against the state checks is not stated
+        refused = self._touches_frozen(command) and not self.format_reasons(command)
+        if refused and reason and seen is not None and seen.status == Status.MALFORMED:
+            refused = False
+        if refused:
+            reason = -1
+            status = Status.SHADOW_ERROR
+            detail = FROZEN_REFUSED
         snapshot = self._route_snapshot(command) if not reason else None
-        if not reason:
+        frozen_outcome = None if reason else self._freeze(command, seen)
+        if frozen_outcome is not None:
+            status, detail = frozen_outcome
+        elif not reason:
             if opcode == Opcode.SLOT_WRITE:
                 self._slot_write(command, cycles)
             elif opcode == Opcode.BANK_MOVE:
-                self._bank_move(command)
+                status, detail = self._bank_move_command(command, seen)
             elif opcode == Opcode.TABLE_MODE:
                 self.managed[command.table] = command.managed
             elif opcode == Opcode.HIT_QUERY and self.managed[command.table] and command.table in ROUTE_TABLES:
@@ -707,7 +725,9 @@ class TcamModel:
             table = command.table
             self.counters.update[table] = (self.counters.update[table] + 1) & ones(32)
         moves = 0
-        if status == Status.OK and self.moves_bound and seen is not None:
+        if self.exact_moves is not None:
+            moves = self.exact_moves
+        elif status == Status.OK and self.moves_bound and seen is not None:
             moves = min(seen.moves, self.moves_bound)
         completion = Completion(
             opcode=opcode,
@@ -719,7 +739,143 @@ class TcamModel:
             detail=detail,
         )
         self.history.append((commit_seq, list(beats), completion))
+        self.placement = None
         return completion
+
+    # BANK MOVES
+
+    def _touches_frozen(self, command):
+        opcode = command.opcode
+        if opcode in (Opcode.ROUTE_INSERT, Opcode.ROUTE_DELETE, Opcode.ACL_INSERT, Opcode.ACL_DELETE,
+                      Opcode.HIT_QUERY):
+            return self.frozen[command.table]
+        if opcode != Opcode.BANK_MOVE or command.bank >= self.config.num_banks:
+            return False
+        state = self.banks[command.bank]
+        tables = [state.table] if state.assigned else []
+        if command.destination < DEST_NONE:
+            tables.append(command.destination)
+        return any(self.frozen[table] for table in tables)
+
+    def splice_choices(self, command):
+        """Every rank and slide a BANK_MOVE may take, one per pool the placement allows."""
+        bank = command.bank
+        state = self.banks[bank]
+        destination = command.destination
+        if destination == DEST_NONE:
+            return [Splice(rank=0)]
+        owned = [other for other in self.table_banks(destination) if other != bank]
+        if not self.managed[destination]:
+            return [Splice(rank=min(command.rank, len(owned)))]
+        per_bank = self.config.entries_per_bank(destination)
+        total = len(owned) * per_bank
+        held = len(self.held(destination))
+        pools = self.placement.pools.get(destination) if self.placement is not None else None
+        if not held:
+            pools = [(0, total)]
+        elif pools:
+            if state.assigned and state.table == destination:
+                pools = [pool_after_leave(pool, per_bank) for pool in pools]
+        else:
+            # Without a placement every pool the entry count allows is possible
+            pools = [(first, first + total - held) for first in range(held + 1)]
+        choices = []
+        for first, end in pools:
+            choice = splice(per_bank, first, end, command.rank)
+            if choice not in choices:
+                choices.append(choice)
+        return choices
+
+    def _bank_move_command(self, command, seen):
+        choices = self.splice_choices(command)
+        choice = choices[0]
+        state = self.banks[command.bank]
+        self.last_bank_move = BankMoveCase(
+            source=state.table if state.assigned else None,
+            destination=command.destination if command.destination < DEST_NONE else None,
+            source_held=state.assigned and self.managed[state.table] and bool(self.held(state.table)),
+            destination_held=command.destination < DEST_NONE and self.managed[command.destination]
+            and bool(self.held(command.destination)),
+            managed=tuple(self.managed),
+        )
+        if seen is not None:
+            # Two pools that the placement cannot tell apart can give one slide count and
+            # two ranks; the first is taken and only a BANK_MAP read would tell.
+            matching = [other for other in choices if other.count == seen.moves]
+            choice = (matching or choices)[0]
+            sliding = [other for other in choices if other.count]
+            if seen.status == Status.SHADOW_ERROR and sliding and self._upset_possible():
+                # A slide source failed its check: no switch and no move
+                self._shadow_found(seen.detail & ones(16))
+                self.exact_moves = 0
+                return Status.SHADOW_ERROR, seen.detail & ones(16)
+        self._bank_move(command, choice.rank)
+        self.exact_moves = choice.count
+        self.last_bank_move.splice = choice
+        return Status.OK, 0
+
+    def _upset_possible(self):
+        """True when a shadow word can turn uncorrectable under a command."""
+        if (self.err_inject >> INJECT_SHADOW_SHIFT) & 0x3:
+            return True
+        if any(event.live and event.kind in (SHADOW_BAD, SHADOW_FIXED) for event in self.scrub_events):
+            return True
+        return any(route.shadow_bad for table in ROUTE_TABLES for route in self.routes[table].values())
+
+    def _freeze(self, command, seen):
+        """A move source that failed after its check: the command's table is frozen.
+
+        An insert never reaches its commit, a delete has committed before its
+        moves, and a BANK_MOVE has switched before its slides. The model keeps
+        no positions, so it takes the failing slot and the moves made from the
+        completion, within the command's move bound.
+        """
+        if seen is None or seen.status != Status.SHADOW_ERROR or not seen.detail >> 16 & 1:
+            return None
+        if not self._upset_possible():
+            return None
+        opcode = command.opcode
+        table = command.table
+        if opcode == Opcode.ROUTE_INSERT:
+            routes = self.routes[table]
+            key = self.route_key_of(command)
+            if key in routes or len(routes) >= self.capacity(table):
+                return None
+            chains = ChainForest(table, {**routes, key: None})
+            bound = max(self.longest_chain(table), chains.longest_chain())
+        elif opcode == Opcode.ACL_INSERT:
+            if command.rule_id in self.rules or len(self.rules_of(table)) >= self.capacity(table):
+                return None
+            bound = ACL_INSERT_MOVES
+        elif opcode == Opcode.ROUTE_DELETE:
+            key = self.route_key_of(command)
+            if key not in self.routes[table]:
+                return None
+            before = self.longest_chain(table)
+            del self.routes[table][key]
+            bound = max(before, self.longest_chain(table))
+        elif opcode == Opcode.ACL_DELETE:
+            rule = self.rules.get(command.rule_id)
+            if rule is None or rule.table != table:
+                return None
+            del self.rules[command.rule_id]
+            bound = ACL_DELETE_MOVES
+        elif opcode == Opcode.BANK_MOVE:
+            sliding = [choice for choice in self.splice_choices(command) if choice.count > seen.moves]
+            if not sliding:
+                return None
+            self._bank_move(command, sliding[0].rank)
+            table = command.destination
+            bound = sliding[0].count - 1
+        else:
+            return None
+        self.frozen[table] = True
+        self._shadow_found(seen.detail & ones(16))
+        # The check that corrected the source wrote it back and took the armed flip
+        self.err_inject = 0
+        self.exact_moves = min(seen.moves, bound)
+        self._touch()
+        return Status.SHADOW_ERROR, FROZEN_FAILED | seen.detail & ones(16)
 
     # MANAGED ROUTE TABLES
 
@@ -1078,7 +1234,7 @@ class TcamModel:
             if (open_event or event.repeats) and event.kind in kinds and bits:
                 raise ModelError(f"a clear that meets an open {event.kind} event is not modelled")
 
-    def _bank_move(self, command):
+    def _bank_move(self, command, rank=None):
         bank = command.bank
         state = self.banks[bank]
         if state.assigned:
@@ -1092,7 +1248,7 @@ class TcamModel:
         destination = command.destination
         if destination != DEST_NONE:
             owned = self.table_banks(destination)
-            rank = min(command.rank, len(owned))
+            rank = min(command.rank if rank is None else rank, len(owned))
             for other in owned:
                 if self.banks[other].rank >= rank:
                     self.banks[other].rank += 1
@@ -1228,7 +1384,8 @@ class TcamModel:
             Reg.IRQ_STATUS: lambda: self.irq_status,
             Reg.IRQ_ENABLE: lambda: self.irq_enable,
             Reg.ERR_INJECT: lambda: self.err_inject,
-            Reg.TABLE_MODES: lambda: sum(int(m) << t for t, m in enumerate(self.managed)),
+            Reg.TABLE_MODES: lambda: sum(int(m) << t | int(f) << (4 + t)
+                                         for t, (m, f) in enumerate(zip(self.managed, self.frozen))),
             Reg.BANK_MAP: lambda: self.bank_map_word(index),
             Reg.VALID_COUNT: lambda: self.valid_rows(index),
             Reg.LOOKUP_CNT: lambda: counters.lookup[index],

@@ -74,7 +74,7 @@ class Reason(IntEnum):
     TABLE_OWNS_BANKS = 13
     RULE_CLASS = 14
     MANAGED_UNAVAILABLE = 15
-    MANAGED_BANK_MOVE = 16
+    MANAGED_BANK_MOVE = 16  # reserved, like 15
 
 
 class Cause(IntEnum):
