@@ -365,3 +365,29 @@ top_route_repair_F = dv/top/tb_layout.f
 top_route_repair_MOD = test_top_route_repair
 top_route_repair_PYDIR = dv/top
 top_route_repair_DEFS = +define+SOL_CFG_LAYOUT
+
+# BANK MOVES IN MANAGED TABLES
+TESTS += top_bankmove
+top_bankmove_TOP = sol_tcam_top
+top_bankmove_F = dv/top/tb.f
+top_bankmove_MOD = test_top_bankmove
+top_bankmove_PYDIR = dv/top
+
+TESTS += top_bankmove_errors
+top_bankmove_errors_TOP = sol_tcam_top
+top_bankmove_errors_F = dv/top/tb.f
+top_bankmove_errors_MOD = test_top_bankmove_errors
+top_bankmove_errors_PYDIR = dv/top
+
+# LEAVING THE FROZEN STATE
+TESTS += top_frozen_recovery
+top_frozen_recovery_TOP = sol_tcam_top
+top_frozen_recovery_F = dv/top/tb.f
+top_frozen_recovery_MOD = test_top_frozen_recovery
+top_frozen_recovery_PYDIR = dv/top
+
+TESTS += top_frozen_recovery_nodes
+top_frozen_recovery_nodes_TOP = sol_tcam_top
+top_frozen_recovery_nodes_F = dv/top/tb.f
+top_frozen_recovery_nodes_MOD = test_top_frozen_recovery_nodes
+top_frozen_recovery_nodes_PYDIR = dv/top

@@ -14,6 +14,7 @@ from solmodel import (
     bank_move,
     hit_query_rule,
     slot_write,
+    splice,
     table_mode,
 )
 from solmodel.commands import Command
@@ -123,6 +124,50 @@ async def expect(env, beats, status, detail=0):
     return record
 
 
+def owned(monitor, table):
+    """Banks of a table in rank order, as the bank-write monitor follows them."""
+    monitor.flush()
+    ranked = sorted((entry[1], bank) for bank, entry in enumerate(monitor.map)
+                    if entry is not None and entry[0] == table)
+    return [bank for _, bank in ranked]
+
+
+async def move_bank(bench, monitor, beats):
+    """Run one BANK_MOVE under lookups; when it succeeds, check its rank and slides against the pool before it."""
+    env = bench.env
+    command = Command(beats)
+    table = Table(command.destination) if command.destination < DEST_NONE else None
+    choices = []
+    if table is not None and env.model.managed[table]:
+        per_bank = env.config.entries_per_bank(table)
+        monitor.flush()
+        pools = monitor.pool_candidates(table)
+        if command.bank in owned(monitor, table):
+            pools = [(first, end - per_bank) for first, end in pools]
+        choices = [splice(per_bank, first, end, command.rank) for first, end in pools]
+    record = await env.command(beats)
+    seen = record.seen
+    if seen.status != Status.OK or not choices:
+        return record
+    taken = [choice for choice in choices if choice.count == seen.moves]
+    rank = owned(monitor, table).index(command.bank)
+    if not taken:
+        env.error(f"BANK_MOVE of bank {command.bank} into {table.name}: {seen.moves} slides, the pool allows {choices}")
+    elif rank != taken[0].rank:
+        env.error(f"BANK_MOVE of bank {command.bank} into {table.name}: rank {rank}, expected {taken[0].rank}")
+    elif seen.moves > env.config.entries_per_bank(table) // 2:
+        env.error(f"BANK_MOVE of bank {command.bank} into {table.name}: {seen.moves} slides, over half a bank")
+    env.log.info("BANK_MOVE of bank %d into %s: rank %d, %d slides %s", command.bank, table.name, rank,
+                 seen.moves, taken[0].direction if taken else None)
+
+    # The map read needs a quiet state
+    env.stop_traffic()
+    for word in range(env.config.bank_map_words):
+        await env.check_read(Reg.BANK_MAP + 4 * word)
+    env.start_traffic(bench.request)
+    return record
+
+
 @cocotb.test(timeout_time=1500, timeout_unit="us")
 async def acl_commands(dut):
     """TABLE_MODE, bank moves of managed tables, rule ids, classes, hit bits and every managed status."""
@@ -130,6 +175,7 @@ async def acl_commands(dut):
     env = bench.env
     rules = bench.rules
     tag = rules.next_tag
+    monitor = env.watch_routes()
 
     # MODES
     for table in (Table.R4, Table.R6):
@@ -182,25 +228,49 @@ async def acl_commands(dut):
         await env.command(rules.replace(rule_id))
         await env.command(rules.query(rules.live[rule_id].table, rule_id))
 
-    # REASON 16 AND 12 WHILE THE TABLES HOLD RULES
-    await expect(env, bank_move(tag(), 6, Table.A4, 0), Status.MALFORMED, Reason.MANAGED_BANK_MOVE)
-    await expect(env, bank_move(tag(), 6, Table.A6, 3), Status.MALFORMED, Reason.MANAGED_BANK_MOVE)
+    # BANK MOVES WHILE THE TABLES HOLD RULES
+    # Bank 6 joins A4 where a boundary meets the pool, then A6, whose pool lies inside bank 4
+    for beats in (bank_move(tag(), 6, Table.A4, 0), bank_move(tag(), 6, Table.A6, 3)):
+        record = await move_bank(bench, monitor, beats)
+        if record.seen.status != Status.OK:
+            env.error(f"empty bank 6 into a managed table with rules: {record.seen.describe()}")
     await expect(env, bank_move(tag(), 4, DEST_NONE), Status.MALFORMED, Reason.BANK_NOT_EMPTY)
     for beats in (bank_move(tag(), 3, DEST_NONE), bank_move(tag(), 2, Table.A4, 2), bank_move(tag(), 5, Table.A6)):
-        record = await env.command(beats)
-        if record.seen.detail not in (Reason.BANK_NOT_EMPTY, Reason.MANAGED_BANK_MOVE):
+        record = await move_bank(bench, monitor, beats)
+        if record.seen.status != Status.OK and record.seen.detail != Reason.BANK_NOT_EMPTY:
             env.error(f"bank move of a managed table with rules: {record.seen.describe()}")
     await expect(env, table_mode(tag(), Table.A4, False), Status.MALFORMED, Reason.TABLE_OWNS_BANKS)
     env.stop_traffic()
-    await bench.check_valid_counts(Table.A4, [2, 3, 5])
-    await bench.check_valid_counts(Table.A6, [4])
+    banks = {table: owned(monitor, table) for table in ACL_TABLES}
+    env.log.info("after the bank moves A4 has banks %s and A6 banks %s", banks[Table.A4], banks[Table.A6])
+    for table in ACL_TABLES:
+        rules.banks[table] = len(banks[table])
+        if env.model.capacity(table) != rules.capacity(table):
+            env.error(f"{table.name} has room for {env.model.capacity(table)} rules, expected {rules.capacity(table)}")
+    for word in range(env.config.bank_map_words):
+        await env.check_read(Reg.BANK_MAP + 4 * word)
+    await bench.check_valid_counts(Table.A4, banks[Table.A4])
+    await bench.check_valid_counts(Table.A6, banks[Table.A6])
+
+    # THE TABLES TAKE RULES AT THEIR NEW SIZE
+    env.start_traffic(bench.request)
+    for _ in range(4):
+        await expect(env, rules.insert(Table.A4), Status.OK)
+    while not rules.is_full(Table.A6):
+        await expect(env, rules.insert(Table.A6), Status.OK)
+    await expect(env, rules.insert(Table.A6), Status.TABLE_FULL)
+    env.stop_traffic()
+    if len(env.model.held(Table.A6)) != rules.capacity(Table.A6):
+        env.error(f"the full A6 holds {len(env.model.held(Table.A6))} rules, expected {rules.capacity(Table.A6)}")
+    await bench.check_valid_counts(Table.A4, banks[Table.A4])
+    await bench.check_valid_counts(Table.A6, banks[Table.A6])
 
     # EMPTIED TABLES GIVE THEIR BANKS BACK
     env.start_traffic(bench.request)
     for rule_id in list(rules.live):
         await env.command(rules.delete(rules.live[rule_id].table, rule_id))
     env.stop_traffic()
-    for bank in (3, 2, 5, 4):
+    for bank in banks[Table.A4] + banks[Table.A6]:
         await expect(env, bank_move(tag(), bank, DEST_NONE), Status.OK)
     await expect(env, table_mode(tag(), Table.A4, False), Status.OK)
     await env.check_read(Reg.TABLE_MODES)

@@ -11,6 +11,7 @@ from solmodel import (
     Table,
     bank_move,
     make_key,
+    splice,
     table_mode,
 )
 from solmodel.commands import Command
@@ -254,7 +255,11 @@ def chain(view, vrf, address, lengths):
 
 @cocotb.test(timeout_time=600, timeout_unit="us")
 async def route_full_table(dut):
-    """A full R4 table refuses a new key with no move and still takes a rewrite; no bank is full too."""
+    """A full R4 table refuses a new key with no move and still takes a rewrite; no bank is full too.
+
+    A bank that joins the full table takes the entries on the near side of the closed pool, and the
+    table then fills a second bank.
+    """
     bench = await RouteBench.start(dut, seed=301)
     env = bench.env
     view = await bench.manage(Table.R4, [0])
@@ -275,7 +280,34 @@ async def route_full_table(dut):
     wide = RouteTable(Table.R6, bench.rng, capacity=0)
     await bench.expect(wide.insert(no_bank), Status.TABLE_FULL, moves=0)
     await bench.expect(bank_move(bench.tag(), 0, DEST_NONE), Status.MALFORMED)
-    await bench.expect(bank_move(bench.tag(), 5, Table.R4, 0), Status.MALFORMED, detail=16)
+
+    # Bank 5 joins the full table
+    per_bank = env.config.entries_per_bank(Table.R4)
+    bench.monitor.flush()
+    choices = [splice(per_bank, first, end, 0) for first, end in bench.monitor.pool_candidates(Table.R4)]
+    joined = await bench.expect(bank_move(bench.tag(), 5, Table.R4, 0), Status.OK)
+    bench.monitor.flush()
+    rank = bench.monitor.map[5][1] if bench.monitor.map[5] is not None else None
+    taken = [choice for choice in choices if choice.count == joined.seen.moves]
+    if not taken:
+        env.error(f"bank 5 joined the full R4 with {joined.seen.moves} slides, the pool allows {choices}")
+    elif rank != taken[0].rank:
+        env.error(f"bank 5 joined the full R4 at rank {rank}, expected {taken[0].rank}")
+    if joined.seen.moves > per_bank // 2:
+        env.error(f"bank 5 joined the full R4 with {joined.seen.moves} slides, over half a bank")
+    env.log.info("bank 5 joined the full R4 at rank %s with %d slides", rank, joined.seen.moves)
+    view.capacity += per_bank
+    if env.model.capacity(Table.R4) != view.capacity:
+        env.error(f"R4 has room for {env.model.capacity(Table.R4)} routes after the join, expected {view.capacity}")
+
+    # The refused key goes in now, and the table fills its second bank
+    await bench.expect(view.insert(full), Status.OK)
+    bench.sparse()
+    await bench.fill(Table.R4, view.build(view.capacity - len(view.live)))
+    await bench.dense()
+    if len(env.model.routes[Table.R4]) != view.capacity:
+        env.error(f"R4 holds {len(env.model.routes[Table.R4])} routes, expected {view.capacity}")
+    await bench.expect(view.insert(view.build(1)[0]), Status.TABLE_FULL, moves=0)
 
     # Prefix checks of the route form, state checks for HIT_QUERY
     bad = make_key(Table.R4, 1, 0x0A000000, 8)._replace(address=0x0A000001)
@@ -287,7 +319,13 @@ async def route_full_table(dut):
     await bench.expect(view.delete(bad._replace(length=40)), Status.MALFORMED, detail=4)
     await bench.quiet()
     await env.check_read(Reg.TABLE_MODES)
-    await env.check_read(Reg.VALID_COUNT)
+    for word in range(env.config.bank_map_words):
+        await env.check_read(Reg.BANK_MAP + 4 * word)
+    rows = 0
+    for bank in (0, 5):
+        rows += await env.check_read(Reg.VALID_COUNT + 4 * bank)
+    if rows != view.capacity:
+        env.error(f"VALID_COUNT of banks 0 and 5 adds up to {rows}, expected {view.capacity}")
     await env.check_read(Reg.UPDATE_CNT)
     await env.check_read(Reg.CMD_ERR_CNT)
     bench.report(Table.R4, "full R4 table")
