@@ -92,6 +92,7 @@ tools/README.rst.
 | distance bound over the generated traces | no prefix over the bound in the latency runs; S2 leaves 4 prefixes over it by one | `make test` (top_route_latency, top_route) |
 | BANK_MOVE into and out of managed tables that hold entries, tables 95% full of one bank, lookups every cycle during the moves (no latency target) | worst commit 75 cycles after the last beat (A4, 58 slides), R4 68, R6 45, A6 43; worst completion 4,379 cycles (A4), 2,119 when only route tables change size | `make test` (top_bankmove) |
 | renumber scans at the release size | ACL engine 6,017 cycles with 1,920 A4 rules (one cycle per rule id, one more per live id); route engine two cycles per trie node ever handed out, so at most 16,384 (1,188 the longest seen) | `make test` (plo, cao) |
+| TABLE_MODE raw of a frozen table, last beat to completion | A4 about 4,110 cycles (the rule-id scan), R6 holding 318 routes about 1,170, R4 holding a few routes 28 | `make test` (top_frozen_recovery, top_frozen_recovery_nodes) |
 | bank parity sweep | about 1,016 cycles per pass at the release size (limit 20,000) | `make test` (top_scrub) |
 | synthesis, release, RTL with the route engine | about 1.61 million cells, 499,606 um2, +21 ps estimated slack at 400 MHz | `make synth` |
 | synthesis, layout build, RTL with the route engine | 209,174 cells, 45,535 um2, +6 ps estimated slack at 400 MHz | `make synth` |
