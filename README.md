@@ -94,8 +94,8 @@ tools/README.rst.
 | renumber scans at the release size | ACL engine 6,017 cycles with 1,920 A4 rules (one cycle per rule id, one more per live id); route engine two cycles per trie node ever handed out, so at most 16,384 (1,188 the longest seen) | `make test` (plo, cao) |
 | TABLE_MODE raw of a frozen table, last beat to completion | A4 about 4,110 cycles (the rule-id scan), R6 holding 318 routes about 1,170, R4 holding a few routes 28 | `make test` (top_frozen_recovery, top_frozen_recovery_nodes) |
 | bank parity sweep | about 1,016 cycles per pass at the release size (limit 20,000) | `make test` (top_scrub) |
-| synthesis, release, RTL with the route engine | about 1.61 million cells, 499,606 um2, +21 ps estimated slack at 400 MHz | `make synth` |
-| synthesis, layout build, RTL with the route engine | 209,174 cells, 45,535 um2, +6 ps estimated slack at 400 MHz | `make synth` |
+| synthesis, release, RTL with bank moves in managed tables | about 1.61 million cells, 500,105 um2, +1 ps estimated slack at 400 MHz (+26.3 ps by the ideal clock) | `make synth` |
+| synthesis, layout build, RTL with bank moves in managed tables | 213,895 cells, 46,133 um2, +34 ps estimated slack at 400 MHz | `make synth` |
 | layout, layout build by unit, RTL with the route engine | 267,073 cells, 50,739 um2 in 12 units (sol_cao included); worst setup slack +480.0 ps at WC, worst hold slack +15.8 ps at BC; every net routed, no router DRC violation | `make pnr` |
 | routed netlists against the RTL with the route engine | every unit proved equal, no x of the RTL taken as any value | `make pnr` |
 | synthesized netlist of the layout build, RTL with the route engine | `layout_smoke` passes; every control output known from reset on, started from X | `make pnr` |
@@ -139,8 +139,10 @@ tools/README.rst.
   the port budgets of syn/sol_tcam.sdc, and the reset synchronizer and bank
   write decode of the top are not laid out.
 - The shadow-store write data path of the slot writer has little timing
-  margin at the release size: +21 ps on the synthesis estimate after buffer
-  repair, and -270 ps before it (`make synth`, syn/README.rst). Its SECDED
-  encoder drives the write data of every shadow macro from the commit
-  stage. Registering the encoded word needs one more writer stage with its
-  read-after-write check, which is not built.
+  margin at the release size: +1 ps on the synthesis estimate and +26.3 ps by
+  the ideal clock (`make synth`, syn/README.rst). Its SECDED encoder drives
+  the write data of every shadow macro from the commit stage. Registering
+  the encoded word needs one more writer stage with its read-after-write
+  check, which is not built.
+- The layout figures (`make pnr`) were measured on the RTL before bank moves
+  in managed tables and the writer squash, and were not run again.
