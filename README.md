@@ -144,5 +144,8 @@ tools/README.rst.
   the write data of every shadow macro from the commit stage. Registering
   the encoded word needs one more writer stage with its read-after-write
   check, which is not built.
+- `sol_plo` (about 720 lines of logic) and `sol_slot_writer` (about 655)
+  are past the guideline of about 600 lines per module and are not split
+  further.
 - The layout figures (`make pnr`) were measured on the RTL before bank moves
   in managed tables and the writer squash, and were not run again.
