@@ -4,6 +4,7 @@ from dataclasses import dataclass
 
 import cocotb
 
+import tcam_coverage as coverage
 from tcam_env import INIT_BOUND, TcamEnv, TestbenchError
 from placement.cao import HARDWARE, Prefix
 from placement.cao import RouteTable as Placement
@@ -348,6 +349,7 @@ class Bench(TcamEnv):
         await self.quiet()
         await self.cycles(4)
         self.check_lookups(self.lookups, self.timeline, self.profiles)
+        coverage.export(self.log, "coverage.xml")
         self.raise_errors()
 
     # COMMANDS
@@ -541,6 +543,7 @@ async def expect_frozen(bench, table, refusals, managed, what):
     bench.traffic()
     for beats, name in refusals:
         await bench.expect(beats, Status.SHADOW_ERROR, REFUSED, 0, what=f"{name} of frozen {table.name}")
+        coverage.frozen_refusal("BANK_MOVE" if name.startswith("BANK_MOVE") else "update")
     bench.stop_traffic()
     await bench.quiet()
     touched = [w for w in bench.mirror.writes[writes:] if bench.map.get(w.bank, (None,))[0] == table]

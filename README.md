@@ -100,7 +100,7 @@ tools/README.rst.
 | routed netlists against the RTL with the route engine | every unit proved equal, no x of the RTL taken as any value | `make pnr` |
 | synthesized netlist of the layout build, RTL with the route engine | `layout_smoke` passes; every control output known from reset on, started from X | `make pnr` |
 | line and branch coverage of rtl/ | 100.0% lines, 98.7% branches, every cover point hit | `make coverage` |
-| mutants | 32 killed, 2 waived of 34 drawn (one more drawn in the route engine left the table when its redundant line was removed) | `make mutants` |
+| mutants | 40 killed, 2 waived of 42: 37 drawn and 5 directed at the trie scan and drop and the writer squash (three drawn rows left the table when the redundant lines they hit were removed) | `make mutants` |
 | formal proofs | bank and merge, result latency and writer progress proved unbounded; writer ordering, lookup path and shadow store bounded at 10 to 32 cycles; route engine (chain-ancestor order, nothing lost or duplicated, one commit per command, move cap, free pool one run) bounded at 22 to 30 cycles, with the distance bound holding in every state reached | `make formal` |
 | ordering models | no error; every naive variant gives its counterexample | `make model` |
 
