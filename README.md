@@ -99,7 +99,7 @@ tools/README.rst.
 | layout, layout build by unit, RTL with the route engine | 267,073 cells, 50,739 um2 in 12 units (sol_cao included); worst setup slack +480.0 ps at WC, worst hold slack +15.8 ps at BC; every net routed, no router DRC violation | `make pnr` |
 | routed netlists against the RTL with the route engine | every unit proved equal, no x of the RTL taken as any value | `make pnr` |
 | synthesized netlist of the layout build, RTL with the route engine | `layout_smoke` passes; every control output known from reset on, started from X | `make pnr` |
-| line and branch coverage of rtl/ | 100.0% lines, 98.7% branches, every cover point hit | `make coverage` |
+| line and branch coverage of rtl/ | 99.9% lines, 98.8% branches, every cover point hit | `make coverage` |
 | mutants | 40 killed, 2 waived of 42: 37 drawn and 5 directed at the trie scan and drop and the writer squash (three drawn rows left the table when the redundant lines they hit were removed) | `make mutants` |
 | formal proofs | bank and merge, result latency and writer progress proved unbounded; writer ordering, lookup path and shadow store bounded at 10 to 32 cycles; route engine (chain-ancestor order, nothing lost or duplicated, one commit per command, move cap, free pool one run) bounded at 22 to 30 cycles, with the distance bound holding in every state reached | `make formal` |
 | ordering models | no error; every naive variant gives its counterexample | `make model` |
@@ -144,6 +144,11 @@ tools/README.rst.
   the write data of every shadow macro from the commit stage. Registering
   the encoded word needs one more writer stage with its read-after-write
   check, which is not built.
+- `make ci` on a clean clone took 51 minutes on an 8-core machine, over the
+  half-hour aim. The longest runs are the release-size route engine unit
+  test (about 12 minutes, more under coverage) and the release-size
+  top-level sets that fill whole tables (top_frozen_recovery_nodes,
+  top_bankmove).
 - `sol_plo` (about 720 lines of logic) and `sol_slot_writer` (about 655)
   are past the guideline of about 600 lines per module and are not split
   further.
