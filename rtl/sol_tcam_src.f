@@ -37,6 +37,7 @@ sol_cao.sv
 sol_bankmap.sv
 sol_shadow.sv
 sol_slot_writer.sv
+sol_bank_wdec.sv
 sol_scrub.sv
 sol_csr.sv
 sol_tcam_top.sv

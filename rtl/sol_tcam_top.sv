@@ -74,7 +74,7 @@ module sol_tcam_top
 
   logic [NUM_BANKS-1:0][BANK_ROWS-1:0] bank_prio_match_q6;
   bank_write_t                       writer_bank_write;
-  bank_write_t [NUM_BANKS-1:0]       bank_write_decoded;
+  bank_write_t [NUM_BANKS-1:0]       wdec_bank_write;
   bank_read_t [NUM_BANKS-1:0]        bank_scrub_read_data;
 
   winner_t                           prio_adram_route_win_q8;
@@ -196,20 +196,20 @@ module sol_tcam_top
     .keybld_csr_next_seq    (keybld_csr_next_seq)
   );
 
+  // BANK WRITE DECODE
+  sol_bank_wdec u_bank_wdec (
+    .writer_bank_write(writer_bank_write),
+    .wdec_bank_write  (wdec_bank_write)
+  );
+
   // BANKS
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    always_comb begin
-      bank_write_decoded[b] = writer_bank_write;
-      bank_write_decoded[b].en = writer_bank_write.en &&
-                                 (writer_bank_write.slot.bank == bank_idx_t'(b));
-    end
-
     sol_tcam_bank u_bank (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
       .keybld_bank_key_q5  (keybld_bank_keys_q5[b]),
       .bank_prio_match_q6  (bank_prio_match_q6[b]),
-      .writer_bank_write   (bank_write_decoded[b]),
+      .writer_bank_write   (wdec_bank_write[b]),
       .scrub_bank_read_en  (scrub_bank_read_en[b]),
       .scrub_bank_read_row (scrub_bank_read_row),
       .bank_scrub_read_data(bank_scrub_read_data[b])
