@@ -46,6 +46,21 @@ export IO_PLACER_H        = M4 M6
 export IO_PLACER_V        = M5 M7
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 
+# SMALL UNITS
+# The reset synchronizer and the bank write decode have only a few cells, so
+# a die sized by utilization could hold neither the power grid nor, in the
+# decode, its 1,965 pins. They get a fixed die instead.
+ifeq ($(DESIGN_NAME),sol_reset_sync)
+export CORE_UTILIZATION =
+export DIE_AREA         = 0 0 12 12
+export CORE_AREA        = 2 2 10 10
+endif
+ifeq ($(DESIGN_NAME),sol_bank_wdec)
+export CORE_UTILIZATION =
+export DIE_AREA         = 0 0 30 30
+export CORE_AREA        = 2 2 28 28
+endif
+
 # REPAIR
 # Every violating endpoint is repaired, with a small margin kept at both checks.
 export TNS_END_PERCENT    = 100
