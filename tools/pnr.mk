@@ -12,9 +12,10 @@ PNR_EXE     ?= $(shell command -v laypnr)
 
 # The build has over 40,000 cells, so it is laid out by unit. The two banks
 # are one module, laid out once. The reset synchronizer and the bank write
-# decode stay in the top and are not laid out.
-PNR_UNITS ?= sol_keybld sol_tcam_bank sol_prio sol_adram sol_result sol_cmd \
-             sol_plo sol_cao sol_bankmap sol_scrub sol_slot_writer sol_csr
+# decode are the top's own logic, each laid out as a unit of its own.
+PNR_UNITS ?= sol_reset_sync sol_keybld sol_tcam_bank sol_bank_wdec sol_prio \
+             sol_adram sol_result sol_cmd sol_plo sol_cao sol_bankmap sol_scrub \
+             sol_slot_writer sol_csr
 
 # Units run PNR_JOBS at a time, each flow on its share of the cores.
 PNR_JOBS    ?= 2
@@ -72,10 +73,12 @@ pnr-units: $(addprefix pnr-unit-,$(PNR_UNITS))
 # ONE UNIT
 # Synthesis, then the flow to a routed and reported layout, then the proof of
 # the routed netlist. The flow runs in a clean environment so that this make's
-# variables and job server stay out of it.
+# variables and job server stay out of it. wall.txt holds the time of all three
+# and is written only when every step passed.
 pnr-unit-%:
 	@test -f $(PNR_LIST) || { echo "FAIL: pnr $*: $(PNR_LIST) is missing"; exit 1; }
 	@test -n "$(PNR_EXE)" || { echo "FAIL: pnr $*: laypnr is not on PATH"; exit 1; }
+	@rm -f $(PNR_DIR)/$*/wall.txt && mkdir -p $(PNR_DIR)/$* && date +%s > $(PNR_DIR)/$*/start.txt
 	$(call pnr_synth,$*,$(PNR_DIR)/$*/synth)
 	@rm -rf $(PNR_DIR)/$*/flow
 	@out=$(PNR_DIR)/$*; status=0; start=$$(date +%s); \
@@ -90,10 +93,13 @@ pnr-unit-%:
 	    tail -n 30 $$out/flow.log; echo "FAIL: pnr $*: the flow stopped (exit $$status), see $$out/flow.log"; exit 1; \
 	  fi
 	@$(MAKE) pnr-eq-$*
+	@echo "wall $$(( $$(date +%s) - $$(cat $(PNR_DIR)/$*/start.txt) )) s" > $(PNR_DIR)/$*/wall.txt
 
 # EQUIVALENCE
 # eqcheck runs in its own folder with every input one folder below it. The
-# reference is the RTL of the unit as written, macros kept as boxes.
+# reference is the RTL of the unit as written, macros kept as boxes. A unit
+# without a clk input (the bank write decode) is proved with no clock, because
+# eqcheck refuses a job that names a port the reference lacks.
 pnr-eq-%:
 	@eq=$(PNR_DIR)/$*/eq; results=$(PNR_DIR)/$*/flow/results/asap7/$*/base; \
 	  rm -rf $$eq && mkdir -p $$eq/in || exit 1; \
@@ -105,6 +111,8 @@ pnr-eq-%:
 	    || { tail -n 20 $$eq/ref.log; echo "FAIL: pnr $*: no reference, see $$eq/ref.log"; exit 1; }; \
 	  golden_x=free; \
 	  if grep -Eq '^(x|undriven|full_case|parallel_case)\b' $$eq/in/findings.txt; then golden_x=dont_care; fi; \
+	  clocks="['clk']"; \
+	  if ! grep -Eq '^\s*input\s+clk\s*;' $$eq/in/ref.v; then clocks="[]"; fi; \
 	  { echo "input_paths:"; \
 	    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	    echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
@@ -114,7 +122,7 @@ pnr-eq-%:
 	    echo "mode: replace"; \
 	    echo "golden_x: $$golden_x"; \
 	    echo "coarse_cells: true"; \
-	    echo "clock: ['clk']"; \
+	    echo "clock: $$clocks"; \
 	    echo "hints: ['in/stages']"; \
 	    echo "report_json: 'report.json'"; \
 	    echo "budget_wall_s: $(PNR_EQ_WALL)"; } > $$eq/job.yaml; \

@@ -162,6 +162,18 @@ def equivalence(folder):
     return status, verdict
 
 
+# WALL TIME
+WALL_LINE = re.compile(r"^wall (\d+) s$")
+
+
+def wall_time(path):
+    text = read_text(path).strip()
+    match = WALL_LINE.match(text)
+    if not match:
+        raise ReportError(f"{path}: cannot read {text!r}")
+    return int(match.group(1))
+
+
 # SIMULATIONS
 def netlist_test(folder):
     log = read_text(folder / "sim.log")
@@ -214,11 +226,12 @@ def main():
             corner = corner_figures(reports / "6_corners.rpt")
             drc = drc_count(reports / "5_route_drc.rpt", logs / "5_2_route.json")
             eq_status, verdict = equivalence(args.dir / unit / "eq")
+            wall = wall_time(args.dir / unit / "wall.txt")
         except ReportError as error:
             errors.append(str(error))
             rows.append((unit, None))
             continue
-        rows.append((unit, (corner, drc, eq_status, verdict)))
+        rows.append((unit, (corner, drc, eq_status, verdict, wall)))
         if corner["setup"] < 0:
             failures.append(f"{unit}: setup slack {corner['setup']:.1f} ps at WC")
             late_paths += [(unit, *path) for path in corner["setup_paths"] if path[2] < 0]
@@ -234,19 +247,19 @@ def main():
 
     # UNIT TABLE
     print(f"{'unit':16} {'cells':>7} {'macros':>6} {'area um2':>9} {'setup WC':>9} "
-          f"{'hold BC':>8} {'DRC':>4} {'unrouted':>8}  equivalence")
+          f"{'hold BC':>8} {'DRC':>4} {'nets':>6} {'unrouted':>8} {'wall s':>6}  equivalence")
     total_cells = 0
     total_area = 0.0
     for unit, row in rows:
         if row is None:
             print(f"{unit:16} no figures")
             continue
-        corner, drc, eq_status, verdict = row
+        corner, drc, eq_status, verdict, wall = row
         total_cells += int(corner["cells"])
         total_area += corner["area"]
         print(f"{unit:16} {corner['cells']:7.0f} {corner['macros']:6.0f} {corner['area']:9.1f} "
-              f"{corner['setup']:9.1f} {corner['hold']:8.1f} {drc:4d} {corner['unrouted nets']:8.0f}  "
-              f"{verdict.lower()} (exit {eq_status})")
+              f"{corner['setup']:9.1f} {corner['hold']:8.1f} {drc:4d} {corner['signal nets']:6.0f} "
+              f"{corner['unrouted nets']:8.0f} {wall:6d}  {verdict.lower()} (exit {eq_status})")
     print(f"{'units laid out':16} {total_cells:7d} {'':6} {total_area:9.1f}")
 
     for title, paths in (("failing setup paths at WC", late_paths), ("failing hold paths at BC", early_paths)):
