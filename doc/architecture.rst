@@ -315,6 +315,14 @@ count and, for HIT_QUERY, the hit bit. While an engine works, ``sol_cmd``
 passes that engine's slot operations to the writer and the responses back,
 so the writer still sees one issuer at a time.
 
+Modules. ``sol_plo`` takes the command, reads the rule map, decides the
+command and runs its state machine. The bounds of both tables are kept in
+``sol_plo_bounds``, the rule map in ``sol_plo_map`` and the renumber and drop
+scan in ``sol_plo_scan``. ``sol_plo_walk`` walks the classes toward the pool
+and lists the sources of the ripple. ``sol_plo_ops`` keeps the move list,
+turns positions into slots, issues the slot operations and tracks their
+answers.
+
 Route engine
 ------------
 

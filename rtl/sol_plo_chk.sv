@@ -27,7 +27,7 @@ module sol_plo_chk
     input route_pos_t     [           1:0]                                 plo_cmd_pool_first,
     input route_pos_t     [           1:0]                                 plo_cmd_pool_end,
     input logic           [           1:0]                                 plo_cmd_table_used,
-    input logic           [           1:0][NUM_BOUNDS-1:0][POSITION_W-1:0] bound_q,
+    input logic           [           1:0][NUM_BOUNDS-1:0][POSITION_W-1:0] table_bound,
     input logic           [           1:0][POSITION_W-1:0]                 live_count_q,
     input logic                                                            request_read,
     input logic                                                            map_live,
@@ -192,7 +192,7 @@ module sol_plo_chk
         dropped_q <= cmd_plo_renumber.drop;
       end
       scan_busy_q  <= plo_cmd_renumber_busy;
-      past_bound_q <= bound_q;
+      past_bound_q <= table_bound;
       if (!plo_cmd_renumber_busy) begin
         scan_cycles_q <= '0;
       end else if (scan_cycles_q != SCAN_COUNT_W'(SCAN_LIMIT)) begin
@@ -213,7 +213,7 @@ module sol_plo_chk
           expected = renumber_grow_q[index] ? expected + bank_entries(index) :
               expected - bank_entries(index);
         end
-        if (bound_q[index][bound] != expected) begin
+        if (table_bound[index][bound] != expected) begin
           bounds_renumbered = 1'b0;
         end
       end
@@ -251,9 +251,9 @@ module sol_plo_chk
   // A leaving bank lies wholly in the pool, and a joining one fits the array.
   always_comb begin
     for (int index = 0; index < 2; index++) begin
-      shrink_in_pool[index] = bound_q[index][POOL_END] - bound_q[index][POOL_START] >=
+      shrink_in_pool[index] = table_bound[index][POOL_END] - table_bound[index][POOL_START] >=
           bank_entries(index);
-      grow_fits[index] = int'(bound_q[index][NUM_BOUNDS-1]) + int'(bank_entries(index)) <=
+      grow_fits[index] = int'(table_bound[index][NUM_BOUNDS-1]) + int'(bank_entries(index)) <=
           (NUM_ROWS >> table_width_log2((index == 1) ? TBL_A6 : TBL_A4));
     end
   end
@@ -276,16 +276,16 @@ module sol_plo_chk
     bounds_ordered = 1'b1;
     counts_match   = 1'b1;
     for (int index = 0; index < 2; index++) begin
-      if (bound_q[index][0] != '0) begin
+      if (table_bound[index][0] != '0) begin
         bounds_ordered = 1'b0;
       end
       for (int bound = 0; bound < NUM_BOUNDS - 1; bound++) begin
-        if (bound_q[index][bound] > bound_q[index][bound+1]) begin
+        if (table_bound[index][bound] > table_bound[index][bound+1]) begin
           bounds_ordered = 1'b0;
         end
       end
-      if (live_count_q[index] != bound_q[index][POOL_START] + bound_q[index][NUM_BOUNDS-1]
-          - bound_q[index][POOL_END]) begin
+      if (live_count_q[index] != table_bound[index][POOL_START] + table_bound[index][NUM_BOUNDS-1]
+          - table_bound[index][POOL_END]) begin
         counts_match = 1'b0;
       end
     end
@@ -337,15 +337,15 @@ module sol_plo_chk
       && plo_cmd_table_used[1] == (live_count_q[1] != '0));
 
   a_pool_ports :
-  assert property (plo_cmd_pool_first[0] == route_pos_t'(bound_q[0][POOL_START])
-      && plo_cmd_pool_first[1] == route_pos_t'(bound_q[1][POOL_START])
-      && plo_cmd_pool_end[0] == route_pos_t'(bound_q[0][POOL_END])
-      && plo_cmd_pool_end[1] == route_pos_t'(bound_q[1][POOL_END]));
+  assert property (plo_cmd_pool_first[0] == route_pos_t'(table_bound[0][POOL_START])
+      && plo_cmd_pool_first[1] == route_pos_t'(table_bound[1][POOL_START])
+      && plo_cmd_pool_end[0] == route_pos_t'(table_bound[0][POOL_END])
+      && plo_cmd_pool_end[1] == route_pos_t'(table_bound[1][POOL_END]));
 
   // The map switches before the renumber, so the sizes agree only once the
   // bounds have moved. A command never runs in between.
   a_table_size :
-  assert property (request_open_q |-> bound_q[request_table_q == TBL_A6][NUM_BOUNDS-1]
+  assert property (request_open_q |-> table_bound[request_table_q == TBL_A6][NUM_BOUNDS-1]
       == entry_count[request_table_q == TBL_A6]);
 
   // RENUMBER
@@ -400,7 +400,7 @@ module sol_plo_chk
   // live id the engine reads agrees with the bounds.
   a_scan_write_in_class :
   assert property (scan_write_en |-> in_class(
-      bound_q[scan_write_table_a6], scan_write_class, scan_write_position
+      table_bound[scan_write_table_a6], scan_write_class, scan_write_position
   ));
 
   // A command that met a failed move leaves its table frozen, with rule map
@@ -413,7 +413,7 @@ module sol_plo_chk
     end else begin
       if (request_open_q && cmd_plo_resp_valid && (cmd_plo_resp.status == SOP_SKIPPED
           || (cmd_plo_resp.status == SOP_SHADOW_ERR && checks_open_q == '0))) begin
-        stale_q[request_table_q == TBL_A6] <= 1'b1;
+        stale_q[request_table_q==TBL_A6] <= 1'b1;
       end
       if (cmd_plo_renumber_valid) begin
         stale_q <= stale_q & ~cmd_plo_renumber.drop;
@@ -423,7 +423,7 @@ module sol_plo_chk
 
   a_map_in_class :
   assert property (request_read_q && map_live && !stale_q[map_table_a6] |-> in_class(
-      bound_q[map_table_a6], map_class, map_position
+      table_bound[map_table_a6], map_class, map_position
   ));
 
   // REQUESTS
@@ -538,7 +538,7 @@ bind sol_plo sol_plo_chk #(
     .plo_cmd_pool_first    (plo_cmd_pool_first),
     .plo_cmd_pool_end      (plo_cmd_pool_end),
     .plo_cmd_table_used    (plo_cmd_table_used),
-    .bound_q               (bound_q),
+    .table_bound           (table_bound),
     .live_count_q          (live_count_q),
     .request_read          (request_read),
     .map_live              (map_live),

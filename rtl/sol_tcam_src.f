@@ -22,6 +22,7 @@ sol_plo_map.sv
 sol_plo_scan.sv
 sol_plo_bounds.sv
 sol_plo_walk.sv
+sol_plo_ops.sv
 sol_plo.sv
 sol_trie_pkg.sv
 sol_trie_walk.sv

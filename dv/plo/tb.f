@@ -6,5 +6,6 @@
 ../../rtl/sol_plo_scan.sv
 ../../rtl/sol_plo_bounds.sv
 ../../rtl/sol_plo_walk.sv
+../../rtl/sol_plo_ops.sv
 ../../rtl/sol_plo.sv
 ../../rtl/sol_plo_chk.sv
