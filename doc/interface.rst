@@ -743,6 +743,10 @@ write clearing it (reads never clear).
      - RO
      - bit ``t`` set when table ``t`` is managed, bit ``4 + t`` when it is
        frozen
+   * - 0x0024
+     - VERSION
+     - RO
+     - [15:8] major release, [7:0] minor release, 0x00000100 for release 1.0
    * - 0x0030
      - SCRUB_CTRL
      - RW
@@ -820,6 +824,9 @@ write clearing it (reads never clear).
      - W1C
      - bit ``j`` is the hit bit of flat row ``32k + j``, where flat row is
        ``bank * BANK_ROWS + row``
+
+ID, CONFIG and VERSION identify the block. ID is the same in every build,
+CONFIG tells the builds apart by their size, and VERSION gives the release.
 
 WC counters wrap at 2\ :sup:`32`. An event in the cycle of the clearing
 write is counted after the clear. LOOKUP_CNT counts every lookup whose

@@ -82,6 +82,7 @@ module sol_csr
   localparam logic [CSR_ADDR_W-1:0] ADDR_IRQ_TEST = 16'h0018;
   localparam logic [CSR_ADDR_W-1:0] ADDR_ERR_INJECT = 16'h001C;
   localparam logic [CSR_ADDR_W-1:0] ADDR_TABLE_MODES = 16'h0020;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_VERSION = 16'h0024;
   localparam logic [CSR_ADDR_W-1:0] ADDR_SCRUB_CTRL = 16'h0030;
   localparam logic [CSR_ADDR_W-1:0] ADDR_SCRUB_PASSES = 16'h0034;
   localparam logic [CSR_ADDR_W-1:0] ADDR_PARITY_ERR_CNT = 16'h0038;
@@ -240,10 +241,10 @@ module sol_csr
   always_comb begin
     case (axil_addr_q)
       ADDR_ID, ADDR_CONFIG, ADDR_STATUS, ADDR_SEQ, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE,
-      ADDR_IRQ_TEST, ADDR_ERR_INJECT, ADDR_TABLE_MODES, ADDR_SCRUB_CTRL, ADDR_SCRUB_PASSES,
-      ADDR_PARITY_ERR_CNT, ADDR_PARITY_ERR_SLOT, ADDR_AD_CORR_CNT, ADDR_AD_UNCORR_CNT,
-      ADDR_CMD_ERR_CNT, ADDR_SHADOW_ERR_CNT, ADDR_AD_ERR_SLOT, ADDR_SHADOW_ERR_SLOT,
-      ADDR_REFRESH_DROP_CNT:
+      ADDR_IRQ_TEST, ADDR_ERR_INJECT, ADDR_TABLE_MODES, ADDR_VERSION, ADDR_SCRUB_CTRL,
+      ADDR_SCRUB_PASSES, ADDR_PARITY_ERR_CNT, ADDR_PARITY_ERR_SLOT, ADDR_AD_CORR_CNT,
+      ADDR_AD_UNCORR_CNT, ADDR_CMD_ERR_CNT, ADDR_SHADOW_ERR_CNT, ADDR_AD_ERR_SLOT,
+      ADDR_SHADOW_ERR_SLOT, ADDR_REFRESH_DROP_CNT:
       addr_known = 1'b1;
       default:
       addr_known = addr_is_range || addr_is_profile || addr_is_hit || addr_is_map ||
@@ -618,6 +619,7 @@ module sol_csr
       ADDR_IRQ_ENABLE:       misc_value = 32'(irq_enable_q);
       ADDR_ERR_INJECT:       misc_value = 32'(inject_q);
       ADDR_TABLE_MODES:      misc_value = 32'({cmd_csr_table_frozen, cmd_csr_table_managed});
+      ADDR_VERSION:          misc_value = {16'd0, 8'(VERSION_MAJOR), 8'(VERSION_MINOR)};
       ADDR_SCRUB_CTRL:       misc_value = 32'(scrub_ctrl_q);
       ADDR_SCRUB_PASSES:     misc_value = event_cnt_q[CNT_SCRUB_PASS];
       ADDR_PARITY_ERR_CNT:   misc_value = event_cnt_q[CNT_PARITY_ERR];

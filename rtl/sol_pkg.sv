@@ -463,4 +463,8 @@ package sol_pkg;
     route_pos_t pos;
   } trie_edit_t;
 
+  // RELEASE
+  localparam int VERSION_MAJOR = 1;
+  localparam int VERSION_MINOR = 0;
+
 endpackage

@@ -15,6 +15,12 @@
 #define SOL_IRQ_TEST            0x0018u
 #define SOL_ERR_INJECT          0x001Cu
 #define SOL_TABLE_MODES         0x0020u
+#define SOL_VERSION             0x0024u
+#define SOL_VERSION_MINOR_SHIFT 0
+#define SOL_VERSION_MINOR_MASK  (0xFFu << 0)
+#define SOL_VERSION_MAJOR_SHIFT 8
+#define SOL_VERSION_MAJOR_MASK  (0xFFu << 8)
+#define SOL_VERSION_VALUE       0x00000100u
 #define SOL_BANK_MAP(k)         (0x0040u + 4u * (k))
 #define SOL_VALID_COUNT(b)      (0x0080u + 4u * (b))
 #define SOL_LOOKUP_CNT(t)       (0x0100u + 16u * (t))

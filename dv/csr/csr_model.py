@@ -2,6 +2,7 @@ from dataclasses import dataclass, field
 
 WORD_MASK = 0xFFFF_FFFF
 ID_VALUE = 0x534F4C54
+VERSION_VALUE = 0x00000100  # release 1.0
 ROW_WIDTH = 80
 NUM_TABLES = 4
 NUM_IRQ = 6
@@ -24,6 +25,7 @@ IRQ_ENABLE = 0x0014
 IRQ_TEST = 0x0018
 ERR_INJECT = 0x001C
 TABLE_MODES = 0x0020
+VERSION = 0x0024
 SCRUB_CTRL = 0x0030
 SCRUB_PASSES = 0x0034
 PARITY_ERR_CNT = 0x0038
@@ -54,6 +56,7 @@ SINGLE_REGISTERS = {
     IRQ_TEST: "IRQ_TEST",
     ERR_INJECT: "ERR_INJECT",
     TABLE_MODES: "TABLE_MODES",
+    VERSION: "VERSION",
     SCRUB_CTRL: "SCRUB_CTRL",
     SCRUB_PASSES: "SCRUB_PASSES",
     PARITY_ERR_CNT: "PARITY_ERR_CNT",
@@ -314,6 +317,8 @@ class CsrModel:
             return ID_VALUE
         if name == "CONFIG":
             return size.banks | (size.rows << 8) | (ROW_WIDTH << 24)
+        if name == "VERSION":
+            return VERSION_VALUE
         if name == "STATUS":
             return status.init_done | (status.busy << 1)
         if name == "SEQ":

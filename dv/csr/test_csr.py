@@ -8,7 +8,7 @@ from csr_model import HIT_CLEAR, HIT_MERGE, HIT_NONE, HIT_QUERY, HitOp, Slot, Wi
 
 # Values restated for direct checks
 PROFILE_NAMED_BITS = [0x1F1F1F0F, 0x1F, 0xFFFFF, 0xFFFFFF] + [0x3F3F3F3F] * 10 + [0, 0]
-ALWAYS_UNMAPPED = [0x0024, 0x0028, 0x002C, 0x0050, 0x007C, 0x00C0, 0x00FC, 0x010C, 0x011C, 0x013C, 0x015C, 0x01FC,
+ALWAYS_UNMAPPED = [0x0028, 0x002C, 0x0050, 0x007C, 0x00C0, 0x00FC, 0x010C, 0x011C, 0x013C, 0x015C, 0x01FC,
                    0x0280, 0x03FC, 0x0800, 0x0FFC, 0x1200, 0x2000, 0x8000, 0xFFFC]
 SWEEP = range(9)
 
@@ -575,7 +575,7 @@ async def access_rules(dut):
         await expect_read(bench, addr, before[addr], f"0x{addr:04x} after partial writes")
 
     # UNALIGNED ADDRESSES
-    for addr in targets + [cm.ID, cm.CONFIG]:
+    for addr in targets + [cm.ID, cm.CONFIG, cm.VERSION]:
         for offset in (1, 2, 3):
             entry = await bench.write(addr + offset, cm.WORD_MASK)
             expect(f"write to 0x{addr + offset:04x}", entry["resp"], cm.SLVERR)
@@ -601,11 +601,12 @@ async def access_rules(dut):
     config = size.banks | (size.rows << 8) | (80 << 24)
     await expect_read(bench, cm.ID, 0x534F4C54, "ID")
     await expect_read(bench, cm.CONFIG, config, "CONFIG")
+    await expect_read(bench, cm.VERSION, 0x0000_0100, "VERSION")
     await expect_read(bench, cm.STATUS, 0b11, "STATUS")
     await expect_read(bench, cm.SEQ, 0x89AB_CDEF, "SEQ")
     await expect_read(bench, cm.TABLE_MODES, 0b0110_1010, "TABLE_MODES")
-    read_only = [cm.ID, cm.CONFIG, cm.STATUS, cm.SEQ, cm.TABLE_MODES, cm.AD_ERR_SLOT, cm.SHADOW_ERR_SLOT,
-                 cm.PARITY_ERR_SLOT]
+    read_only = [cm.ID, cm.CONFIG, cm.VERSION, cm.STATUS, cm.SEQ, cm.TABLE_MODES, cm.AD_ERR_SLOT,
+                 cm.SHADOW_ERR_SLOT, cm.PARITY_ERR_SLOT]
     read_only += [cm.BANK_MAP + 4 * k for k in range(size.bank_map_words)]
     read_only += [cm.VALID_COUNT + 4 * bank for bank in range(size.banks)]
     for addr in read_only:

@@ -269,9 +269,12 @@ def test_registers():
     assert model.irq
     assert model.write_register(Reg.IRQ_STATUS, 0x04) == OKAY
     assert model.read_register(Reg.IRQ_STATUS).value == 0x20
-    assert model.write_register(0x0024, 1) == SLVERR
-    assert model.read_register(0x0024).resp == SLVERR
-    assert model.read_register(0x0024).value == 0
+    assert model.write_register(0x0028, 1) == SLVERR
+    assert model.read_register(0x0028).resp == SLVERR
+    assert model.read_register(0x0028).value == 0
+    assert model.read_register(Reg.VERSION).value == 0x00000100
+    assert model.write_register(Reg.VERSION, 0xFFFFFFFF) is None
+    assert model.read_register(Reg.VERSION).value == 0x00000100
     assert model.read_register(0x010C).resp == SLVERR
     assert model.read_register(0x1200).resp == SLVERR
     assert model.write_register(0x0400 + 4, 0xFFFFFFFF) == OKAY

@@ -7,7 +7,7 @@ from solmodel.keys import PROFILE_WORD_MASKS
 
 COUNTERS = [Reg.AD_CORR_CNT, Reg.AD_UNCORR_CNT, Reg.CMD_ERR_CNT, Reg.SHADOW_ERR_CNT, Reg.REFRESH_DROP_CNT,
             Reg.SCRUB_PASSES, Reg.PARITY_ERR_CNT]
-UNMAPPED = [0x0024, 0x002C, 0x00C0, 0x00FC, 0x015C, 0x01FC, 0x0280, 0x03FC, 0x0800, 0x0FFC, 0x1200, 0x8000, 0xFFFC]
+UNMAPPED = [0x0028, 0x002C, 0x00C0, 0x00FC, 0x015C, 0x01FC, 0x0280, 0x03FC, 0x0800, 0x0FFC, 0x1200, 0x8000, 0xFFFC]
 
 
 def table_counters():
@@ -23,7 +23,7 @@ async def registers(dut):
     rng = env.rng
 
     # RESET VALUES
-    for addr in [Reg.ID, Reg.CONFIG, Reg.STATUS, Reg.SEQ, Reg.IRQ_STATUS, Reg.IRQ_ENABLE, Reg.ERR_INJECT,
+    for addr in [Reg.ID, Reg.CONFIG, Reg.VERSION, Reg.STATUS, Reg.SEQ, Reg.IRQ_STATUS, Reg.IRQ_ENABLE, Reg.ERR_INJECT,
                  Reg.TABLE_MODES, Reg.SCRUB_CTRL, Reg.PARITY_ERR_SLOT, Reg.AD_ERR_SLOT,
                  Reg.SHADOW_ERR_SLOT] + COUNTERS + table_counters():
         await env.check_read(addr)
@@ -55,10 +55,17 @@ async def registers(dut):
         await env.check_read(Reg.SCRUB_CTRL)
 
     # READ-ONLY REGISTERS IGNORE WRITES
-    for addr in (Reg.ID, Reg.CONFIG, Reg.STATUS, Reg.SEQ, Reg.TABLE_MODES, Reg.BANK_MAP, Reg.VALID_COUNT,
-                 Reg.AD_ERR_SLOT, Reg.PARITY_ERR_SLOT):
+    for addr in (Reg.ID, Reg.CONFIG, Reg.VERSION, Reg.STATUS, Reg.SEQ, Reg.TABLE_MODES, Reg.BANK_MAP,
+                 Reg.VALID_COUNT, Reg.AD_ERR_SLOT, Reg.PARITY_ERR_SLOT):
         await env.write(addr, 0xFFFFFFFF)
         await env.check_read(addr)
+
+    # RELEASE 1.0
+    for data in (0xFFFFFFFF, 0, 0x00000201):
+        await env.write(Reg.VERSION, data)
+        value, resp = await env.read(Reg.VERSION)
+        if (value, resp) != (0x00000100, 0):
+            env.error(f"VERSION after a write of 0x{data:08x} read 0x{value:08x} response {resp}")
 
     # PARTIAL STROBES CHANGE NOTHING
     for strobe in (0x1, 0x3, 0x7, 0xE, 0x8, 0x6):

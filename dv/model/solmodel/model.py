@@ -30,6 +30,7 @@ from .spec import (
     ROWS_PER_ENTRY,
     ROW_BITS,
     SEQ_MODULUS,
+    VERSION_VALUE,
     DEST_NONE,
     Cause,
     Opcode,
@@ -56,6 +57,7 @@ PROFILE_DATA_WORDS = 14
 READ_ONLY = {
     Reg.ID,
     Reg.CONFIG,
+    Reg.VERSION,
     Reg.STATUS,
     Reg.SEQ,
     Reg.TABLE_MODES,
@@ -1279,6 +1281,7 @@ class TcamModel:
             Reg.IRQ_TEST,
             Reg.ERR_INJECT,
             Reg.TABLE_MODES,
+            Reg.VERSION,
             Reg.SCRUB_CTRL,
             Reg.SCRUB_PASSES,
             Reg.PARITY_ERR_CNT,
@@ -1379,6 +1382,7 @@ class TcamModel:
         values = {
             Reg.ID: lambda: ID_VALUE,
             Reg.CONFIG: lambda: self.config.config_word,
+            Reg.VERSION: lambda: VERSION_VALUE,
             Reg.STATUS: lambda: 1,
             Reg.SEQ: lambda: (self.next_seq if seq is None else seq) % SEQ_MODULUS,
             Reg.IRQ_STATUS: lambda: self.irq_status,
