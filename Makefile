@@ -13,18 +13,72 @@ include dv/tests.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 
-.PHONY: ci lint elab test test-list test-run-pymodel model mutants coverage formal clean
+.PHONY: ci regress lint elab test test-list test-run-pymodel model mutants coverage formal clean
 
 # CI
-# Tests run last so that their closing count is the last line.
+# One make schedules every job of every stage, longest first by the expected
+# seconds in dv/ci_seconds.txt. A job never stops make; its exit status and wall
+# time go to build/ci, and the checks at the end decide. The test count is the
+# last line.
+CI_DIR := $(BUILD_DIR)/ci
+CI_TABLE := dv/ci_seconds.txt
+MUTANT_IDS = $(shell awk -F'\t' '$$1 ~ /^M[0-9]/ {print $$1}' dv/mutants/mutants.tsv)
+CI_CHECKED = $(addprefix lint-,$(RELEASE_BUILDS)) $(addprefix elab-,$(RELEASE_BUILDS))
+CI_JOBS = $(CI_CHECKED) $(addprefix test-run-,$(TESTS) pymodel) \
+  $(addprefix coverage-run-,$(COV_TESTS)) $(addprefix coverage-build-,$(COV_MODELS)) \
+  $(addprefix formal-task-,$(FORMAL_CI_TASKS)) $(addprefix mutant-,$(MUTANT_IDS))
+
 ci:
+	@rm -rf $(CI_DIR) $(BUILD_DIR)/mutants $(FORMAL_BUILD)
+	@$(MAKE) ci-jobs
 	@status=0; \
-	$(MAKE) -k lint elab || status=1; \
-	$(MAKE) mutants || status=1; \
-	$(MAKE) formal || status=1; \
-	$(MAKE) coverage || status=1; \
-	$(MAKE) test || status=1; \
+	$(PYTHON) dv/ci_jobs.py check $(CI_DIR) $(CI_CHECKED) || status=1; \
+	$(call formal_report,$(FORMAL_CI_TASKS)) || status=1; \
+	$(COV_REPORT) || status=1; \
+	$(PYTHON) dv/mutants/run.py --collect $(TEST_OUT) || status=1; \
+	$(PYTHON) dv/ci_jobs.py slowest $(CI_DIR) || status=1; \
+	$(PYTHON) dv/check_results.py --total test $(addprefix $(TEST_OUT)/,$(TESTS) pymodel) || status=1; \
 	exit $$status
+
+# Ordered only where it is needed, to keep the parse of every job's own make short
+.PHONY: ci-jobs
+ifneq ($(filter ci-jobs,$(MAKECMDGOALS)),)
+ci-jobs: $(addprefix ci-job-,$(shell $(PYTHON) dv/ci_jobs.py order $(CI_TABLE) $(CI_JOBS)))
+endif
+
+# A coverage run needs its model, built once by its own job.
+$(foreach name,$(COV_TESTS),$(eval ci-job-coverage-run-$(name): ci-job-coverage-build-$(COV_MODEL_$(name))))
+
+ci-job-%:
+	@$(PYTHON) dv/ci_jobs.py run $* $(CI_DIR) $(MAKE) $* COV_NO_BUILD=1
+
+mutant-%:
+	@$(PYTHON) dv/mutants/run.py --rows-only $*
+
+# REGRESSION
+# The long forms of the soak tests (SOL_REGRESS=1), the long proofs and the
+# release-size route engine cases that CI leaves to the layout build.
+REGRESS_DIR := $(BUILD_DIR)/regress
+REGRESS_TIMEOUT ?= 7200
+REGRESS_TESTS := cao top_random top_random_init top_route top_acl_fill top_bankmove \
+  top_frozen_recovery_nodes
+
+regress:
+	@rm -rf $(REGRESS_DIR) $(FORMAL_BUILD)
+	@$(MAKE) regress-jobs
+	@status=0; \
+	if [ -n "$(FORMAL_LONG_TASKS)" ]; then $(call formal_report,$(FORMAL_LONG_TASKS)) || status=1; fi; \
+	$(PYTHON) dv/ci_jobs.py slowest $(REGRESS_DIR)/times || status=1; \
+	$(PYTHON) dv/check_results.py --total regress $(addprefix $(REGRESS_DIR)/,$(REGRESS_TESTS)) || status=1; \
+	exit $$status
+
+.PHONY: regress-jobs
+regress-jobs: $(addprefix regress-job-,$(addprefix formal-task-,$(FORMAL_LONG_TASKS)) \
+  $(addprefix test-run-,$(REGRESS_TESTS)))
+
+regress-job-%:
+	@SOL_REGRESS=1 $(PYTHON) dv/ci_jobs.py run $* $(REGRESS_DIR)/times \
+	  $(MAKE) $* TEST_OUT=$(REGRESS_DIR) SIM_TIMEOUT=$(REGRESS_TIMEOUT)
 
 # LINT
 lint: $(addprefix lint-,$(RELEASE_BUILDS))

@@ -78,8 +78,9 @@ $(foreach model,$(COV_MODELS),$(eval $(call cov_build,$(model))))
 
 # RUNS
 # A failed run still ends its target, so that the report lists every failure.
+# COV_NO_BUILD=1 leaves the model to the caller, as make ci does with its own build job.
 define cov_run
-coverage-run-$(1): coverage-build-$$(COV_MODEL_$(1))
+coverage-run-$(1): $$(if $$(COV_NO_BUILD),,coverage-build-$$(COV_MODEL_$(1)))
 	@rm -rf $$(COV_DIR)/$(1)
 	@mkdir -p $$(COV_DIR)/$(1)
 	@cd $$(COV_DIR)/$(1) && \
@@ -102,7 +103,9 @@ $(foreach name,$(COV_TESTS),$(eval $(call cov_run,$(name))))
 COV_FIRST := $(foreach name,$(COV_TESTS),$(if $(call cov_big,$(name)),$(name)))
 
 .PHONY: coverage $(addprefix coverage-build-,$(COV_MODELS)) $(addprefix coverage-run-,$(COV_TESTS))
+COV_REPORT = $(PYTHON) dv/coverage/report.py --out $(COV_DIR)/report --min $(COV_MIN) \
+  --points-min $(COV_POINTS_MIN) --exclusions dv/coverage/exclusions.txt \
+  $(addprefix $(COV_DIR)/,$(COV_TESTS))
+
 coverage: $(addprefix coverage-run-,$(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_TESTS)))
-	@$(PYTHON) dv/coverage/report.py --out $(COV_DIR)/report --min $(COV_MIN) \
-	  --points-min $(COV_POINTS_MIN) --exclusions dv/coverage/exclusions.txt \
-	  $(addprefix $(COV_DIR)/,$(COV_TESTS))
+	@$(COV_REPORT)
