@@ -262,7 +262,7 @@ plo_layout_DEFS = +define+SOL_CFG_LAYOUT
 TESTS += cao
 cao_TOP = sol_cao
 cao_F = dv/cao/tb.f
-cao_MOD = test_cao
+cao_MOD = test_cao_release
 cao_PYDIR = dv/cao
 
 TESTS += cao_layout
