@@ -1,3 +1,5 @@
+import os
+
 import cocotb
 
 from tcam_env import TcamEnv, random_pause
@@ -15,6 +17,11 @@ STEER_LENGTH = {Table.R4: (24, 32), Table.R6: (48, 64)}
 UPPER_CLASSES = (0, 5, 17, 31)
 LOWER_CLASSES = (32, 40, 58, 63)
 KINDS = ("up", "down", "boundary")
+
+# CI fills a grown table to every entry for A6 only. bankmove_across fills A6 and R6
+# after their moves, and the release-size fills of A4 and R4 run with SOL_REGRESS=1.
+REGRESS = os.environ.get("SOL_REGRESS") == "1"
+FULL_AFTER_GROWTH = {Table.A6} if not REGRESS else {Table.A4, Table.A6, Table.R4, Table.R6}
 
 # Worst BANK_MOVE figures of every test in this run, by the table the bank joined
 MEASURED = {}
@@ -368,7 +375,8 @@ class BankBench:
         missing = [kind for kind in KINDS if kind not in met]
         if missing:
             self.env.error(f"{table.name}: no join of kind {', '.join(missing)}")
-        await self.fill_full(table)
+        if table in FULL_AFTER_GROWTH:
+            await self.fill_full(table)
 
     async def empty_bank(self, table):
         """Delete the entries of the table's emptiest bank, nearest the pool first; return the bank."""
