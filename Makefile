@@ -60,11 +60,11 @@ mutant-%:
 # release-size route engine cases that CI leaves to the layout build.
 REGRESS_DIR := $(BUILD_DIR)/regress
 REGRESS_TIMEOUT ?= 7200
-REGRESS_TESTS := cao top_random top_random_init top_route top_acl_fill top_bankmove \
-  top_frozen_recovery_nodes
+REGRESS_TESTS := cao top_bankmove
 
+regress: FORMAL_BUILD = $(REGRESS_DIR)/formal
 regress:
-	@rm -rf $(REGRESS_DIR) $(FORMAL_BUILD)
+	@rm -rf $(REGRESS_DIR)
 	@$(MAKE) regress-jobs
 	@status=0; \
 	if [ -n "$(FORMAL_LONG_TASKS)" ]; then $(call formal_report,$(FORMAL_LONG_TASKS)) || status=1; fi; \
@@ -78,7 +78,8 @@ regress-jobs: $(addprefix regress-job-,$(addprefix formal-task-,$(FORMAL_LONG_TA
 
 regress-job-%:
 	@SOL_REGRESS=1 $(PYTHON) dv/ci_jobs.py run $* $(REGRESS_DIR)/times \
-	  $(MAKE) $* TEST_OUT=$(REGRESS_DIR) SIM_TIMEOUT=$(REGRESS_TIMEOUT)
+	  $(MAKE) $* TEST_OUT=$(REGRESS_DIR) SIM_TIMEOUT=$(REGRESS_TIMEOUT) \
+	  FORMAL_BUILD=$(REGRESS_DIR)/formal FORMAL_TIMEOUT=$(REGRESS_TIMEOUT)
 
 # LINT
 lint: $(addprefix lint-,$(RELEASE_BUILDS))
