@@ -374,6 +374,64 @@ with the placement model's hardware mode (``dv/placement``).
 The model and generator have their own unit tests (``dv/model/test_*.py``
 and ``dv/gen/test_gen.py``), run with pytest.
 
+CI and regress runs
+-------------------
+
+``make ci`` runs every test set, the coverage run of every set, every proof
+task and every mutant row as the jobs of one make, started longest first.
+The expected seconds of each job are kept in ``dv/ci_seconds.txt``, which
+``dv/ci_jobs.py table build/ci`` writes again from the times of a run. A job
+never stops make. Its output and wall time are kept in ``build/ci``, and the
+checks at the end decide the result. The log closes with the lint and
+elaboration results, the proof report, the coverage report, the mutant
+outcomes, the ten slowest jobs and, as its last line, the test count.
+
+A mutant's test run stops at its first failed case, which is already a kill.
+Kills count only when the same set passes on the unchanged RTL, and in
+``make ci`` that clean run is the test job of the set itself, with the same
+seed.
+
+``make regress`` runs the long forms of the sets below with
+``SOL_REGRESS=1``, and the proof tasks whose names end in ``_long``, which
+``make ci`` and ``make formal`` leave out. It fails on any failed case or
+proof. The sets not listed run in the same form in both targets.
+
+Every set keeps its coverage run, and the coverage runs of ``cao`` and
+``top_bankmove`` take their CI form. No per-set comparison of the coverage
+data has been made yet, so no coverage run is left out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - set
+     - ``make ci``
+     - ``make regress``
+   * - ``cao``
+     - release size, four cases: ``test_renumber`` (spare banks join a table
+       while the other holds routes, which needs more than two banks),
+       ``test_drop`` (a bank of the dropped table joins R6 at the same
+       pulse, release build only), ``test_latency_full`` (the commit latency
+       bound at 95% of a release-size bank) and ``test_deep_trie`` (an R6
+       chain nested at every other length, deeper than a layout bank holds)
+     - release size, all 24 cases
+   * - ``cao_layout``
+     - layout size, all 24 cases
+     - not run
+   * - ``top_bankmove``
+     - every grow test joins three banks with an up slide, a down slide and a
+       boundary join, with updates between them and the state check. Only
+       A6 is then filled to every entry. The full table after moves is still
+       reached for A6 and R6 by ``bankmove_across``, for R4 by
+       ``top_frozen_recovery_nodes`` and for one A4 bank by ``top_acl_fill``
+     - A4, A6, R4 and R6 filled to every entry after growth
+
+The route engine cases left to ``cao_layout`` reach the same commands, pool
+moves and trie shapes in two banks of 64 rows. ``test_node_store_fill`` in
+particular fills every bank of the layout build, so the shared node store
+comes nearer to full there than in the four of sixteen banks it uses at the
+release size.
+
 Cover points
 ------------
 
