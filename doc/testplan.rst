@@ -394,7 +394,7 @@ seed.
 ``make regress`` runs the long forms of the sets below with
 ``SOL_REGRESS=1``, and the proof tasks whose names end in ``_long``, which
 ``make ci`` and ``make formal`` leave out. It fails on any failed case or
-proof. The sets not listed run in the same form in both targets.
+proof. Every other set has one form only and runs in ``make ci`` alone.
 
 Every set keeps its coverage run, and the coverage runs of ``cao`` and
 ``top_bankmove`` take their CI form. No per-set comparison of the coverage
