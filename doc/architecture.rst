@@ -76,8 +76,10 @@ Units
    * - ``sol_csr``
      - AXI4-Lite registers, profiles, comparators, hit bits, counters,
        interrupt
+   * - ``sol_bank_wdec``
+     - the writer's bank write port fanned out to the banks, enable by bank
    * - ``sol_tcam_top``
-     - structural top and reset synchronizer
+     - structural top, reset synchronizer and bank write decode
 
 Shared pieces are the RAM wrappers (``sol_ram_1p``, ``sol_ram_1r1w``), the
 clock-gate wrapper, the reset synchronizer, the SECDED encoder and decoder and

@@ -12,3 +12,4 @@ sol_bankmap_chk.sv
 sol_slot_writer_chk.sv
 sol_scrub_chk.sv
 sol_csr_chk.sv
+sol_bank_wdec_chk.sv
