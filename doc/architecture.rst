@@ -146,7 +146,8 @@ The slot writer writes a bank group at the end of a cycle ``T``. A search in
 cycle ``T`` sees the old rows and a search in ``T+1`` sees the new ones. The
 stamp of the write is the number of lookups that have searched up to and
 including cycle ``T``, which is the sequence number of the first lookup to see
-the write.
+the write. The shadow words of the same operation are written at the end of
+the same cycle ``T``.
 
 The associated-data write and the hit-bit operation of the same slot
 operation are presented four cycles after the bank write (``AD_WRITE_DELAY``,
@@ -200,10 +201,85 @@ The writer serves the initialization first. After it, the engine port and
 the refresh and shadow-fix ports take turns. While the engine streams
 operations (one taken within the last eight cycles), a repair waits until
 eight engine operations have passed since the last one and then goes first,
-so a command meets at most one repair in eight operations. The writer is a
-pipe of four stages (shadow read, RAM word, decode, commit). A read of shadow
-words that an older operation in the pipe can still write waits for its
-commit, and an operation answers in the cycle of its bank write.
+so a command meets at most one repair in eight operations.
+
+The writer is a pipe of five stages: shadow read, RAM word, decode, commit
+and shadow write. An operation answers in the cycle of its bank write, which
+is the cycle after its commit. ``sol_slot_writer`` holds only the wiring of
+two parts. ``sol_slot_writer_issue`` contains the arbiter, the capture of
+operations and the shadow read stage. ``sol_slot_writer_commit`` contains
+the initialization, the RAM word, decode and commit stages, the shadow store
+and valid mirror, the squash, the delayed writes, the stamps and the answers.
+
+Shadow write stage
+~~~~~~~~~~~~~~~~~~
+
+The commit encodes the shadow words of its group and the shadow store holds
+the codes for one cycle in a write stage in front of its RAMs. The RAMs are
+written at the end of the cycle after the commit, the cycle of the bank
+write, so the SECDED encoder and
+the fan-out of the write data to the shadow macros (16 at the release size)
+are in different cycles. Only the shadow RAM write moves. The bank write,
+the associated-data write, the hit-bit operation, the stamp and the answer
+keep their cycles, and so do the squash, the repair pacing and the
+initialization sweep.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - register
+     - width
+     - content
+   * - ``write_valid_q``
+     - 1
+     - a write is held, reset to 0
+   * - ``write_quad_q``
+     - quad address
+     - RAM address of the aligned quad
+   * - ``write_lanes_q``
+     - 4
+     - lane enables of the group
+   * - ``write_code_q``
+     - 4 x code
+     - the encoded words in RAM lane order, injected flips applied
+
+We close the read-after-write window by waiting, with no bypass. A shadow
+read (a MOVE source, a CHECK, an AD_WRITE, a REFRESH or a SHADOW_FIX) stays
+in the read stage while either of these holds:
+
+* an operation other than HIT_QUERY in the RAM word, decode or commit stage
+  has a destination group in the same quad with a lane in common with the
+  read. The test looks at the address only, so it also holds for an
+  operation that will not write (a CHECK without a correction, a failed
+  MOVE or a skipped one).
+* the write stage is writing this cycle. The RAMs have one port, so this
+  holds for every read, whatever its address.
+
+A read of the words that the previous operation wrote is therefore issued
+in the cycle after the write stage has written them, and it sees the new
+words. The writer keeps its own one-bit register of its last write request
+to know when the write stage takes the port. A dependent read issues one
+cycle later than without the stage. A stream of MOVEs on separate words
+keeps its pace of one every two cycles, because each MOVE still takes the
+port for one cycle.
+
+The special cases follow from this rule:
+
+* A CHECK that corrects its source writes it back through the stage, and a
+  MOVE of that source issued next waits for the write. An uncorrectable
+  source is not written, and the MOVE reads the same failed word.
+* The initialization writes its quads through the stage as well. The last
+  quad is written in the first cycle in which an operation can be taken,
+  and that operation reads one cycle later at the earliest.
+* A reset clears ``write_valid_q``, so a held write is dropped. The
+  initialization that follows rewrites every word.
+* The squash gates the write request of the commit. A word already held in
+  the stage belongs to an older operation that was not squashed, so the
+  stage always completes its write.
+* Error injection (ERR_INJECT) flips the code before it enters the stage,
+  and the injection is reported used in the commit cycle as before. A read
+  of the word after the stage has written it sees the flips.
 
 Commands
 --------
