@@ -10,5 +10,6 @@ sol_trie_chk.sv
 sol_cao_chk.sv
 sol_bankmap_chk.sv
 sol_slot_writer_chk.sv
+sol_slot_writer_commit_chk.sv
 sol_scrub_chk.sv
 sol_csr_chk.sv

@@ -36,6 +36,8 @@ sol_cao_ops.sv
 sol_cao.sv
 sol_bankmap.sv
 sol_shadow.sv
+sol_slot_writer_issue.sv
+sol_slot_writer_commit.sv
 sol_slot_writer.sv
 sol_scrub.sv
 sol_csr.sv

@@ -98,10 +98,10 @@ shadow: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_ram_1p.sv sol_secde
 shadow_cover: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_ram_1p.sv sol_secded_enc.sv sol_secded_dec.sv sol_shadow.sv sol_fv_shadow_model.sv sol_fv_shadow.sv --top sol_fv_shadow
 # The writer proofs read the uncoded shadow model, which the shadow task
 # checks against the shadow store.
-writer_zero: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
-writer_keys: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_KEYS sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
-writer_ad_data: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_AD sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
-writer_full: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_KEYS -D SOL_FV_DATA_AD sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
+writer_zero: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
+writer_keys: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_KEYS sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
+writer_ad_data: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_AD sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
+writer_full: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_KEYS -D SOL_FV_DATA_AD sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
 # The route engine's files come from the source list, so that a split of
 # its modules needs no change here. The fast writer takes every operation at
 # once and answers it in the next cycle, which reaches further into the
@@ -115,10 +115,10 @@ bank_prio_cover: formalff -declockgate
 lookup: formalff -declockgate
 lookup_cover: formalff -declockgate
 opt_clean
-writer_progress: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_ad_write_delay c:writer_hit_op_delay c:writer_response_order c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_clears c:u_writer.u_shadow.shadow_access_ok
+writer_progress: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_ad_write_delay c:writer_hit_op_delay c:writer_response_order c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_clears c:u_writer.u_commit.u_shadow.shadow_access_ok
 writer_order: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_ad_write_delay c:writer_init_clears c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet
 writer_bank: chformal -assert -remove c:writer_bank_equals_model c:writer_ad_write_delay c:writer_hit_op_delay c:writer_response_order c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet
-writer_ad: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_hit_op_delay c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_clears c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet c:u_writer.u_shadow.shadow_access_ok
+writer_ad: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_hit_op_delay c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_clears c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet c:u_writer.u_commit.u_shadow.shadow_access_ok
 route_order: chformal -assert -remove c:route_no_loss c:route_no_ghost c:route_one_copy c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_done_bound c:route_pool_run c:route_distance
 route_keep: chformal -assert -remove c:route_chain_order c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_done_bound c:route_pool_run c:route_distance
 route_commit: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_move_cap c:route_done_bound c:route_pool_run c:route_distance
@@ -142,6 +142,8 @@ check: chformal -cover -remove
 ../../rtl/sol_adram.sv
 ../../rtl/sol_result.sv
 ../../rtl/sol_shadow.sv
+../../rtl/sol_slot_writer_issue.sv
+../../rtl/sol_slot_writer_commit.sv
 ../../rtl/sol_slot_writer.sv
 sol_fv_bank_prio.sv
 sol_fv_result.sv

@@ -16,8 +16,11 @@
 ../../rtl/sol_result.sv
 ../../rtl/sol_result_chk.sv
 ../../rtl/sol_shadow.sv
+../../rtl/sol_slot_writer_issue.sv
+../../rtl/sol_slot_writer_commit.sv
 ../../rtl/sol_slot_writer.sv
 ../../rtl/sol_slot_writer_chk.sv
+../../rtl/sol_slot_writer_commit_chk.sv
 ../../rtl/sol_trie_pkg.sv
 ../../rtl/sol_trie_walk.sv
 ../../rtl/sol_trie.sv

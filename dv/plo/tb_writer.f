@@ -6,8 +6,11 @@
 ../../rtl/sol_secded_enc.sv
 ../../rtl/sol_secded_dec.sv
 ../../rtl/sol_shadow.sv
+../../rtl/sol_slot_writer_issue.sv
+../../rtl/sol_slot_writer_commit.sv
 ../../rtl/sol_slot_writer.sv
 ../../rtl/sol_slot_writer_chk.sv
+../../rtl/sol_slot_writer_commit_chk.sv
 ../../rtl/sol_plo_map.sv
 ../../rtl/sol_plo_scan.sv
 ../../rtl/sol_plo_bounds.sv

@@ -179,7 +179,7 @@ class WriterBench:
     # Flat row f is held in shadow RAM f % 4 at address f / 4.
     def shadow_word(self, slot):
         flat = self.cfg.flat(slot)
-        lane = self.dut.u_writer.u_shadow.g_lane[flat % MAX_GROUP]
+        lane = self.dut.u_writer.u_commit.u_shadow.g_lane[flat % MAX_GROUP]
         return lane.u_ram.g_flops.mem[flat // MAX_GROUP]
 
     def shadow_code(self, slot):
