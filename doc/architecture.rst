@@ -258,11 +258,19 @@ in the read stage while either of these holds:
 
 A read of the words that the previous operation wrote is therefore issued
 in the cycle after the write stage has written them, and it sees the new
-words. The writer keeps its own one-bit register of its last write request
-to know when the write stage takes the port. A dependent read issues one
-cycle later than without the stage. A stream of MOVEs on separate words
-keeps its pace of one every two cycles, because each MOVE still takes the
-port for one cycle.
+words. The commit part keeps a one-bit register (``shadow_write_busy_q``)
+that is loaded from the same request as ``write_valid_q``, initialization
+writes included and after the squash gating, and is reset with it. A bound
+assertion checks that no shadow read is enabled while it is set.
+
+A read that depends on the previous operation issues one cycle later than
+without the stage. Any read can now wait up to 4 cycles in the read stage
+(3 before), because the writes of the operations ahead of it take the port
+one cycle later. A stream of MOVEs on separate words keeps its pace of one
+every two cycles, because each MOVE takes the port twice, once to read and
+once to write. Groups never cross a quad, because the capture aligns every
+group to its width, so one quad address and four lane enables describe any
+staged write.
 
 The special cases follow from this rule:
 
@@ -277,9 +285,11 @@ The special cases follow from this rule:
 * The squash gates the write request of the commit. A word already held in
   the stage belongs to an older operation that was not squashed, so the
   stage always completes its write.
-* Error injection (ERR_INJECT) flips the code before it enters the stage,
-  and the injection is reported used in the commit cycle as before. A read
-  of the word after the stage has written it sees the flips.
+* Error injection (ERR_INJECT) flips the code before it enters the stage.
+  The injection is consumed and reported used only by an operation's write
+  request that loads the stage, in its commit cycle. A skipped operation, a
+  CHECK that corrects nothing and the initialization sweep leave it armed.
+  A read of the word after the stage has written it sees the flips.
 
 Commands
 --------

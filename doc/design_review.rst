@@ -646,3 +646,56 @@ arbiter, both fixed in the RTL.
      - Round robin among the repair ports, and a repair and an engine
        operation take turns outside a command.
      - ``make formal`` (writer_repair_wait_quiet), ``fv_writer``
+
+Writer stage review
+-------------------
+
+The shadow write stage of the slot writer was reviewed from its plan
+(architecture.rst, Shadow write stage) before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 36 28 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - W1
+     - moderate
+     - The last initialization quad is in the stage when the first operation
+       is taken. If the writer's copy of the stage's valid bit followed only
+       engine commits, that operation's read and the quad's write would meet
+       on the one-port RAMs.
+     - The copy is loaded from the same request as ``write_valid_q``,
+       initialization writes included, and reset with it. A bound assertion
+       forbids a shadow read while it is set.
+     - ``writer: stage_first_read_after_init``,
+       ``sol_slot_writer_commit_chk`` (shadow_one_port)
+   * - W2
+     - minor
+     - ERR_INJECT is armed and the next commit writes no shadow word (a
+       skipped operation, a CHECK that corrects nothing). A report of the
+       injection as used would leave no flipped word.
+     - No change to the RTL. The injection is consumed only by a gated write
+       request, as before, and the plan now states it. The interface
+       specification already ties the report to a write.
+     - ``writer: stage_inject_waits_for_write``
+   * - W3
+     - minor
+     - A pair at rows 3 and 4 would span two quads, so one staged quad
+       address and one quad compare would miss row 4.
+     - None needed. The capture aligns every group to its width and the
+       checker asserts aligned engine operations, so no group crosses a
+       quad. The plan now states it.
+     - ``writer: stage_pairs_back_to_back``, ``sol_slot_writer_chk``
+       (op_aligned)
+   * - W4
+     - minor
+     - Four WRITEs ahead of a CHECK of another word hold it in the read
+       stage for 4 cycles, while the plan claimed that only dependent reads
+       lose a cycle, and gave the wrong reason for the MOVE pace.
+     - The plan states the read-stage wait of up to 4 cycles and gives two
+       port cycles per MOVE as the reason for the pace.
+     - ``writer: stage_read_wait_bound``, ``writer: move_chain_throughput``
