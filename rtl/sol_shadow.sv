@@ -41,60 +41,49 @@ module sol_shadow
     return group_mask(width_log2) << lane_base;
   endfunction
 
-  // WRITE SIDE
-  logic [LANE_W-1:0] write_lane_base;
-  logic [MAX_GROUP-1:0] write_lanes;
-  logic [MAX_GROUP-1:0] read_lanes;
-  shadow_row_t [MAX_GROUP-1:0] lane_write_rows;
-  code_t [MAX_GROUP-1:0] lane_write_code;
-  code_t [MAX_GROUP-1:0] lane_read_code;
-  code_t flip_mask;
+  // WRITE STAGE
+  logic stage_write_valid;
+  logic [QUAD_W-1:0] stage_write_quad;
+  logic [MAX_GROUP-1:0] stage_write_lanes;
+  code_t [MAX_GROUP-1:0] stage_write_code;
 
-  assign write_lane_base = writer_shadow_write_slot.row[LANE_W-1:0];
-  assign write_lanes = writer_shadow_write_en ? lane_mask(
-      write_lane_base, writer_shadow_write_width_log2
-  ) : '0;
+  sol_writer_stage #(
+      .QUAD_W(QUAD_W)
+  ) u_stage (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .writer_stage_write_en        (writer_shadow_write_en),
+      .writer_stage_write_quad      (quad_of(writer_shadow_write_slot)),
+      .writer_stage_write_lane_base (writer_shadow_write_slot.row[LANE_W-1:0]),
+      .writer_stage_write_width_log2(writer_shadow_write_width_log2),
+      .writer_stage_write_rows      (writer_shadow_write_rows),
+      .writer_stage_write_flips     (writer_shadow_write_flips),
+      .stage_ram_write_valid_q      (stage_write_valid),
+      .stage_ram_write_quad_q       (stage_write_quad),
+      .stage_ram_write_lanes_q      (stage_write_lanes),
+      .stage_ram_write_code_q       (stage_write_code)
+  );
+
+  // RAMS
+  // The staged write owns the port in its cycle, and the writer keeps every
+  // read out of that cycle.
+  logic  [MAX_GROUP-1:0] read_lanes;
+  code_t [MAX_GROUP-1:0] lane_read_code;
+
   assign read_lanes = writer_shadow_read_en ? lane_mask(
       writer_shadow_read_slot.row[LANE_W-1:0], writer_shadow_read_width_log2
   ) : '0;
 
-  // Injected flips land in the two lowest code bits of the group's first word.
-  assign flip_mask = SHADOW_CODE_W'({writer_shadow_write_flips[1], |writer_shadow_write_flips});
-
-  always_comb begin
-    for (int lane = 0; lane < MAX_GROUP; lane++) begin
-      lane_write_rows[lane] = writer_shadow_write_rows[LANE_W'(lane)-write_lane_base];
-    end
-  end
-
   for (genvar lane = 0; lane < MAX_GROUP; lane++) begin : g_lane
-    code_t encoded;
-    logic  ram_en;
-
-    sol_secded_enc #(
-        .DATA_W(SHADOW_DATA_W)
-    ) u_enc (
-        .data(lane_write_rows[lane]),
-        .code(encoded)
-    );
-
-    assign lane_write_code[lane] =
-        (LANE_W'(lane) == write_lane_base) ? encoded ^ flip_mask : encoded;
-    assign ram_en = write_lanes[lane] || read_lanes[lane];
-
     sol_ram_1p #(
         .DEPTH(NUM_QUADS),
         .WIDTH(SHADOW_CODE_W)
     ) u_ram (
         .clk(clk),
-        .en(ram_en),
-        .we(write_lanes[lane]),
-        .addr(writer_shadow_write_en ? quad_of(
-            writer_shadow_write_slot
-        ) : quad_of(
-            writer_shadow_read_slot
-        )),
-        .wdata(lane_write_code[lane]),
+        .en(stage_write_lanes[lane] || read_lanes[lane]),
+        .we(stage_write_lanes[lane]),
+        .addr(stage_write_valid ? stage_write_quad : quad_of(writer_shadow_read_slot)),
+        .wdata(stage_write_code[lane]),
         .rdata(lane_read_code[lane])
     );
   end

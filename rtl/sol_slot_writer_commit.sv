@@ -168,12 +168,17 @@ module sol_slot_writer_commit
   end
 
   // READ HAZARD
-  // A read waits while an older operation can still write its words, and
-  // while the commit stage holds the one-port shadow RAMs.
+  // A read waits while an older operation up to the commit can still write
+  // its words, and while the shadow store's write stage holds the one-port
+  // RAMs. The busy bit mirrors the stage's valid bit, so the read enable
+  // starts at a flop rather than at the commit decode.
   logic [MAX_GROUP-1:0] read_lanes;
   logic data_pending;
   logic decode_pending;
+  logic commit_pending;
   logic do_shadow;
+  logic shadow_write_request;
+  logic shadow_write_busy_q;  // the write stage writes the RAMs this cycle
 
   assign read_lanes = lanes_of(
       issue_commit_read_slot.row[LANE_W-1:0], issue_commit_read_width_log2
@@ -194,7 +199,24 @@ module sol_slot_writer_commit
       issue_commit_read_slot,
       read_lanes
   );
-  assign commit_issue_read_blocked = do_shadow || data_pending || decode_pending;
+  assign commit_pending = write_pending(
+      commit_valid_q,
+      commit_q.op.op,
+      commit_q.op.dst,
+      commit_q.op.width_log2,
+      issue_commit_read_slot,
+      read_lanes
+  );
+  assign commit_issue_read_blocked = shadow_write_busy_q || data_pending || decode_pending ||
+      commit_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_write_busy_q <= 1'b0;
+    end else begin
+      shadow_write_busy_q <= shadow_write_request;
+    end
+  end
 
   // COMMIT STAGE
   slot_op_t commit_op;
@@ -418,13 +440,15 @@ module sol_slot_writer_commit
   end
 
   // SHADOW STORE
+  assign shadow_write_request = init_active_q || do_shadow;
+
   sol_shadow u_shadow (
       .clk                           (clk),
       .rst_n                         (rst_n),
       .writer_shadow_read_en         (issue_commit_read_en),
       .writer_shadow_read_slot       (issue_commit_read_slot),
       .writer_shadow_read_width_log2 (issue_commit_read_width_log2),
-      .writer_shadow_write_en        (init_active_q || do_shadow),
+      .writer_shadow_write_en        (shadow_write_request),
       .writer_shadow_write_slot      (init_active_q ? init_slot : dst_base),
       .writer_shadow_write_width_log2(init_active_q ? 2'd2 : commit_op.width_log2),
       .writer_shadow_write_rows      (init_active_q ? '0 : write_rows),

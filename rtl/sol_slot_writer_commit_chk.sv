@@ -29,6 +29,7 @@ module sol_slot_writer_commit_chk
     input slot_t                                    shadow_read_slot,
     input logic        [          1:0]              shadow_read_width_log2,
     input logic                                     shadow_write_en,
+    input logic                                     shadow_write_busy,
     input slot_t                                    shadow_write_slot,
     input logic        [          1:0]              shadow_write_width_log2,
     input logic                                     check_commit,
@@ -37,12 +38,15 @@ module sol_slot_writer_commit_chk
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  localparam int READ_TO_COMMIT = 3;
+  localparam int READ_TO_COMMIT = 3;  // shadow read to the write request
   localparam int LANE_W = $clog2(MAX_GROUP);
 
   logic effect_q;  // the cycle after a commit, that of its bank write
   logic [MAX_GROUP-1:0] write_lanes;
   logic [BANK_W+ROW_IDX_W-LANE_W-1:0] write_quad;
+  logic [READ_TO_COMMIT-1:0] recent_read;
+  logic [READ_TO_COMMIT-1:0][BANK_W+ROW_IDX_W-LANE_W-1:0] recent_quad;
+  logic [READ_TO_COMMIT-1:0][MAX_GROUP-1:0] recent_lanes;
   logic [READ_TO_COMMIT-1:1] recent_read_q;
   logic [READ_TO_COMMIT-1:1][BANK_W+ROW_IDX_W-LANE_W-1:0] recent_quad_q;
   logic [READ_TO_COMMIT-1:1][MAX_GROUP-1:0] recent_lanes_q;
@@ -62,10 +66,16 @@ module sol_slot_writer_commit_chk
     return rows << lane;
   endfunction
 
-  assign write_quad  = quad_of(shadow_write_slot);
+  assign write_quad = quad_of(shadow_write_slot);
   assign write_lanes = lanes_of(shadow_write_slot.row[LANE_W-1:0], shadow_write_width_log2);
 
-  // Shadow reads of the last cycles, index 1 the cycle before
+  // Shadow reads of this and the last cycles, index 1 the cycle before
+  assign recent_read = {recent_read_q, shadow_read_en};
+  assign recent_quad = {recent_quad_q, quad_of(shadow_read_slot)};
+  assign recent_lanes = {
+    recent_lanes_q, lanes_of(shadow_read_slot.row[LANE_W-1:0], shadow_read_width_log2)
+  };
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recent_read_q <= '0;
@@ -96,17 +106,18 @@ module sol_slot_writer_commit_chk
   else $error("bank write outside an operation");
 
   shadow_one_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(shadow_read_en && shadow_write_en))
-  else $error("shadow read and write in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) !(shadow_read_en && shadow_write_busy))
+  else $error("shadow read in the cycle of a staged write");
 
-  // A read commits READ_TO_COMMIT cycles later, so a read of the same words
-  // in the cycles just before a write came from a younger operation, which
-  // then misses the write.
-  for (genvar ago = 1; ago < READ_TO_COMMIT; ago++) begin : g_stale
+  // A read commits READ_TO_COMMIT cycles later and the RAMs take the write
+  // one cycle after its request. A read of the same words in the cycle of
+  // the request or just before it came from a younger operation, which then
+  // misses the write.
+  for (genvar ago = 0; ago < READ_TO_COMMIT; ago++) begin : g_stale
     stale_shadow_read :
     assert property (@(posedge clk) disable iff (!rst_n)
-        shadow_write_en && recent_read_q[ago] |->
-        recent_quad_q[ago] != write_quad || (recent_lanes_q[ago] & write_lanes) == '0)
+        shadow_write_en && recent_read[ago] |->
+        recent_quad[ago] != write_quad || (recent_lanes[ago] & write_lanes) == '0)
     else $error("shadow read %0d cycles before a write to the same words", ago);
   end
 
@@ -238,7 +249,8 @@ bind sol_slot_writer_commit sol_slot_writer_commit_chk u_sol_slot_writer_commit_
     .shadow_read_en         (issue_commit_read_en),
     .shadow_read_slot       (issue_commit_read_slot),
     .shadow_read_width_log2 (issue_commit_read_width_log2),
-    .shadow_write_en        (init_active_q || do_shadow),
+    .shadow_write_en        (shadow_write_request),
+    .shadow_write_busy      (shadow_write_busy_q),
     .shadow_write_slot      (init_active_q ? init_slot : dst_base),
     .shadow_write_width_log2(init_active_q ? 2'd2 : commit_op.width_log2),
     .check_commit           (commit && op_is_check && !commit_skip_q),

@@ -35,6 +35,7 @@ sol_cao_restore.sv
 sol_cao_ops.sv
 sol_cao.sv
 sol_bankmap.sv
+sol_writer_stage.sv
 sol_shadow.sv
 sol_slot_writer_issue.sv
 sol_slot_writer_commit.sv

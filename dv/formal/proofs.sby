@@ -94,8 +94,8 @@ result: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_result.sv sol_fv_re
 result_cover: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_result.sv sol_fv_result.sv --top sol_fv_result
 lookup: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_clock_gate.sv sol_ram_1r1w.sv sol_secded_enc.sv sol_secded_dec.sv sol_fifo.sv sol_tcam_bank.sv sol_prio_bank.sv sol_prio.sv sol_adram.sv sol_result.sv sol_fv_lookup.sv --top sol_fv_lookup
 lookup_cover: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_clock_gate.sv sol_ram_1r1w.sv sol_secded_enc.sv sol_secded_dec.sv sol_fifo.sv sol_tcam_bank.sv sol_prio_bank.sv sol_prio.sv sol_adram.sv sol_result.sv sol_fv_lookup.sv --top sol_fv_lookup
-shadow: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_ram_1p.sv sol_secded_enc.sv sol_secded_dec.sv sol_shadow.sv sol_fv_shadow_model.sv sol_fv_shadow.sv --top sol_fv_shadow
-shadow_cover: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_ram_1p.sv sol_secded_enc.sv sol_secded_dec.sv sol_shadow.sv sol_fv_shadow_model.sv sol_fv_shadow.sv --top sol_fv_shadow
+shadow: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_ram_1p.sv sol_secded_enc.sv sol_secded_dec.sv sol_writer_stage.sv sol_shadow.sv sol_fv_shadow_model.sv sol_fv_shadow.sv --top sol_fv_shadow
+shadow_cover: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_ram_1p.sv sol_secded_enc.sv sol_secded_dec.sv sol_writer_stage.sv sol_shadow.sv sol_fv_shadow_model.sv sol_fv_shadow.sv --top sol_fv_shadow
 # The writer proofs read the uncoded shadow model, which the shadow task
 # checks against the shadow store.
 writer_zero: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
@@ -141,6 +141,7 @@ check: chformal -cover -remove
 ../../rtl/sol_prio.sv
 ../../rtl/sol_adram.sv
 ../../rtl/sol_result.sv
+../../rtl/sol_writer_stage.sv
 ../../rtl/sol_shadow.sv
 ../../rtl/sol_slot_writer_issue.sv
 ../../rtl/sol_slot_writer_commit.sv

@@ -15,6 +15,7 @@
 ../../rtl/sol_adram_chk.sv
 ../../rtl/sol_result.sv
 ../../rtl/sol_result_chk.sv
+../../rtl/sol_writer_stage.sv
 ../../rtl/sol_shadow.sv
 ../../rtl/sol_slot_writer_issue.sv
 ../../rtl/sol_slot_writer_commit.sv

@@ -29,6 +29,29 @@ module sol_fv_shadow_model
     return LANE_W'((1 << width_log2) - 1);
   endfunction
 
+  // WRITE STAGE
+  // A write reaches the words one cycle after its request.
+  logic stage_valid_q;
+  slot_t stage_slot_q;
+  logic [1:0] stage_width_log2_q;
+  shadow_row_t [MAX_GROUP-1:0] stage_rows_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= write_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_en) begin
+      stage_slot_q <= write_slot;
+      stage_width_log2_q <= write_width_log2;
+      stage_rows_q <= write_rows;
+    end
+  end
+
   // WORDS
   // A word read before any write since reset has no defined value, so it
   // is reported through access_ok rather than modeled.
@@ -38,20 +61,20 @@ module sol_fv_shadow_model
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q <= '0;
-    end else if (write_en) begin
+    end else if (stage_valid_q) begin
       for (int row = 0; row < MAX_GROUP; row++) begin
-        if (LANE_W'(row) <= group_mask(write_width_log2)) begin
-          written_q[flat(write_slot, row)] <= 1'b1;
+        if (LANE_W'(row) <= group_mask(stage_width_log2_q)) begin
+          written_q[flat(stage_slot_q, row)] <= 1'b1;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (write_en) begin
+    if (stage_valid_q) begin
       for (int row = 0; row < MAX_GROUP; row++) begin
-        if (LANE_W'(row) <= group_mask(write_width_log2)) begin
-          word_q[flat(write_slot, row)] <= write_rows[row];
+        if (LANE_W'(row) <= group_mask(stage_width_log2_q)) begin
+          word_q[flat(stage_slot_q, row)] <= stage_rows_q[row];
         end
       end
     end
@@ -100,9 +123,9 @@ module sol_fv_shadow_model
   assign rows_q = read_rows_q[READ_LATENCY-1];
   assign group_q = read_group_q[READ_LATENCY-1];
 
-  // The one-port RAMs take one access a cycle, and injected flips would
-  // need the code that this model leaves out.
-  assign access_ok = !(read_en && write_en) && (!read_en || read_defined)
+  // The one-port RAMs take the staged write or a read in a cycle, and
+  // injected flips would need the code that this model leaves out.
+  assign access_ok = !(read_en && stage_valid_q) && (!read_en || read_defined)
       && (!write_en || write_flips == '0);
 
 endmodule

@@ -3,6 +3,7 @@
 ../../rtl/sol_ram_1r1w.sv
 ../../rtl/sol_secded_enc.sv
 ../../rtl/sol_secded_dec.sv
+../../rtl/sol_writer_stage.sv
 ../../rtl/sol_shadow.sv
 ../../rtl/sol_slot_writer_issue.sv
 ../../rtl/sol_slot_writer_commit.sv

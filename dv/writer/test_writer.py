@@ -968,3 +968,231 @@ async def random_operations(dut):
                   f"{statuses.count(SOP_SHADOW_ERR)} shadow errors reported, {statuses.count(SOP_SKIPPED)} "
                   f"skipped in {len(bench.clears)} squashes, {len(bench.shadow_fixes)} fixes")
     assert engine_ops == RANDOM_OPS
+
+
+# WRITE STAGE
+def stage_valid(bench):
+    return int(bench.dut.u_writer.u_commit.u_shadow.u_stage.write_valid_q.value)
+
+
+def write_requested(bench):
+    return int(bench.dut.u_writer.u_commit.shadow_write_request.value)
+
+
+@cocotb.test()
+async def stage_first_read_after_init(dut):
+    """Reads of the last initialization quad, taken as soon as the sweep ends, find it cleared."""
+    bench = WriterBench(dut, seed=31)
+    cfg = bench.cfg
+    set_tables(bench, [2] * cfg.num_banks)
+    last = at(cfg, cfg.num_banks - 1, cfg.bank_rows - 4)
+    bench.request("scrub_fix", last + 1)
+    bench.send(Op(SOP_CHECK, src=last + 2, width_log2=1), move(last, at(cfg, 0, 0), 1))
+    await bench.start()
+    await bench.drain()
+    bench.check()
+    assert bench.accepts[0].cycle - bench.init_done_cycle <= 1, \
+        f"first request taken in cycle {bench.accepts[0].cycle}, init done in {bench.init_done_cycle}"
+    assert not bench.shadow_errors and not bench.shadow_fixes
+    assert statuses(bench.responses) == [SOP_OK, SOP_OK]
+
+
+@cocotb.test()
+async def stage_move_from_previous_destination(dut):
+    """A MOVE whose source is the previous operation's destination copies the new words."""
+    bench = WriterBench(dut, seed=32)
+    cfg = bench.cfg
+    set_tables(bench, [2, 3] * cfg.num_banks)
+    await bench.start()
+    for bank, width_log2 in ((0, 0), (2, 1), (1, 2)):
+        step = 1 << width_log2
+        first = at(cfg, bank, 0)
+        bench.send(entry(bench, first, width_log2))
+        bench.send(*[move(at(cfg, bank, step * index), at(cfg, bank, step * (index + 1)), width_log2)
+                     for index in range(6)])
+        bench.send(Op(SOP_AD_WRITE, dst=at(cfg, bank, 6 * step), width_log2=width_log2, ad=0x5A5),
+                   move(at(cfg, bank, 6 * step), at(cfg, bank, 7 * step), width_log2))
+    await bench.drain()
+    bench.check()
+    assert all(event.value["status"] == SOP_OK for event in bench.responses)
+    assert sum(event.value["moved"] for event in bench.responses) == 21
+
+
+@cocotb.test()
+async def stage_check_of_written_word(dut):
+    """A CHECK right behind the WRITE, MOVE or corrected CHECK of its word reads the new word."""
+    bench = WriterBench(dut, seed=33)
+    cfg = bench.cfg
+    set_tables(bench, [2] * cfg.num_banks)
+    words = [at(cfg, 5, 2 * index) for index in range(4)]
+    await bench.start()
+    bench.send(entry(bench, words[0], 1), Op(SOP_CHECK, src=words[0], width_log2=1),
+               move(words[0], words[1], 1), Op(SOP_CHECK, src=words[1], width_log2=1),
+               Op(SOP_INVALIDATE, dst=words[0], width_log2=1), Op(SOP_CHECK, src=words[0], width_log2=1))
+    await bench.drain()
+    bench.upset(words[1], bench.rng.randrange(INJECT_BITS, cfg.shadow_code_w))
+    await bench.run(2)
+    fixes = len(bench.shadow_fixes)
+    bench.send(Op(SOP_CHECK, src=words[1], width_log2=1), Op(SOP_CHECK, src=words[1], width_log2=1),
+               move(words[1], words[2], 1))
+    await bench.drain()
+    bench.check()
+    assert len(bench.shadow_fixes) == fixes + 1, "the CHECK behind a write-back found the word still flipped"
+    assert all(event.value["status"] == SOP_OK for event in bench.responses)
+
+
+@cocotb.test()
+async def stage_repairs_of_written_word(dut):
+    """A shadow fix and refreshes of a quad taken right behind engine writes to it."""
+    bench = WriterBench(dut, seed=34)
+    cfg = bench.cfg
+    set_tables(bench, [2] * cfg.num_banks)
+    quad = at(cfg, 6, 12)
+    await bench.start()
+    raise_on_accept(bench, lambda accept: accept.op.kind == SOP_WRITE and accept.op.dst == quad + 2,
+                    lambda accept: [(1, "scrub_fix", quad), (1, "adram", quad + 2), (2, "scrub_refresh", quad)])
+    bench.send(entry(bench, quad, 1), entry(bench, quad + 2, 1), move(quad + 2, at(cfg, 6, 20), 1))
+    await bench.drain()
+    bench.check()
+    repairs = [accept for accept in bench.accepts if accept.source != "engine"]
+    assert len(repairs) == 3
+    assert not bench.shadow_errors and not bench.shadow_fixes
+
+
+@cocotb.test()
+async def stage_inject_on_staged_word(dut):
+    """Flips injected into a staged word are seen by the CHECK or MOVE right behind it."""
+    bench = WriterBench(dut, seed=35)
+    cfg = bench.cfg
+    set_tables(bench, [2] * cfg.num_banks)
+    single = at(cfg, 7, 8)
+    double = at(cfg, 7, 16)
+    plan = {0: Inject(shadow=1), 2: Inject(shadow=2)}
+    bench.inject_after_accept = lambda accept: plan.get(len(bench.accepts) - 1)
+    bench.send(entry(bench, single, 1), Op(SOP_CHECK, src=single, width_log2=1))
+    await bench.start()
+    await bench.drain()
+    bench.send(entry(bench, double, 1), move(double, at(cfg, 7, 24), 1))
+    await bench.drain()
+    bench.inject_after_accept = None
+    bench.check()
+    assert statuses(bench.responses) == [SOP_OK, SOP_OK, SOP_OK, SOP_SHADOW_ERR]
+    assert len(bench.shadow_fixes) == 1
+    assert bench.responses[-1].value["err_slot"] == double
+    assert len(bench.inject_pulses["shadow"]) == 2
+
+
+@cocotb.test()
+async def stage_inject_waits_for_write(dut):
+    """An armed shadow injection outlives a clean CHECK and skipped operations and lands on the next write."""
+    bench = WriterBench(dut, seed=36)
+    cfg = bench.cfg
+    bench.auto_clear = None
+    set_tables(bench, [0] * cfg.num_banks)
+    source = at(cfg, 8, 3)
+    target = at(cfg, 8, 9)
+    bench.send(entry(bench, source, 0), entry(bench, at(cfg, 8, 5), 0))
+    await bench.start()
+    await bench.drain()
+    await break_word(bench, source)
+    bench.inject.shadow = 1
+    bench.send(Op(SOP_CHECK, src=at(cfg, 8, 5), width_log2=0), move(source, at(cfg, 8, 6), 0),
+               entry(bench, target, 0), Op(SOP_AD_WRITE, dst=at(cfg, 8, 5), width_log2=0, ad=3))
+    await bench.drain()
+    assert statuses(bench.responses[-4:]) == [SOP_OK, SOP_SHADOW_ERR, SOP_SKIPPED, SOP_SKIPPED]
+    assert bench.inject.shadow == 1 and not bench.inject_pulses["shadow"], "injection used without a write"
+    bench.clear_squash()
+    await bench.run(3)
+    bench.send(entry(bench, target, 0), Op(SOP_CHECK, src=target, width_log2=0))
+    await bench.drain()
+    assert len(bench.inject_pulses["shadow"]) == 1 and bench.inject.shadow == 0
+    assert len(bench.shadow_fixes) == 1, "the CHECK behind the injected WRITE did not correct it"
+    bench.check()
+
+
+@cocotb.test()
+async def stage_pairs_back_to_back(dut):
+    """Pairs at the edges of a quad, each read right behind its write."""
+    bench = WriterBench(dut, seed=37)
+    cfg = bench.cfg
+    set_tables(bench, [2] * cfg.num_banks)
+    await bench.start()
+    for row in (2, 4, 6, 8):
+        bench.send(entry(bench, at(cfg, 9, row), 1), move(at(cfg, 9, row), at(cfg, 9, row + 30), 1),
+                   Op(SOP_CHECK, src=at(cfg, 9, row + 30), width_log2=1))
+    await bench.drain()
+    bench.check()
+    assert all(event.value["status"] == SOP_OK for event in bench.responses)
+
+
+@cocotb.test()
+async def stage_read_wait_bound(dut):
+    """Writes ahead of a CHECK of another word hold it at most four cycles in the read stage."""
+    bench = WriterBench(dut, seed=38)
+    cfg = bench.cfg
+    set_tables(bench, [0] * cfg.num_banks)
+    await bench.start()
+    bench.send(entry(bench, at(cfg, 10, 40), 0))
+    await bench.drain()
+    bench.send(Op(SOP_CHECK, src=at(cfg, 10, 40), width_log2=0))
+    await bench.drain()
+    alone = bench.responses[-1].cycle - bench.accepts[-1].cycle
+    bench.send(*[entry(bench, at(cfg, 10, 4 * index), 0) for index in range(4)],
+               Op(SOP_CHECK, src=at(cfg, 10, 40), width_log2=0))
+    await bench.drain()
+    held = bench.responses[-1].cycle - bench.accepts[-1].cycle
+    dut._log.info(f"CHECK answered {alone} cycles after it was taken alone, {held} behind four WRITEs")
+    assert held <= alone + 4, f"CHECK answered {held} cycles after it was taken, {alone} alone"
+    bench.check()
+
+
+@cocotb.test()
+async def stage_reset_with_write_held(dut):
+    """A reset while the stage holds a write drops it, and the sweep leaves every word clean."""
+    bench = WriterBench(dut, seed=39)
+    cfg = bench.cfg
+    target = at(cfg, 11, 4)
+    bench.send(*[entry(bench, at(cfg, 11, 4 * index), 2) for index in range(3)])
+    await bench.start()
+    await bench.drain()
+    bench.send(entry(bench, target, 2))
+    while not (bench.accepts and bench.accepts[-1].op is not None and bench.accepts[-1].op.dst == target
+               and write_requested(bench)):
+        await bench.step()
+
+    # The reset lands before the clock edge at which the stage writes the RAMs
+    again = WriterBench(dut, seed=40)
+    set_tables(again, [2] * cfg.num_banks)
+    again.send(Op(SOP_CHECK, src=target, width_log2=2), move(target, at(cfg, 12, 0), 2))
+    again.request("scrub_fix", target)
+    await again.reset(2)
+    assert stage_valid(again) == 0
+    await again.drain()
+    again.check()
+    assert not again.shadow_errors and not again.shadow_fixes
+    assert statuses(again.responses) == [SOP_OK, SOP_OK]
+
+
+@cocotb.test()
+async def stage_squash_with_write_held(dut):
+    """A MOVE fails while the stage holds the WRITE before it, which still lands."""
+    bench = WriterBench(dut, seed=41)
+    cfg = bench.cfg
+    bench.auto_clear = None
+    set_tables(bench, [2] * cfg.num_banks)
+    source = at(cfg, 13, 0)
+    written = at(cfg, 13, 8)
+    bench.send(entry(bench, source, 1))
+    await bench.start()
+    await bench.drain()
+    await break_word(bench, source + 1)
+    bench.send(entry(bench, written, 1), move(source, at(cfg, 13, 16), 1),
+               move(written, at(cfg, 13, 24), 1), Op(SOP_CHECK, src=written, width_log2=1))
+    await bench.drain()
+    assert statuses(bench.responses[-4:]) == [SOP_OK, SOP_SHADOW_ERR, SOP_SKIPPED, SOP_SKIPPED]
+    bench.clear_squash()
+    await bench.run(3)
+    bench.send(Op(SOP_CHECK, src=written, width_log2=1), move(written, at(cfg, 13, 24), 1))
+    await bench.drain()
+    assert statuses(bench.responses[-2:]) == [SOP_OK, SOP_OK]
+    bench.check()

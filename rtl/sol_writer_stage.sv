@@ -1,0 +1,92 @@
+// Encoded shadow words held for one cycle between the writer's commit and the shadow RAMs.
+module sol_writer_stage
+  import sol_pkg::*;
+#(
+    parameter int QUAD_W = 1
+) (
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    input  logic                                                   writer_stage_write_en,
+    input  logic        [           QUAD_W-1:0]                    writer_stage_write_quad,
+    input  logic        [$clog2(MAX_GROUP)-1:0]                    writer_stage_write_lane_base,
+    input  logic        [                  1:0]                    writer_stage_write_width_log2,
+    input  shadow_row_t [        MAX_GROUP-1:0]                    writer_stage_write_rows,
+    input  logic        [                  1:0]                    writer_stage_write_flips,
+    output logic                                                   stage_ram_write_valid_q,
+    output logic        [           QUAD_W-1:0]                    stage_ram_write_quad_q,
+    output logic        [        MAX_GROUP-1:0]                    stage_ram_write_lanes_q,
+    output logic        [        MAX_GROUP-1:0][SHADOW_CODE_W-1:0] stage_ram_write_code_q
+);
+
+  localparam int LANE_W = $clog2(MAX_GROUP);
+
+  typedef logic [SHADOW_CODE_W-1:0] code_t;
+
+  function automatic logic [MAX_GROUP-1:0] group_mask(logic [1:0] width_log2);
+    case (width_log2)
+      2'd0:    return 4'b0001;
+      2'd1:    return 4'b0011;
+      default: return 4'b1111;
+    endcase
+  endfunction
+
+  // LANE ORDER AND ENCODE
+  // Group row i of a group based at lane b sits in RAM lane b + i.
+  shadow_row_t [MAX_GROUP-1:0] lane_rows;
+  code_t [MAX_GROUP-1:0] lane_code;
+  code_t flip_mask;
+
+  // Injected flips land in the two lowest code bits of the group's first word.
+  assign flip_mask = SHADOW_CODE_W'({writer_stage_write_flips[1], |writer_stage_write_flips});
+
+  always_comb begin
+    for (int lane = 0; lane < MAX_GROUP; lane++) begin
+      lane_rows[lane] = writer_stage_write_rows[LANE_W'(lane)-writer_stage_write_lane_base];
+    end
+  end
+
+  for (genvar lane = 0; lane < MAX_GROUP; lane++) begin : g_lane
+    code_t encoded;
+
+    sol_secded_enc #(
+        .DATA_W(SHADOW_DATA_W)
+    ) u_enc (
+        .data(lane_rows[lane]),
+        .code(encoded)
+    );
+
+    assign lane_code[lane] =
+        (LANE_W'(lane) == writer_stage_write_lane_base) ? encoded ^ flip_mask : encoded;
+  end
+
+  // WRITE STAGE
+  logic write_valid_q;
+  logic [QUAD_W-1:0] write_quad_q;
+  logic [MAX_GROUP-1:0] write_lanes_q;
+  code_t [MAX_GROUP-1:0] write_code_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+      write_lanes_q <= '0;
+    end else begin
+      write_valid_q <= writer_stage_write_en;
+      write_lanes_q <= writer_stage_write_en ? group_mask(
+          writer_stage_write_width_log2
+      ) << writer_stage_write_lane_base : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (writer_stage_write_en) begin
+      write_quad_q <= writer_stage_write_quad;
+      write_code_q <= lane_code;
+    end
+  end
+
+  assign stage_ram_write_valid_q = write_valid_q;
+  assign stage_ram_write_quad_q  = write_quad_q;
+  assign stage_ram_write_lanes_q = write_lanes_q;
+  assign stage_ram_write_code_q  = write_code_q;
+
+endmodule
