@@ -371,6 +371,50 @@ The route engine has a unit testbench of its own (``dv/cao``), which drives
 ``sol_cao`` with a model of the slot writer and compares every operation
 with the placement model's hardware mode (``dv/placement``).
 
+The slot writer has a unit testbench too (``dv/writer``, sets ``writer``
+and ``writer_layout``). It replays every accepted request through a model
+of the writer and compares each bank write, data write, hit operation,
+answer and stamp. The tests of the shadow write stage are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - case
+   * - ``stage_first_read_after_init``
+     - a shadow fix, a CHECK and a MOVE of the last initialization quad,
+       taken as the sweep ends
+   * - ``stage_move_from_previous_destination``
+     - MOVE chains in which each source is the previous destination, at
+       every width, and a MOVE behind an AD_WRITE of its source
+   * - ``stage_check_of_written_word``
+     - a CHECK right behind the WRITE, MOVE, INVALIDATE or corrected CHECK
+       of its word
+   * - ``stage_repairs_of_written_word``
+     - a shadow fix and two refreshes of a quad taken right behind an
+       engine WRITE to it
+   * - ``stage_inject_on_staged_word``
+     - ERR_INJECT flips on a staged word, read by the CHECK or MOVE right
+       behind it
+   * - ``stage_inject_waits_for_write``
+     - an armed injection outlives a clean CHECK, a failed MOVE and skipped
+       operations
+   * - ``stage_pairs_back_to_back``
+     - pairs at the edges of a quad, each read right behind its write
+   * - ``stage_read_wait_bound``
+     - a CHECK behind four WRITEs waits at most 4 more cycles
+   * - ``stage_reset_with_write_held``
+     - a reset lands while the stage holds a write
+   * - ``stage_squash_with_write_held``
+     - a MOVE fails while the stage holds the WRITE ahead of it
+
+The writer proofs (``writer_*`` tasks of ``make formal``) read the shadow
+store as an uncoded model with the same write stage, which the ``shadow``
+task checks against the RTL. The ``writer_squash`` tasks let any shadow
+word turn uncorrectable, so they reach the squash after a failed MOVE and
+check its rules.
+
 The model and generator have their own unit tests (``dv/model/test_*.py``
 and ``dv/gen/test_gen.py``), run with pytest.
 

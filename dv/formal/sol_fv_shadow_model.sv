@@ -170,8 +170,76 @@ module sol_shadow
       .access_ok       (access_ok)
   );
 
+  // UNCORRECTABLE WORDS
+  // With SOL_FV_SHADOW_UPSETS any word can turn uncorrectable in any cycle
+  // and stays so until the write stage writes it again. Its reads report a
+  // double error, as the decoder would.
+  localparam int READ_LATENCY = 3;
+
+  logic upset_en;
+  logic [$clog2(NUM_ROWS)-1:0] upset_word;
+  logic [NUM_ROWS-1:0] failed_q;
+  logic stage_en_q;
+  slot_t stage_slot_q;
+  logic [1:0] stage_width_log2_q;
+  logic [MAX_GROUP-1:0] read_failed;
+  logic [READ_LATENCY-1:0] read_valid_q;
+  logic [READ_LATENCY-1:0][MAX_GROUP-1:0] read_failed_q;
+
+`ifdef SOL_FV_SHADOW_UPSETS
+  (* anyseq *) logic upset_free;
+  (* anyseq *) logic [$clog2(NUM_ROWS)-1:0] upset_word_free;
+  assign upset_en   = upset_free;
+  assign upset_word = upset_word_free;
+`else
+  assign upset_en   = 1'b0;
+  assign upset_word = '0;
+`endif
+
+  function automatic int unsigned flat(slot_t slot, int offset);
+    return int'(slot.bank) * BANK_ROWS + int'(slot.row) + offset;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_en_q <= 1'b0;
+      failed_q <= '0;
+      read_valid_q <= '0;
+    end else begin
+      stage_en_q <= writer_shadow_write_en;
+      if (stage_en_q) begin
+        for (int row = 0; row < MAX_GROUP; row++) begin
+          if (row < (1 << stage_width_log2_q)) failed_q[flat(stage_slot_q, row)] <= 1'b0;
+        end
+      end
+      if (upset_en) failed_q[upset_word] <= 1'b1;
+      read_valid_q <= {read_valid_q[READ_LATENCY-2:0], writer_shadow_read_en};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (writer_shadow_write_en) begin
+      stage_slot_q <= writer_shadow_write_slot;
+      stage_width_log2_q <= writer_shadow_write_width_log2;
+    end
+  end
+
+  always_comb begin
+    for (int row = 0; row < MAX_GROUP; row++) begin
+      read_failed[row] = row < (1 << writer_shadow_read_width_log2)
+          && failed_q[flat(writer_shadow_read_slot, row)];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (writer_shadow_read_en) read_failed_q[0] <= read_failed;
+    for (int stage = 1; stage < READ_LATENCY; stage++) begin
+      if (read_valid_q[stage-1]) read_failed_q[stage] <= read_failed_q[stage-1];
+    end
+  end
+
   assign shadow_writer_single_error_q = '0;
-  assign shadow_writer_double_error_q = '0;
+  assign shadow_writer_double_error_q = read_failed_q[READ_LATENCY-1];
 
   shadow_access_ok :
   assert property (@(posedge clk) !rst_n || access_ok);

@@ -82,6 +82,8 @@ module sol_fv_writer
   logic writer_csr_shadow_err;
   slot_t writer_csr_shadow_err_slot;
   logic writer_csr_shadow_fixed;
+  logic writer_cmd_squash;
+  logic squash_clear;
 
   always_comb begin
     cmd_writer_op = '0;
@@ -109,8 +111,8 @@ module sol_fv_writer
       .cmd_writer_op                (cmd_writer_op),
       .writer_cmd_resp_valid        (writer_cmd_resp_valid),
       .writer_cmd_resp              (writer_cmd_resp),
-      .writer_cmd_squash            (),
-      .cmd_writer_squash_clear      (1'b0),
+      .writer_cmd_squash            (writer_cmd_squash),
+      .cmd_writer_squash_clear      (squash_clear),
       .adram_writer_refresh_valid   (adram_refresh_valid),
       .writer_adram_refresh_ready   (writer_adram_refresh_ready),
       .adram_writer_refresh_slot    (slot_t'{bank: '0, row: adram_refresh_row}),
@@ -853,6 +855,47 @@ module sol_fv_writer
   assert property (@(posedge clk) disable iff (!rst_n) repair_ops_ok);
 `endif
 
+  // SQUASH
+  // Only the proof with uncorrectable shadow words frees the clear, because
+  // the model above has every MOVE write.
+`ifdef SOL_FV_SHADOW_UPSETS
+  (* anyseq *) logic squash_clear_free;
+  assign squash_clear = squash_clear_free;
+`else
+  assign squash_clear = 1'b0;
+`endif
+
+  logic move_failed;
+  logic squash_q;
+  logic squash_clear_q;
+
+  assign move_failed = response && engine_head.op == SOP_MOVE
+      && writer_cmd_resp.status == SOP_SHADOW_ERR;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      squash_q <= 1'b0;
+      squash_clear_q <= 1'b0;
+    end else begin
+      squash_q <= writer_cmd_squash;
+      squash_clear_q <= squash_clear;
+    end
+  end
+
+`ifdef SOL_FV_SHADOW_UPSETS
+  writer_squash_set :
+  assert property (@(posedge clk) !rst_n || !move_failed || writer_cmd_squash);
+  writer_squash_cause :
+  assert property (@(posedge clk) !rst_n || !writer_cmd_squash || squash_q || move_failed);
+  writer_squash_holds :
+  assert property (@(posedge clk) !rst_n || !squash_q || squash_clear_q || writer_cmd_squash);
+  writer_squash_clear :
+  assert property (@(posedge clk) !rst_n || !squash_clear_q || move_failed || !writer_cmd_squash);
+  writer_skip_in_squash :
+  assert property (@(posedge clk) !rst_n || !response || writer_cmd_resp.status != SOP_SKIPPED
+      || (squash_q && !writer_cmd_resp.moved));
+`endif
+
   // COVER
   cover_move_of_written_entry :
   cover property (@(posedge clk) rst_n && bank_event && bank_head.move
@@ -868,6 +911,14 @@ module sol_fv_writer
   cover property (@(posedge clk) rst_n && bank_event && !bank_head.engine && engine_count_q != '0);
   cover_back_to_back :
   cover property (@(posedge clk) rst_n && bank_event && $past(bank_event) && $past(bank_event, 2));
+
+`ifdef SOL_FV_SHADOW_UPSETS
+  cover_move_source_upset :
+  cover property (@(posedge clk) rst_n && move_failed && !squash_q);
+  cover_skipped_after_upset :
+  cover property (@(posedge clk) rst_n && response && writer_cmd_resp.status == SOP_SKIPPED
+      && engine_head.op == SOP_WRITE);
+`endif
 
 `ifdef FORMAL
   // RESET
