@@ -215,9 +215,9 @@ Shadow write stage
 ~~~~~~~~~~~~~~~~~~
 
 The commit encodes the shadow words of its group and the shadow store holds
-the codes for one cycle in a write stage in front of its RAMs. The RAMs are
-written at the end of the cycle after the commit, the cycle of the bank
-write, so the SECDED encoder and
+the codes for one cycle in a write stage (``sol_writer_stage``) in front of
+its RAMs. The RAMs are written at the end of the cycle after the commit, the
+cycle of the bank write, so the SECDED encoder and
 the fan-out of the write data to the shadow macros (16 at the release size)
 are in different cycles. Only the shadow RAM write moves. The bank write,
 the associated-data write, the hit-bit operation, the stamp and the answer

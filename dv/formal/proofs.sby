@@ -132,6 +132,7 @@ writer_order: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_c
 writer_bank: chformal -assert -remove c:writer_bank_equals_model c:writer_ad_write_delay c:writer_hit_op_delay c:writer_response_order c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet
 writer_ad: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_hit_op_delay c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_clears c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet c:u_writer.u_commit.u_shadow.shadow_access_ok
 writer_squash: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_ad_write_delay c:writer_hit_op_delay c:writer_response_order c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_clears c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet
+writer_squash_cover: chformal -cover -remove c:cover_move_of_written_entry c:cover_query_answered c:cover_ad_write c:cover_check_owner c:cover_refresh_in_stream c:cover_back_to_back
 route_order: chformal -assert -remove c:route_no_loss c:route_no_ghost c:route_one_copy c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_done_bound c:route_pool_run c:route_distance
 route_keep: chformal -assert -remove c:route_chain_order c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_done_bound c:route_pool_run c:route_distance
 route_commit: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_move_cap c:route_done_bound c:route_pool_run c:route_distance

@@ -160,10 +160,12 @@ module sol_fv_shadow
 `endif
 
   // COVER
+  // The write stage takes the RAMs in the cycle after the request, so the
+  // earliest read of the written words comes two cycles after it.
   cover_read_after_write :
   cover property (@(posedge clk) rst_n && read_q[READ_LATENCY-1] && model_group_q == 4'b1111
       && $past(
-      write_en && write_slot.row == read_slot.row, READ_LATENCY + 1
+      write_en && write_slot.row == read_slot.row, READ_LATENCY + 2
   ));
 
 `ifdef FORMAL
