@@ -49,7 +49,7 @@ shadow_cover: depth 10
 writer_cover: mode cover
 writer_cover: depth 20
 writer_squash: mode bmc
-writer_squash: depth 20
+writer_squash: depth 30
 writer_squash_cover: mode cover
 writer_squash_cover: depth 20
 route_order: mode bmc
