@@ -217,9 +217,9 @@ Shadow write stage
 The commit encodes the shadow words of its group and the shadow store holds
 the codes for one cycle in a write stage (``sol_writer_stage``) in front of
 its RAMs. The RAMs are written at the end of the cycle after the commit, the
-cycle of the bank write, so the SECDED encoder and
-the fan-out of the write data to the shadow macros (16 at the release size)
-are in different cycles. Only the shadow RAM write moves. The bank write,
+cycle of the bank write, so the SECDED encoder and the fan-out of the write
+data to the shadow macros (16 at the release size) are in different cycles.
+Only the shadow RAM write moves. The bank write,
 the associated-data write, the hit-bit operation, the stamp and the answer
 keep their cycles, and so do the squash, the repair pacing and the
 initialization sweep.
@@ -239,7 +239,7 @@ initialization sweep.
      - RAM address of the aligned quad
    * - ``write_lanes_q``
      - 4
-     - lane enables of the group
+     - lane enables of the group, reset to 0
    * - ``write_code_q``
      - 4 x code
      - the encoded words in RAM lane order, injected flips applied
