@@ -697,5 +697,7 @@ The shadow write stage of the slot writer was reviewed from its plan
        stage for 4 cycles, while the plan claimed that only dependent reads
        lose a cycle, and gave the wrong reason for the MOVE pace.
      - The plan states the read-stage wait of up to 4 cycles and gives two
-       port cycles per MOVE as the reason for the pace.
-     - ``writer: stage_read_wait_bound``, ``writer: move_chain_throughput``
+       port cycles per MOVE as the reason for the pace. The proof bound from
+       capture to the data write grows from 12 to 13 cycles with it.
+     - ``writer: stage_read_wait_bound``, ``writer: move_chain_throughput``,
+       ``fv_writer`` and ``make formal`` (writer_effect_bound)

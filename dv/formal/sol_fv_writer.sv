@@ -35,7 +35,10 @@ module sol_fv_writer
 
   // Bounds in cycles
   localparam int INIT_BOUND = NUM_ROWS;
-  localparam int EFFECT_BOUND = 12;  // capture to bank write or data write
+  // Capture to bank write or data write. A read waits up to 4 cycles behind
+  // the shadow write stage, then 4 stages to the bank write and
+  // AD_WRITE_DELAY more to the data write.
+  localparam int EFFECT_BOUND = 13;
   localparam int ANSWER_BOUND = 12;  // engine operation taken to its response
   localparam int ENGINE_WAIT_BOUND = 30;
   localparam int REPAIR_WAIT_OPS = 24;  // three ports, one repair per eight engine operations
