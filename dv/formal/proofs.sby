@@ -12,6 +12,8 @@ writer_order writer_zero check
 writer_bank writer_keys check
 writer_ad writer_ad_data check
 writer_cover writer_full
+writer_squash writer_upsets check
+writer_squash_cover writer_upsets
 lookup check
 lookup_cover
 shadow check
@@ -46,6 +48,10 @@ shadow_cover: mode cover
 shadow_cover: depth 10
 writer_cover: mode cover
 writer_cover: depth 20
+writer_squash: mode bmc
+writer_squash: depth 30
+writer_squash_cover: mode cover
+writer_squash_cover: depth 20
 route_order: mode bmc
 route_order: depth 30
 route_keep: mode bmc
@@ -77,6 +83,8 @@ result_cover: smtbmc yices
 lookup_cover: smtbmc yices
 shadow_cover: smtbmc yices
 writer_cover: smtbmc yices
+writer_squash: abc bmc3
+writer_squash_cover: smtbmc yices
 route_order: abc bmc3
 route_keep: abc bmc3
 route_commit: abc bmc3
@@ -94,14 +102,18 @@ result: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_result.sv sol_fv_re
 result_cover: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_result.sv sol_fv_result.sv --top sol_fv_result
 lookup: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_clock_gate.sv sol_ram_1r1w.sv sol_secded_enc.sv sol_secded_dec.sv sol_fifo.sv sol_tcam_bank.sv sol_prio_bank.sv sol_prio.sv sol_adram.sv sol_result.sv sol_fv_lookup.sv --top sol_fv_lookup
 lookup_cover: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_clock_gate.sv sol_ram_1r1w.sv sol_secded_enc.sv sol_secded_dec.sv sol_fifo.sv sol_tcam_bank.sv sol_prio_bank.sv sol_prio.sv sol_adram.sv sol_result.sv sol_fv_lookup.sv --top sol_fv_lookup
-shadow: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_ram_1p.sv sol_secded_enc.sv sol_secded_dec.sv sol_shadow.sv sol_fv_shadow_model.sv sol_fv_shadow.sv --top sol_fv_shadow
-shadow_cover: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_ram_1p.sv sol_secded_enc.sv sol_secded_dec.sv sol_shadow.sv sol_fv_shadow_model.sv sol_fv_shadow.sv --top sol_fv_shadow
+shadow: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_ram_1p.sv sol_secded_enc.sv sol_secded_dec.sv sol_writer_stage.sv sol_shadow.sv sol_fv_shadow_model.sv sol_fv_shadow.sv --top sol_fv_shadow
+shadow_cover: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_ram_1p.sv sol_secded_enc.sv sol_secded_dec.sv sol_writer_stage.sv sol_shadow.sv sol_fv_shadow_model.sv sol_fv_shadow.sv --top sol_fv_shadow
 # The writer proofs read the uncoded shadow model, which the shadow task
 # checks against the shadow store.
-writer_zero: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
-writer_keys: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_KEYS sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
-writer_ad_data: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_AD sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
-writer_full: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_KEYS -D SOL_FV_DATA_AD sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
+writer_zero: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
+writer_upsets: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_SHADOW_UPSETS sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
+# slang leaves the anyseq wires of the uncorrectable-word proof undriven, so
+# they are made free here.
+writer_upsets: setundef -anyseq
+writer_keys: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_KEYS sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
+writer_ad_data: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_AD sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
+writer_full: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_KEYS -D SOL_FV_DATA_AD sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
 # The route engine's files come from the source list, so that a split of
 # its modules needs no change here. The fast writer takes every operation at
 # once and answers it in the next cycle, which reaches further into the
@@ -115,10 +127,12 @@ bank_prio_cover: formalff -declockgate
 lookup: formalff -declockgate
 lookup_cover: formalff -declockgate
 opt_clean
-writer_progress: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_ad_write_delay c:writer_hit_op_delay c:writer_response_order c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_clears c:u_writer.u_shadow.shadow_access_ok
+writer_progress: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_ad_write_delay c:writer_hit_op_delay c:writer_response_order c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_clears c:u_writer.u_commit.u_shadow.shadow_access_ok
 writer_order: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_ad_write_delay c:writer_init_clears c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet
 writer_bank: chformal -assert -remove c:writer_bank_equals_model c:writer_ad_write_delay c:writer_hit_op_delay c:writer_response_order c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet
-writer_ad: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_hit_op_delay c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_clears c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet c:u_writer.u_shadow.shadow_access_ok
+writer_ad: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_hit_op_delay c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_clears c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet c:u_writer.u_commit.u_shadow.shadow_access_ok
+writer_squash: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_ad_write_delay c:writer_hit_op_delay c:writer_response_order c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_clears c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet
+writer_squash_cover: chformal -cover -remove c:cover_move_of_written_entry c:cover_query_answered c:cover_ad_write c:cover_check_owner c:cover_refresh_in_stream c:cover_back_to_back
 route_order: chformal -assert -remove c:route_no_loss c:route_no_ghost c:route_one_copy c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_done_bound c:route_pool_run c:route_distance
 route_keep: chformal -assert -remove c:route_chain_order c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_done_bound c:route_pool_run c:route_distance
 route_commit: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_move_cap c:route_done_bound c:route_pool_run c:route_distance
@@ -141,7 +155,10 @@ check: chformal -cover -remove
 ../../rtl/sol_prio.sv
 ../../rtl/sol_adram.sv
 ../../rtl/sol_result.sv
+../../rtl/sol_writer_stage.sv
 ../../rtl/sol_shadow.sv
+../../rtl/sol_slot_writer_issue.sv
+../../rtl/sol_slot_writer_commit.sv
 ../../rtl/sol_slot_writer.sv
 sol_fv_bank_prio.sv
 sol_fv_result.sv
