@@ -36,7 +36,7 @@ module sol_cao
     return ~({ROUTE_TRIE_W{1'b1}} >> len);
   endfunction
 
-  cao_state_e        state_q;
+  cao_state_e        state;
 
   // REQUEST
   logic              request_accept;
@@ -50,7 +50,7 @@ module sol_cao
   trie_len_t         route_len_q;
 
   // No command is taken while the trie rewrites its positions.
-  assign cao_cmd_req_ready = state_q == C_IDLE && !cao_cmd_renumber_busy;
+  assign cao_cmd_req_ready = state == C_IDLE && !cao_cmd_renumber_busy;
   assign request_accept = cmd_cao_req_valid && cao_cmd_req_ready;
   assign request_r6 = request_q.table_id == TBL_R6;
   assign request_width_log2 = table_width_log2(request_q.table_id);
@@ -63,7 +63,7 @@ module sol_cao
 
   // The trie key is the VRF and the first L address bits.
   always_ff @(posedge clk) begin
-    if (state_q == C_START) begin
+    if (state == C_START) begin
       route_len_q <= TRIE_LEN_W'(VRF_W) + TRIE_LEN_W'(request_q.prefix_len);
       route_key_q <= request_q.route_key & length_mask(
           TRIE_LEN_W'(VRF_W) + TRIE_LEN_W'(request_q.prefix_len)
@@ -74,43 +74,64 @@ module sol_cao
   // TRIE
   // verilator lint_off UNUSEDSIGNAL
   // The checker reads the whole command, and the decision only some answer fields.
-  trie_cmd_t                   trie_cmd;
-  trie_resp_t                  trie_resp;
+  trie_cmd_t                     trie_cmd;
+  trie_resp_t                    trie_resp;
   // verilator lint_on UNUSEDSIGNAL
-  logic                        trie_cmd_valid;
-  logic                        trie_cmd_ready;
-  logic                        trie_resp_valid;
-  logic                        visit_valid;
-  logic                        edit_valid;
-  trie_edit_t                  edit;
-  logic                        edit_take;
-  chain_len_t [           1:0] root_wt;
+  logic                          trie_cmd_valid;
+  logic                          trie_cmd_ready;
+  logic                          trie_resp_valid;
+  logic                          visit_valid;
+  logic                          edit_valid;
+  trie_edit_t                    edit;
+  logic                          edit_take;
+  chain_len_t   [           1:0] root_wt;
 
   // CHAIN STATE
-  node_id_t                    edge_owner_q;  // owner of the pool edge from its CHECK
-  logic                        hop_above;
-  logic                        hop_go;
-  logic       [MOVE_CNT_W-1:0] move_total_q;
+  node_id_t                      edge_owner;  // owner of the pool edge from its CHECK
+  logic                          hop_above;
+  logic                          hop_go;
+  logic         [MOVE_CNT_W-1:0] move_total_q;
 
   // DECISION STATE
-  kind_e                       kind_q;
-  status_e                     status_q;
-  logic       [          31:0] detail_q;
-  logic                        single_q;  // one operation at a present route
-  logic                        forced_above_q;  // Case I
-  logic                        forced_below_q;  // Case II
-  logic                        hole_above_q;
-  logic                        hop_q;  // the restore hop is under way
-  logic                        side_above_q;
-  node_id_t                    route_node_q;  // the route's node, present or to be
-  route_pos_t                  route_pos_q;  // position of a present route
-  route_pos_t                  edge_pos_q;
-  route_pos_t                  first_dst_q;  // destination of the first move
-  route_pos_t                  commit_pos_q;
-  chain_len_t                  longest_q;  // longest chain at the start
-  route_pos_t                  pool_first;
-  route_pos_t                  pool_end;
-  logic                        pool_empty;
+  kind_e                         kind_q;
+  status_e                       status_q;
+  logic         [          31:0] detail_q;
+  logic                          single_q;  // one operation at a present route
+  logic                          forced_above_q;  // Case I
+  logic                          forced_below_q;  // Case II
+  logic                          hole_above_q;
+  logic                          hop_q;  // the restore hop is under way
+  logic                          side_above_q;
+  node_id_t                      route_node_q;  // the route's node, present or to be
+  route_pos_t                    route_pos_q;  // position of a present route
+  route_pos_t                    edge_pos_q;
+  route_pos_t                    first_dst_q;  // destination of the first move
+  route_pos_t                    commit_pos_q;
+  chain_len_t                    longest_q;  // longest chain at the start
+  route_pos_t                    pool_first;
+  route_pos_t                    pool_end;
+  logic                          pool_empty;
+
+  // REQUEST CONTEXT
+  cao_request_t                  request_context;
+
+  always_comb begin
+    request_context.kind = kind_q;
+    request_context.table_r6 = request_r6;
+    request_context.key = route_key_q;
+    request_context.len = route_len_q;
+    request_context.status = status_q;
+    request_context.single = single_q;
+    request_context.forced_above = forced_above_q;
+    request_context.forced_below = forced_below_q;
+    request_context.hole_above = hole_above_q;
+    request_context.hop = hop_q;
+    request_context.route_pos = route_pos_q;
+    request_context.edge_pos = edge_pos_q;
+    request_context.commit_pos = commit_pos_q;
+    request_context.move_total = move_total_q;
+    request_context.longest = longest_q;
+  end
 
   // POOL
   sol_cao_pool u_pool (
@@ -119,7 +140,7 @@ module sol_cao
       .cao_pool_renumber_valid(cmd_cao_renumber_valid),
       .cao_pool_renumber      (cmd_cao_renumber),
       .cao_pool_table_r6      (request_r6),
-      .cao_pool_update        (state_q == C_POOL),
+      .cao_pool_update        (state == C_POOL),
       .cao_pool_hop           (hop_q),
       .cao_pool_insert        (kind_q == KIND_INSERT),
       .cao_pool_hole_above    (hole_above_q),
@@ -152,7 +173,7 @@ module sol_cao
   logic        walk_edits;
 
   assign walk_start = trie_cmd_valid && trie_cmd_ready && trie_cmd.op == TRIE_WALK;
-  assign walk_edits = state_q == C_WALK_MOVES || (kind_q == KIND_INSERT && forced_above_q);
+  assign walk_edits = state == C_WALK_MOVES || (kind_q == KIND_INSERT && forced_above_q);
 
   sol_cao_list #(
       .MAX_LIST(MAX_LIST)
@@ -180,39 +201,24 @@ module sol_cao
 
 
   // TRIE COMMANDS
-  logic                       read_answer;
-  logic                       hcn_more;
-  logic                       member_valid_q;  // next wt_ptr member to read
-  side_counts_t               side_counts;
-  logic         [CHAIN_W-1:0] ancestors_above_q;
-  logic         [CHAIN_W-1:0] ancestors_below_q;
-  logic         [CHAIN_W-1:0] chain_above_q;
-  logic         [CHAIN_W-1:0] chain_below_q;
+  logic         read_answer;
+  logic         hcn_more;
+  logic         member_valid;  // next wt_ptr member to read
+  side_counts_t side_counts;
 
   sol_cao_seq u_seq (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .cao_seq_state          (state_q),
-      .cao_seq_kind           (kind_q),
-      .cao_seq_table_r6       (request_r6),
+      .cao_seq_state          (state),
+      .cao_seq_request        (request_context),
       .cao_seq_renumber_valid (cmd_cao_renumber_valid),
       .cao_seq_renumber       (cmd_cao_renumber),
       .cao_seq_renumber_limit (cao_cmd_pool_end),
       .seq_cao_renumber_busy  (cao_cmd_renumber_busy),
-      .cao_seq_key            (route_key_q),
-      .cao_seq_len            (route_len_q),
       .cao_seq_pool_first     (pool_first),
       .cao_seq_pool_end       (pool_end),
       .cao_seq_pool_empty     (pool_empty),
-      .cao_seq_route_pos      (route_pos_q),
-      .cao_seq_edge_pos       (edge_pos_q),
-      .cao_seq_edge_owner     (edge_owner_q),
-      .cao_seq_commit_pos     (commit_pos_q),
-      .cao_seq_forced_above   (forced_above_q),
-      .cao_seq_forced_below   (forced_below_q),
-      .cao_seq_hole_above     (hole_above_q),
-      .cao_seq_move_total     (move_total_q),
-      .cao_seq_longest        (longest_q),
+      .cao_seq_edge_owner     (edge_owner),
       .cao_seq_list_last_node (list_last_node),
       .list_seq_edit_valid    (edit_valid),
       .list_seq_edit          (edit),
@@ -230,16 +236,12 @@ module sol_cao
       .seq_cao_append_pos     (append_pos),
       .seq_cao_hcn_more       (hcn_more),
       .seq_cao_side_counts    (side_counts),
-      .seq_cao_member_valid   (member_valid_q),
+      .seq_cao_member_valid   (member_valid),
       .seq_cao_hop_above      (hop_above),
       .seq_cao_hop_go         (hop_go)
   );
 
   assign read_answer = trie_resp_valid;
-  assign ancestors_above_q = side_counts.ancestors_above;
-  assign ancestors_below_q = side_counts.ancestors_below;
-  assign chain_above_q = side_counts.chain_above;
-  assign chain_below_q = side_counts.chain_below;
 
   // DECISION
   logic    present;
@@ -272,8 +274,10 @@ module sol_cao
   logic [CHAIN_W:0] side_below_count;
 
   // r is one of the above ancestors and q takes its side, so they cancel.
-  assign side_above_count = (CHAIN_W + 1)'(ancestors_above_q) + (CHAIN_W + 1)'(chain_above_q);
-  assign side_below_count = (CHAIN_W + 1)'(ancestors_below_q) + (CHAIN_W + 1)'(chain_below_q)
+  assign side_above_count = (CHAIN_W + 1)'(side_counts.ancestors_above)
+      + (CHAIN_W + 1)'(side_counts.chain_above);
+  assign side_below_count = (CHAIN_W + 1)'(side_counts.ancestors_below)
+      + (CHAIN_W + 1)'(side_counts.chain_below)
       + (CHAIN_W + 1)'(forced_below_q && !forced_above_q);
 
   logic  start;
@@ -281,8 +285,8 @@ module sol_cao
   logic  side_above_next;
   kind_e kind_next;
 
-  assign start = state_q == C_START;
-  assign descent_answer = state_q == C_DESCEND_WAIT && read_answer;
+  assign start = state == C_START;
+  assign descent_answer = state == C_DESCEND_WAIT && read_answer;
   assign side_above_next = side_above_count < side_below_count
       || (side_above_count == side_below_count && !(forced_below_q && !forced_above_q));
 
@@ -305,7 +309,7 @@ module sol_cao
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       single_q <= 1'b0;
-    end else if (start || state_q == C_DECIDE) begin
+    end else if (start || state == C_DECIDE) begin
       single_q <= !start && decide_single;
     end
   end
@@ -324,7 +328,7 @@ module sol_cao
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hole_above_q <= 1'b0;
-    end else if (descent_answer || state_q == C_HOP) begin
+    end else if (descent_answer || state == C_HOP) begin
       hole_above_q <= descent_answer ? trie_resp.pos < pool_first : hop_above;
     end
   end
@@ -332,7 +336,7 @@ module sol_cao
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       side_above_q <= 1'b1;
-    end else if (state_q == C_SIDE) begin
+    end else if (state == C_SIDE) begin
       side_above_q <= side_above_next;
     end
   end
@@ -340,9 +344,9 @@ module sol_cao
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_forward_q <= 1'b1;
-    end else if (state_q inside {C_START, C_DECIDE, C_RIPPLE, C_HOP}) begin
-      list_forward_q <= (state_q == C_DECIDE) ? kind_q != KIND_INSERT || forced_above_q
-          : (state_q == C_RIPPLE) ? !hole_above_q : 1'b1;
+    end else if (state inside {C_START, C_DECIDE, C_RIPPLE, C_HOP}) begin
+      list_forward_q <= (state == C_DECIDE) ? kind_q != KIND_INSERT || forced_above_q
+          : (state == C_RIPPLE) ? !hole_above_q : 1'b1;
     end
   end
 
@@ -362,11 +366,11 @@ module sol_cao
 
   // First destination: the side's pool edge, the hole, or the hop's edge
   always_ff @(posedge clk) begin
-    if (state_q inside {C_SIDE, C_RIPPLE, C_HOP}) begin
-      if (state_q == C_RIPPLE) begin
+    if (state inside {C_SIDE, C_RIPPLE, C_HOP}) begin
+      if (state == C_RIPPLE) begin
         first_dst_q <= route_pos_q;
       end else begin
-        first_dst_q <= ((state_q == C_SIDE) ? side_above_next : !hop_above)
+        first_dst_q <= ((state == C_SIDE) ? side_above_next : !hop_above)
             ? pool_first : pool_end - 1'b1;
       end
     end
@@ -377,7 +381,7 @@ module sol_cao
   logic                        op_room;
   logic                        drained;
   logic                        check_failed;
-  logic                        failed_q;
+  logic                        failed;  // a CHECK failed before this cycle
   logic                        checks_clean;
   logic                        checks_left;
   list_count_t                 check_total;
@@ -385,10 +389,10 @@ module sol_cao
   logic                        move_last;
   route_pos_t                  last_source_pos_q;
   logic        [   FLAT_W-1:0] last_dest_pos_q;
-  logic                        any_op_q;
-  seq_t                        commit_seq_q;
+  logic                        any_op;
+  seq_t                        commit_seq;
   slot_t                       err_slot;
-  logic                        hit_q;
+  logic                        hit;
   slot_op_e                    op_kind;
   logic        [   FLAT_W-1:0] op_src_pos;
   route_pos_t                  op_dst_pos;
@@ -402,13 +406,13 @@ module sol_cao
   assign check_total = list_count - list_count_t'(kind_q == KIND_DELETE && !hop_q
       && list_count != '0);
   assign checks_left = issue_index < check_total;
-  assign checks_clean = !checks_left && drained && !failed_q && !check_failed;
+  assign checks_clean = !checks_left && drained && !failed && !check_failed;
   assign move_first = issue_index == '0;
   assign move_last = issue_index == list_count - 1'b1;
   assign insert_final = kind_q == KIND_INSERT && !hop_q;
 
-  assign list_load = state_q == C_LOAD || (state_q == C_CHECK && checks_clean);
-  assign list_step = issue && (state_q == C_CHECK || state_q == C_MOVE);
+  assign list_load = state == C_LOAD || (state == C_CHECK && checks_clean);
+  assign list_step = issue && (state == C_CHECK || state == C_MOVE);
 
   always_comb begin
     op_kind = SOP_CHECK;
@@ -416,7 +420,7 @@ module sol_cao
     op_dst_pos = source_pos;
     op_retire = 1'b0;
     op_valid_rows = '0;
-    case (state_q)
+    case (state)
       C_EDGE_CHECK: begin
         op_src_pos = FLAT_W'(edge_pos_q);
         op_dst_pos = edge_pos_q;
@@ -446,14 +450,13 @@ module sol_cao
     endcase
   end
 
-  assign op_check = state_q == C_CHECK || state_q == C_EDGE_CHECK;
-  assign op_commit = state_q == C_COMMIT || state_q == C_SINGLE
-      || (state_q == C_FINAL && insert_final);
+  assign op_check  = state == C_CHECK || state == C_EDGE_CHECK;
+  assign op_commit = state == C_COMMIT || state == C_SINGLE || (state == C_FINAL && insert_final);
 
   // No CHECK goes out after one has failed, and the ones in flight drain.
   always_comb begin
-    case (state_q)
-      C_CHECK: issue = op_room && !failed_q && !check_failed && checks_left;
+    case (state)
+      C_CHECK: issue = op_room && !failed && !check_failed && checks_left;
       C_EDGE_CHECK, C_COMMIT, C_MOVE, C_FINAL, C_SINGLE: issue = op_room;
       default: issue = 1'b0;
     endcase
@@ -462,8 +465,8 @@ module sol_cao
   sol_cao_ops u_ops (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .cao_ops_start       (state_q == C_START),
-      .cao_ops_hop_start   (state_q == C_HOP),
+      .cao_ops_start       (state == C_START),
+      .cao_ops_hop_start   (state == C_HOP),
       .cao_ops_hop         (hop_q),
       .cao_ops_query       (kind_q == KIND_QUERY),
       .cao_ops_table_r6    (request_r6),
@@ -475,9 +478,9 @@ module sol_cao
       .cao_ops_moved_pos   (last_dest_pos_q),
       .cao_ops_retire      (op_retire),
       .cao_ops_valid_rows  (op_valid_rows),
-      .cao_ops_hit_clear   (state_q == C_SINGLE && request_q.hit_clear),
+      .cao_ops_hit_clear   (state == C_SINGLE && request_q.hit_clear),
       .cao_ops_check       (op_check),
-      .cao_ops_edge_owner  (state_q == C_EDGE_CHECK),
+      .cao_ops_edge_owner  (state == C_EDGE_CHECK),
       .cao_ops_commit      (op_commit),
       .cao_ops_width_log2  (request_width_log2),
       .cao_ops_x           (request_q.x),
@@ -487,11 +490,11 @@ module sol_cao
       .ops_cao_room        (op_room),
       .ops_cao_drained     (drained),
       .ops_cao_check_failed(check_failed),
-      .ops_cao_failed      (failed_q),
-      .ops_cao_edge_owner  (edge_owner_q),
-      .ops_cao_any         (any_op_q),
-      .ops_cao_hit         (hit_q),
-      .ops_cao_commit_seq  (commit_seq_q),
+      .ops_cao_failed      (failed),
+      .ops_cao_edge_owner  (edge_owner),
+      .ops_cao_any         (any_op),
+      .ops_cao_hit         (hit),
+      .ops_cao_commit_seq  (commit_seq),
       .ops_cao_err_slot    (err_slot),
       .cao_cmd_op_valid    (cao_cmd_op_valid),
       .cmd_cao_op_ready    (cmd_cao_op_ready),
@@ -504,20 +507,20 @@ module sol_cao
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       move_total_q <= '0;
-    end else if (start || (issue && state_q == C_MOVE)) begin
+    end else if (start || (issue && state == C_MOVE)) begin
       move_total_q <= start ? '0 : move_total_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue && state_q == C_MOVE) begin
+    if (issue && state == C_MOVE) begin
       last_source_pos_q <= source_pos;
       last_dest_pos_q   <= FLAT_W'(op_dst_pos);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue && state_q == C_FINAL && insert_final) begin
+    if (issue && state == C_FINAL && insert_final) begin
       commit_pos_q <= op_dst_pos;
     end
   end
@@ -529,7 +532,7 @@ module sol_cao
     if (!rst_n) begin
       status_q <= ST_OK;
       detail_q <= '0;
-    end else if (state_q == C_DECIDE) begin
+    end else if (state == C_DECIDE) begin
       status_q <= decide_status;
       detail_q <= '0;
     end else if (check_failed) begin
@@ -543,7 +546,7 @@ module sol_cao
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hop_q <= 1'b0;
-    end else if (start || (state_q == C_HOP && hop_go)) begin
+    end else if (start || (state == C_HOP && hop_go)) begin
       hop_q <= !start;
     end
   end
@@ -553,33 +556,27 @@ module sol_cao
   sol_cao_ctrl u_ctrl (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .cao_ctrl_request      (request_accept),
-      .cao_ctrl_kind         (kind_q),
+      .cao_ctrl_accept       (request_accept),
+      .cao_ctrl_request      (request_context),
       .cao_ctrl_decide_status(decide_status),
       .cao_ctrl_decide_single(decide_single),
-      .cao_ctrl_status       (status_q),
-      .cao_ctrl_single       (single_q),
       .cao_ctrl_route_at_edge(route_pos_q == edge_pos_q),
-      .cao_ctrl_forced_above (forced_above_q),
-      .cao_ctrl_forced_below (forced_below_q),
-      .cao_ctrl_hole_above   (hole_above_q),
-      .cao_ctrl_hop          (hop_q),
       .cao_ctrl_hop_go       (hop_go),
       .cao_ctrl_list_any     (list_count != '0),
       .cao_ctrl_move_last    (move_last),
       .cao_ctrl_trie_ready   (trie_cmd_ready),
       .cao_ctrl_trie_answer  (read_answer),
       .cao_ctrl_hcn_more     (hcn_more),
-      .cao_ctrl_member_valid (member_valid_q),
+      .cao_ctrl_member_valid (member_valid),
       .cao_ctrl_issue        (issue),
       .cao_ctrl_drained      (drained),
-      .cao_ctrl_failed       (failed_q),
+      .cao_ctrl_failed       (failed),
       .cao_ctrl_check_failed (check_failed),
       .cao_ctrl_checks_clean (checks_clean),
-      .ctrl_cao_state        (state_q)
+      .ctrl_cao_state        (state)
   );
 
-  assign cao_cmd_idle = state_q == C_IDLE && !cao_cmd_renumber_busy;
+  assign cao_cmd_idle = state == C_IDLE && !cao_cmd_renumber_busy;
 
   // RESULT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -588,14 +585,14 @@ module sol_cao
       cao_cmd_result <= '0;
       cao_cmd_result_stamped <= 1'b0;
     end else begin
-      cao_cmd_done <= state_q == C_FINISH;
-      if (state_q == C_FINISH) begin
+      cao_cmd_done <= state == C_FINISH;
+      if (state == C_FINISH) begin
         cao_cmd_result.status <= status_q;
         cao_cmd_result.detail <= detail_q;
-        cao_cmd_result.commit_seq <= any_op_q ? commit_seq_q : '0;
+        cao_cmd_result.commit_seq <= any_op ? commit_seq : '0;
         cao_cmd_result.moves <= (status_q == ST_OK) ? move_total_q : '0;
-        cao_cmd_result.hit <= status_q == ST_OK && hit_q;
-        cao_cmd_result_stamped <= any_op_q;
+        cao_cmd_result.hit <= status_q == ST_OK && hit;
+        cao_cmd_result_stamped <= any_op;
       end
     end
   end

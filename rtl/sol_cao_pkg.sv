@@ -58,4 +58,23 @@ package sol_cao_pkg;
     logic [sol_pkg::CHAIN_W-1:0] chain_below;
   } side_counts_t;
 
+  // Decision state of the request under way
+  typedef struct packed {
+    kind_e                          kind;
+    logic                           table_r6;
+    sol_pkg::trie_key_t             key;
+    sol_pkg::trie_len_t             len;
+    sol_pkg::status_e               status;
+    logic                           single;        // one operation at a present route
+    logic                           forced_above;  // Case I
+    logic                           forced_below;  // Case II
+    logic                           hole_above;
+    logic                           hop;           // the restore hop is under way
+    sol_pkg::route_pos_t            route_pos;     // position of a present route
+    sol_pkg::route_pos_t            edge_pos;
+    sol_pkg::route_pos_t            commit_pos;
+    logic [sol_pkg::MOVE_CNT_W-1:0] move_total;
+    sol_pkg::chain_len_t            longest;       // longest chain at the start
+  } cao_request_t;
+
 endpackage

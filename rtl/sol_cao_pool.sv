@@ -26,18 +26,6 @@ module sol_cao_pool
     route_pos_t'(BANK_ROWS / 2), route_pos_t'(BANK_ROWS)
   };
 
-  logic request_r6;
-  logic pool_update;
-  logic hop_q;
-  logic hole_above_q;
-  logic side_above_q;
-
-  assign request_r6 = cao_pool_table_r6;
-  assign pool_update = cao_pool_update;
-  assign hop_q = cao_pool_hop;
-  assign hole_above_q = cao_pool_hole_above;
-  assign side_above_q = cao_pool_side_above;
-
   // POOL
   // A bank that joins or leaves the table moves the pool end and every
   // position past it by one bank of entries, and pool_first stays. A dropped
@@ -49,8 +37,8 @@ module sol_cao_pool
   logic             pool_end_up;
   logic             pool_end_down;
 
-  assign pool_cao_first = pool_first_q[request_r6];
-  assign pool_cao_end = pool_end_q[request_r6];
+  assign pool_cao_first = pool_first_q[cao_pool_table_r6];
+  assign pool_cao_end = pool_end_q[cao_pool_table_r6];
   assign pool_cao_first_all = pool_first_q;
   assign pool_cao_end_all = pool_end_q;
 
@@ -60,17 +48,17 @@ module sol_cao_pool
     pool_first_down = 1'b0;
     pool_end_up = 1'b0;
     pool_end_down = 1'b0;
-    if (hop_q) begin
-      pool_first_down = hole_above_q;
-      pool_end_down = hole_above_q;
-      pool_first_up = !hole_above_q;
-      pool_end_up = !hole_above_q;
+    if (cao_pool_hop) begin
+      pool_first_down = cao_pool_hole_above;
+      pool_end_down = cao_pool_hole_above;
+      pool_first_up = !cao_pool_hole_above;
+      pool_end_up = !cao_pool_hole_above;
     end else if (cao_pool_insert) begin
-      pool_first_up = side_above_q;
-      pool_end_down = !side_above_q;
+      pool_first_up = cao_pool_side_above;
+      pool_end_down = !cao_pool_side_above;
     end else begin
-      pool_first_down = hole_above_q;
-      pool_end_up = !hole_above_q;
+      pool_first_down = cao_pool_hole_above;
+      pool_end_up = !cao_pool_hole_above;
     end
   end
 
@@ -89,7 +77,7 @@ module sol_cao_pool
           end else begin
             pool_end_q[index] <= pool_end_q[index] - BANK_ENTRIES[index];
           end
-        end else if (pool_update && request_r6 == 1'(index)) begin
+        end else if (cao_pool_update && cao_pool_table_r6 == 1'(index)) begin
           if (pool_first_up) begin
             pool_first_q[index] <= pool_first_q[index] + 1'b1;
           end else if (pool_first_down) begin
@@ -115,7 +103,7 @@ module sol_cao_pool
       for (int index = 0; index < 2; index++) begin
         if (cao_pool_renumber_valid && cao_pool_renumber.drop[index]) begin
           routes_q[index] <= '0;
-        end else if (pool_update && !hop_q && request_r6 == 1'(index)) begin
+        end else if (cao_pool_update && !cao_pool_hop && cao_pool_table_r6 == 1'(index)) begin
           routes_q[index] <= (cao_pool_insert) ? routes_q[index] + 1'b1 : routes_q[index] - 1'b1;
         end
       end

@@ -3,102 +3,57 @@ module sol_cao_seq
   import sol_pkg::*;
   import sol_cao_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  cao_state_e                    cao_seq_state,
-    input  kind_e                         cao_seq_kind,
-    input  logic                          cao_seq_table_r6,
-    input  logic                          cao_seq_renumber_valid,
-    input  renumber_t                     cao_seq_renumber,
-    input  route_pos_t   [           1:0] cao_seq_renumber_limit,   // R4, R6
-    output logic                          seq_cao_renumber_busy,
-    input  trie_key_t                     cao_seq_key,
-    input  trie_len_t                     cao_seq_len,
-    input  route_pos_t                    cao_seq_pool_first,
-    input  route_pos_t                    cao_seq_pool_end,
-    input  logic                          cao_seq_pool_empty,
-    input  route_pos_t                    cao_seq_route_pos,
-    input  route_pos_t                    cao_seq_edge_pos,
-    input  node_id_t                      cao_seq_edge_owner,
-    input  route_pos_t                    cao_seq_commit_pos,
-    input  logic                          cao_seq_forced_above,
-    input  logic                          cao_seq_forced_below,
-    input  logic                          cao_seq_hole_above,
-    input  logic         [MOVE_CNT_W-1:0] cao_seq_move_total,
-    input  chain_len_t                    cao_seq_longest,
-    input  node_id_t                      cao_seq_list_last_node,
-    input  logic                          list_seq_edit_valid,
-    input  trie_edit_t                    list_seq_edit,
-    output logic                          seq_list_edit_take,
-    output logic                          seq_cao_trie_cmd_valid,
-    output logic                          seq_cao_trie_cmd_ready,
-    output trie_cmd_t                     seq_cao_trie_cmd,
-    output logic                          seq_cao_trie_resp_valid,
-    output trie_resp_t                    seq_cao_trie_resp,
-    output logic                          seq_cao_visit_valid,
-    output chain_len_t   [           1:0] seq_cao_root_wt,
-    output logic                          seq_cao_list_clear,
-    output logic                          seq_cao_list_append,
-    output node_id_t                      seq_cao_append_node,
-    output route_pos_t                    seq_cao_append_pos,
-    output logic                          seq_cao_hcn_more,
-    output side_counts_t                  seq_cao_side_counts,
-    output logic                          seq_cao_member_valid,
-    output logic                          seq_cao_hop_above,
-    output logic                          seq_cao_hop_go
+    input  logic               clk,
+    input  logic               rst_n,
+    input  cao_state_e         cao_seq_state,
+    // verilator lint_off UNUSEDSIGNAL
+    // The status, single and hop fields are for the controller.
+    input  cao_request_t       cao_seq_request,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic               cao_seq_renumber_valid,
+    input  renumber_t          cao_seq_renumber,
+    input  route_pos_t   [1:0] cao_seq_renumber_limit,   // R4, R6
+    output logic               seq_cao_renumber_busy,
+    input  route_pos_t         cao_seq_pool_first,
+    input  route_pos_t         cao_seq_pool_end,
+    input  logic               cao_seq_pool_empty,
+    input  node_id_t           cao_seq_edge_owner,
+    input  node_id_t           cao_seq_list_last_node,
+    input  logic               list_seq_edit_valid,
+    input  trie_edit_t         list_seq_edit,
+    output logic               seq_list_edit_take,
+    output logic               seq_cao_trie_cmd_valid,
+    output logic               seq_cao_trie_cmd_ready,
+    output trie_cmd_t          seq_cao_trie_cmd,
+    output logic               seq_cao_trie_resp_valid,
+    output trie_resp_t         seq_cao_trie_resp,
+    output logic               seq_cao_visit_valid,
+    output chain_len_t   [1:0] seq_cao_root_wt,
+    output logic               seq_cao_list_clear,
+    output logic               seq_cao_list_append,
+    output node_id_t           seq_cao_append_node,
+    output route_pos_t         seq_cao_append_pos,
+    output logic               seq_cao_hcn_more,
+    output side_counts_t       seq_cao_side_counts,
+    output logic               seq_cao_member_valid,
+    output logic               seq_cao_hop_above,
+    output logic               seq_cao_hop_go
 );
 
-  cao_state_e                  state_q;
-  kind_e                       kind_q;
-  logic                        request_r6;
-  trie_key_t                   route_key_q;
-  trie_len_t                   route_len_q;
-  route_pos_t                  pool_first;
-  route_pos_t                  pool_end;
-  logic                        pool_empty;
-  route_pos_t                  route_pos_q;
-  route_pos_t                  edge_pos_q;
-  node_id_t                    edge_owner_q;
-  route_pos_t                  commit_pos_q;
-  logic                        forced_above_q;
-  logic                        forced_below_q;
-  logic                        hole_above_q;
-  logic       [MOVE_CNT_W-1:0] move_total_q;
-  chain_len_t                  longest_q;
-  node_id_t                    list_last_node;
-  logic                        hop_above;
-  logic                        hop_go;
-  logic                        below_violator;  // restore chain
-  logic                        above_violator;
-  logic                        first_above_valid;
-  node_id_t                    first_above_node;
-  route_pos_t                  first_above_pos;
-  logic                        last_below_valid;
-  node_id_t                    last_below_node;
-  route_pos_t                  last_below_pos;
-  logic                        list_clear;
-  logic                        list_append;
-  node_id_t                    append_node;
-  route_pos_t                  append_pos;
-
-  assign state_q = cao_seq_state;
-  assign kind_q = cao_seq_kind;
-  assign request_r6 = cao_seq_table_r6;
-  assign route_key_q = cao_seq_key;
-  assign route_len_q = cao_seq_len;
-  assign pool_first = cao_seq_pool_first;
-  assign pool_end = cao_seq_pool_end;
-  assign pool_empty = cao_seq_pool_empty;
-  assign route_pos_q = cao_seq_route_pos;
-  assign edge_pos_q = cao_seq_edge_pos;
-  assign edge_owner_q = cao_seq_edge_owner;
-  assign commit_pos_q = cao_seq_commit_pos;
-  assign forced_above_q = cao_seq_forced_above;
-  assign forced_below_q = cao_seq_forced_below;
-  assign hole_above_q = cao_seq_hole_above;
-  assign move_total_q = cao_seq_move_total;
-  assign longest_q = cao_seq_longest;
-  assign list_last_node = cao_seq_list_last_node;
+  logic              hop_above;
+  logic              hop_go;
+  logic              below_violator;  // restore chain
+  logic              above_violator;
+  logic              first_above_valid;
+  node_id_t          first_above_node;
+  route_pos_t        first_above_pos;
+  logic              last_below_valid;
+  node_id_t          last_below_node;
+  route_pos_t        last_below_pos;
+  logic              list_clear;
+  logic              list_append;
+  node_id_t          append_node;
+  route_pos_t        append_pos;
 
   // TRIE
   logic              trie_cmd_valid;
@@ -144,25 +99,27 @@ module sol_cao_seq
   node_id_t                  member_q;
   node_id_t                  skip_node_q;  // Case II: ck is left out of the side count
 
-  assign visit_above = visit.pos < pool_first;
+  assign visit_above = visit.pos < cao_seq_pool_first;
   assign read_answer = trie_resp_valid;
-  assign hcn_more = trie_resp.below.valid && ((kind_q == KIND_DELETE)
-      ? trie_resp.below.hcld_pos > route_pos_q : trie_resp.below.hcld_pos >= pool_end);
+  assign hcn_more = trie_resp.below.valid && ((cao_seq_request.kind == KIND_DELETE)
+      ? trie_resp.below.hcld_pos > cao_seq_request.route_pos
+      : trie_resp.below.hcld_pos >= cao_seq_pool_end);
 
   always_comb begin
     list_clear  = 1'b0;
     list_append = 1'b0;
     append_node = visit.node;
     append_pos  = visit.pos;
-    case (state_q)
+    case (cao_seq_state)
       C_START: list_clear = 1'b1;
       C_DESCEND_WAIT: begin
         list_append = visit_valid && visit_mode_q == VISIT_ANCESTORS && visit_above;
       end
       C_DECIDE: begin
         append_node = trie_resp.below.hcld_ptr;
-        append_pos  = trie_resp.below.hcld_pos;
-        list_append = kind_q == KIND_INSERT && forced_below_q && !forced_above_q;
+        append_pos = trie_resp.below.hcld_pos;
+        list_append = cao_seq_request.kind == KIND_INSERT && cao_seq_request.forced_below
+            && !cao_seq_request.forced_above;
       end
       C_HCN_WAIT: begin
         append_node = trie_resp.below.hcld_ptr;
@@ -170,17 +127,17 @@ module sol_cao_seq
         list_append = read_answer && hcn_more;
       end
       C_RIPPLE: begin
-        append_node = edge_owner_q;
-        append_pos  = edge_pos_q;
-        list_append = hole_above_q;
+        append_node = cao_seq_edge_owner;
+        append_pos  = cao_seq_request.edge_pos;
+        list_append = cao_seq_request.hole_above;
       end
       C_RIPPLE_WAIT: begin
         if (visit_valid) begin
-          list_append = visit.pos < route_pos_q;
+          list_append = visit.pos < cao_seq_request.route_pos;
           list_clear  = !list_append;
         end else if (read_answer) begin
-          append_node = edge_owner_q;
-          append_pos  = edge_pos_q;
+          append_node = cao_seq_edge_owner;
+          append_pos  = cao_seq_request.edge_pos;
           list_append = 1'b1;
         end
       end
@@ -200,12 +157,12 @@ module sol_cao_seq
   logic chain_count;
   logic chain_above;
 
-  assign count_start = state_q == C_START;
-  assign ancestor_count = state_q == C_DESCEND_WAIT && visit_valid
+  assign count_start = cao_seq_state == C_START;
+  assign ancestor_count = cao_seq_state == C_DESCEND_WAIT && visit_valid
       && visit_mode_q == VISIT_ANCESTORS;
-  assign chain_count = state_q == C_WT_WAIT && read_answer
-      && !(forced_below_q && trie_resp.node == skip_node_q);
-  assign chain_above = trie_resp.pos < pool_first;
+  assign chain_count = cao_seq_state == C_WT_WAIT && read_answer
+      && !(cao_seq_request.forced_below && trie_resp.node == skip_node_q);
+  assign chain_above = trie_resp.pos < cao_seq_pool_first;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,7 +207,7 @@ module sol_cao_seq
     if (!rst_n) begin
       member_valid_q <= 1'b0;
       member_q <= '0;
-    end else if (read_answer && state_q inside {C_DESCEND_WAIT, C_RESTORE_WAIT, C_WT_WAIT,
+    end else if (read_answer && cao_seq_state inside {C_DESCEND_WAIT, C_RESTORE_WAIT, C_WT_WAIT,
         C_RESTORE_READ_WAIT}) begin
       member_valid_q <= trie_resp.below.valid;
       member_q <= trie_resp.below.wt_ptr;
@@ -268,9 +225,9 @@ module sol_cao_seq
     chain_node = visit.node;
     chain_pos = visit.pos;
     chain_wt = visit.wt;
-    if (state_q == C_RESTORE_WAIT) begin
+    if (cao_seq_state == C_RESTORE_WAIT) begin
       chain_member = visit_valid && visit_mode_q == VISIT_RESTORE;
-    end else if (state_q == C_RESTORE_READ_WAIT) begin
+    end else if (cao_seq_state == C_RESTORE_READ_WAIT) begin
       chain_member = read_answer;
       chain_node = trie_resp.node;
       chain_pos = trie_resp.pos;
@@ -281,12 +238,12 @@ module sol_cao_seq
   sol_cao_restore u_restore (
       .clk                          (clk),
       .rst_n                        (rst_n),
-      .cao_restore_start            (state_q == C_RESTORE),
+      .cao_restore_start            (cao_seq_state == C_RESTORE),
       .cao_restore_member           (chain_member),
       .cao_restore_node             (chain_node),
       .cao_restore_pos              (chain_pos),
       .cao_restore_wt               (chain_wt),
-      .cao_restore_pool_first       (pool_first),
+      .cao_restore_pool_first       (cao_seq_pool_first),
       .restore_cao_below_violator   (below_violator),
       .restore_cao_above_violator   (above_violator),
       .restore_cao_first_above_valid(first_above_valid),
@@ -298,31 +255,34 @@ module sol_cao_seq
   );
 
   // The hop goes from next to the pool and only within the move cap.
+  chain_len_t root_longest;
   chain_len_t longest;
   logic       within_cap;
 
   assign hop_above = !below_violator;
-  assign longest = (root_wt[request_r6] > longest_q) ? root_wt[request_r6] : longest_q;
-  assign within_cap = move_total_q < MOVE_CNT_W'(longest);
+  assign root_longest = root_wt[cao_seq_request.table_r6];
+  assign longest = (root_longest > cao_seq_request.longest) ? root_longest
+      : cao_seq_request.longest;
+  assign within_cap = cao_seq_request.move_total < MOVE_CNT_W'(longest);
 
   always_comb begin
     hop_go = 1'b0;
     if (below_violator) begin
-      hop_go = last_below_valid && last_below_pos == pool_end;
+      hop_go = last_below_valid && last_below_pos == cao_seq_pool_end;
     end else if (above_violator) begin
-      hop_go = first_above_valid && first_above_pos == pool_first - 1'b1;
+      hop_go = first_above_valid && first_above_pos == cao_seq_pool_first - 1'b1;
     end
-    hop_go = hop_go && !pool_empty && within_cap;
+    hop_go = hop_go && !cao_seq_pool_empty && within_cap;
   end
 
   // TRIE COMMANDS
   always_comb begin
     trie_cmd_valid = 1'b0;
     trie_cmd = '0;
-    trie_cmd.table_r6 = request_r6;
-    trie_cmd.key = route_key_q;
-    trie_cmd.len = route_len_q;
-    case (state_q)
+    trie_cmd.table_r6 = cao_seq_request.table_r6;
+    trie_cmd.key = cao_seq_request.key;
+    trie_cmd.len = cao_seq_request.len;
+    case (cao_seq_state)
       C_DESCEND, C_RESTORE: begin
         trie_cmd_valid = 1'b1;
         trie_cmd.op = TRIE_DESCEND;
@@ -330,7 +290,7 @@ module sol_cao_seq
       C_HCN_READ: begin
         trie_cmd_valid = 1'b1;
         trie_cmd.op = TRIE_READ;
-        trie_cmd.node = list_last_node;
+        trie_cmd.node = cao_seq_list_last_node;
       end
       C_WT_READ, C_RESTORE_READ: begin
         trie_cmd_valid = member_valid_q;
@@ -341,20 +301,20 @@ module sol_cao_seq
         trie_cmd_valid = 1'b1;
         trie_cmd.op = TRIE_DESCEND;
         trie_cmd.by_node = 1'b1;
-        trie_cmd.node = edge_owner_q;
+        trie_cmd.node = cao_seq_edge_owner;
       end
       C_WALK_ROUTE: begin
         trie_cmd_valid = 1'b1;
         trie_cmd.op = TRIE_WALK;
-        trie_cmd.walk = (kind_q == KIND_INSERT) ? WALK_INSERT : WALK_DELETE;
-        trie_cmd.pos = (kind_q == KIND_INSERT) ? commit_pos_q : '0;
+        trie_cmd.walk = (cao_seq_request.kind == KIND_INSERT) ? WALK_INSERT : WALK_DELETE;
+        trie_cmd.pos = (cao_seq_request.kind == KIND_INSERT) ? cao_seq_request.commit_pos : '0;
       end
       C_WALK_MOVES: begin
         trie_cmd_valid = 1'b1;
         trie_cmd.op = TRIE_WALK;
         trie_cmd.walk = WALK_MOVES;
         trie_cmd.by_node = 1'b1;
-        trie_cmd.node = list_last_node;
+        trie_cmd.node = cao_seq_list_last_node;
       end
       default: ;
     endcase
@@ -364,8 +324,9 @@ module sol_cao_seq
     if (!rst_n) begin
       visit_mode_q <= VISIT_NONE;
     end else if (trie_cmd_valid && trie_cmd_ready) begin
-      case (state_q)
-        C_DESCEND: visit_mode_q <= (kind_q == KIND_INSERT) ? VISIT_ANCESTORS : VISIT_NONE;
+      case (cao_seq_state)
+        C_DESCEND:
+        visit_mode_q <= (cao_seq_request.kind == KIND_INSERT) ? VISIT_ANCESTORS : VISIT_NONE;
         C_RIPPLE_DESCEND: visit_mode_q <= VISIT_RIPPLE;
         C_RESTORE: visit_mode_q <= VISIT_RESTORE;
         default: visit_mode_q <= VISIT_NONE;

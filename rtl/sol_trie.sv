@@ -132,7 +132,7 @@ module sol_trie
   logic                root_write;
   // verilator lint_off UNUSEDSIGNAL
   // The root takes only the node and the weight of the summary.
-  trie_summary_t       up_carry_q;  // summary the next level up takes
+  trie_summary_t       walk_carry;  // summary the next level up takes
   // verilator lint_on UNUSEDSIGNAL
 
   assign table_sel = cmd_q.table_r6;
@@ -151,9 +151,9 @@ module sol_trie
           root_node_q[index]  <= '0;
           root_wt_q[index]    <= '0;
         end else if (root_write && table_sel == 1'(index)) begin
-          root_valid_q[index] <= up_carry_q.valid;
-          root_node_q[index]  <= up_carry_q.node;
-          root_wt_q[index]    <= up_carry_q.valid ? up_carry_q.wt : '0;
+          root_valid_q[index] <= walk_carry.valid;
+          root_node_q[index]  <= walk_carry.node;
+          root_wt_q[index]    <= walk_carry.valid ? walk_carry.wt : '0;
         end
       end
     end
@@ -339,14 +339,29 @@ module sol_trie
   end
 
   // WALK
-  node_id_t   up_node_q;
-  node_id_t   write_node_q;
-  trie_node_t write_record_q;
-  logic       free_q;
-  depth_t     level_q;  // levels left to rewrite
-  depth_t     create_level_q;  // new nodes go in when level_q reaches it
-  logic       create_pending_q;
-  logic       creating_branch_q;
+  trie_descent_t descent;
+  node_id_t      walk_up_node;
+  node_id_t      walk_write_node;
+  trie_node_t    walk_write_record;
+  logic          walk_free;
+  depth_t        walk_level;  // levels left to rewrite
+  depth_t        walk_create_level;  // new nodes go in when walk_level reaches it
+  logic          walk_create_pending;
+  logic          walk_creating_branch;
+
+  always_comb begin
+    descent.place = place_q;
+    descent.split = split_q;
+    descent.key = key_q;
+    descent.len = len_q;
+    descent.key_by_index = key_by_index_q;
+    descent.diff = diff_q;
+    descent.node_bit = node_bit_q;
+    descent.record = record_q;
+    descent.stack_node = stack_node_q;
+    descent.stack_dir = stack_dir_q;
+    descent.depth = depth_q;
+  end
 
   sol_trie_walk u_walk (
       .clk                      (clk),
@@ -356,17 +371,7 @@ module sol_trie
       .trie_walk_insert         (walk_insert),
       .trie_walk_delete         (walk_delete),
       .trie_walk_pos            (cmd_q.pos),
-      .trie_walk_place          (place_q),
-      .trie_walk_split          (split_q),
-      .trie_walk_key            (key_q),
-      .trie_walk_len            (len_q),
-      .trie_walk_key_by_index   (key_by_index_q),
-      .trie_walk_diff           (diff_q),
-      .trie_walk_node_bit       (node_bit_q),
-      .trie_walk_record         (record_q),
-      .trie_walk_stack_node     (stack_node_q),
-      .trie_walk_stack_dir      (stack_dir_q),
-      .trie_walk_depth          (depth_q),
+      .trie_walk_descent        (descent),
       .trie_walk_free_valid     (free_valid_q),
       .trie_walk_free_head      (free_head_q),
       .trie_walk_new_q_node     (new_q_node_q),
@@ -374,20 +379,20 @@ module sol_trie
       .cao_walk_edit_valid      (cao_trie_edit_valid),
       .cao_walk_edit            (cao_trie_edit),
       .walk_cao_edit_take       (trie_cao_edit_take),
-      .walk_trie_carry          (up_carry_q),
-      .walk_trie_up_node        (up_node_q),
-      .walk_trie_write_node     (write_node_q),
-      .walk_trie_write_record   (write_record_q),
-      .walk_trie_free           (free_q),
-      .walk_trie_level          (level_q),
-      .walk_trie_create_level   (create_level_q),
-      .walk_trie_create_pending (create_pending_q),
-      .walk_trie_creating_branch(creating_branch_q)
+      .walk_trie_carry          (walk_carry),
+      .walk_trie_up_node        (walk_up_node),
+      .walk_trie_write_node     (walk_write_node),
+      .walk_trie_write_record   (walk_write_record),
+      .walk_trie_free           (walk_free),
+      .walk_trie_level          (walk_level),
+      .walk_trie_create_level   (walk_create_level),
+      .walk_trie_create_pending (walk_create_pending),
+      .walk_trie_creating_branch(walk_creating_branch)
   );
 
-  assign free_push = state_q == T_UP_WRITE && free_q;
+  assign free_push = state_q == T_UP_WRITE && walk_free;
   assign list_push = free_push || scan_push;
-  assign free_node = scan_push ? scan_node : write_node_q;
+  assign free_node = scan_push ? scan_node : walk_write_node;
 
   // LIVE NODES
   always_ff @(posedge clk or negedge rst_n) begin
@@ -517,7 +522,7 @@ module sol_trie
     ram_en = 1'b0;
     ram_we = 1'b0;
     ram_addr = current_q;
-    ram_wdata = write_record_q;
+    ram_wdata = walk_write_record;
     case (state_q)
       T_TARGET_READ, T_NODE_READ: begin
         ram_en   = 1'b1;
@@ -534,12 +539,12 @@ module sol_trie
       end
       T_UP_READ: begin
         ram_en   = 1'b1;
-        ram_addr = up_node_q;
+        ram_addr = walk_up_node;
       end
       T_UP_WRITE, T_NEW_WRITE: begin
         ram_en   = 1'b1;
         ram_we   = 1'b1;
-        ram_addr = write_node_q;
+        ram_addr = walk_write_node;
       end
       T_SCAN_READ_FIRST: begin
         ram_en   = 1'b1;
@@ -656,9 +661,9 @@ module sol_trie
       T_ALLOC_WAIT: state_next = T_ALLOC_TAKE;
       T_ALLOC_TAKE: state_next = more_alloc ? T_ALLOC : T_UP_NEXT;
       T_UP_NEXT: begin
-        if (create_pending_q && level_q == create_level_q) begin
+        if (walk_create_pending && walk_level == walk_create_level) begin
           state_next = T_NEW_Q;
-        end else if (level_q == '0) begin
+        end else if (walk_level == '0) begin
           state_next = T_ROOT;
         end else begin
           state_next = T_UP_READ;
@@ -669,7 +674,7 @@ module sol_trie
       T_UP_COMPUTE: state_next = T_UP_WRITE;
       T_UP_WRITE: state_next = T_UP_NEXT;
       T_NEW_Q, T_NEW_B: state_next = T_NEW_WRITE;
-      T_NEW_WRITE: state_next = (split_q && !creating_branch_q) ? T_NEW_B : T_UP_NEXT;
+      T_NEW_WRITE: state_next = (split_q && !walk_creating_branch) ? T_NEW_B : T_UP_NEXT;
       T_NODE_READ: state_next = T_NODE_WAIT;
       T_NODE_WAIT: state_next = T_NODE_RESPOND;
       T_SCAN_READ_FIRST: state_next = T_SCAN_READ_SECOND;

@@ -8,6 +8,21 @@ package sol_trie_pkg;
 
   typedef logic [TRIE_DEPTH_W-1:0] trie_depth_t;
 
+  // Key and path of the last descent, which a walk rewrites
+  typedef struct packed {
+    trie_place_e               place;
+    logic                      split;
+    trie_key_t                 key;
+    trie_len_t                 len;
+    logic [TRIE_KEY_BITS-1:0]  key_by_index;
+    trie_key_t                 diff;
+    logic                      node_bit;
+    trie_node_t                record;
+    node_id_t [TRIE_DEPTH-1:0] stack_node;
+    logic [TRIE_DEPTH-1:0]     stack_dir;
+    trie_depth_t               depth;
+  } trie_descent_t;
+
   typedef enum logic [4:0] {
     T_IDLE,
     T_TARGET_READ,

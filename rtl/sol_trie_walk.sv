@@ -3,86 +3,36 @@ module sol_trie_walk
   import sol_pkg::*;
   import sol_trie_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  trie_state_e                       trie_walk_state,
-    input  logic                              trie_walk_table_r6,
-    input  logic                              trie_walk_insert,
-    input  logic                              trie_walk_delete,
-    input  route_pos_t                        trie_walk_pos,
-    input  trie_place_e                       trie_walk_place,
-    input  logic                              trie_walk_split,
-    input  trie_key_t                         trie_walk_key,
-    input  trie_len_t                         trie_walk_len,
-    input  logic          [TRIE_KEY_BITS-1:0] trie_walk_key_by_index,
-    input  trie_key_t                         trie_walk_diff,
-    input  logic                              trie_walk_node_bit,
-    input  trie_node_t                        trie_walk_record,
-    input  node_id_t      [   TRIE_DEPTH-1:0] trie_walk_stack_node,
-    input  logic          [   TRIE_DEPTH-1:0] trie_walk_stack_dir,
-    input  trie_depth_t                       trie_walk_depth,
-    input  logic                              trie_walk_free_valid,
-    input  node_id_t                          trie_walk_free_head,
-    input  node_id_t                          trie_walk_new_q_node,
-    input  node_id_t                          trie_walk_new_b_node,
-    input  logic                              cao_walk_edit_valid,
-    input  trie_edit_t                        cao_walk_edit,
-    output logic                              walk_cao_edit_take,
-    output trie_summary_t                     walk_trie_carry,
-    output node_id_t                          walk_trie_up_node,
-    output node_id_t                          walk_trie_write_node,
-    output trie_node_t                        walk_trie_write_record,
-    output logic                              walk_trie_free,
-    output trie_depth_t                       walk_trie_level,
-    output trie_depth_t                       walk_trie_create_level,
-    output logic                              walk_trie_create_pending,
-    output logic                              walk_trie_creating_branch
+    input  logic          clk,
+    input  logic          rst_n,
+    input  trie_state_e   trie_walk_state,
+    input  logic          trie_walk_table_r6,
+    input  logic          trie_walk_insert,
+    input  logic          trie_walk_delete,
+    input  route_pos_t    trie_walk_pos,
+    input  trie_descent_t trie_walk_descent,
+    input  logic          trie_walk_free_valid,
+    input  node_id_t      trie_walk_free_head,
+    input  node_id_t      trie_walk_new_q_node,
+    input  node_id_t      trie_walk_new_b_node,
+    input  logic          cao_walk_edit_valid,
+    input  trie_edit_t    cao_walk_edit,
+    output logic          walk_cao_edit_take,
+    output trie_summary_t walk_trie_carry,
+    output node_id_t      walk_trie_up_node,
+    output node_id_t      walk_trie_write_node,
+    output trie_node_t    walk_trie_write_record,
+    output logic          walk_trie_free,
+    output trie_depth_t   walk_trie_level,
+    output trie_depth_t   walk_trie_create_level,
+    output logic          walk_trie_create_pending,
+    output logic          walk_trie_creating_branch
 );
 
   localparam int KEY_MSB = ROUTE_TRIE_W - 1;
   localparam int CHUNK_W = 14;
   localparam int NUM_CHUNKS = (ROUTE_TRIE_W + CHUNK_W - 1) / CHUNK_W;
   localparam int CHUNK_IDX_W = $clog2(CHUNK_W);
-
-  trie_state_e                       state_q;
-  logic                              walk_insert;
-  logic                              walk_delete;
-  trie_place_e                       place_q;
-  logic                              split_q;
-  trie_key_t                         key_q;
-  trie_len_t                         len_q;
-  trie_key_t                         diff_q;
-  logic                              node_bit_q;
-  trie_node_t                        record_q;
-  trie_depth_t                       depth_q;
-  logic                              free_valid_q;
-  node_id_t                          free_head_q;
-  node_id_t                          new_q_node_q;
-  node_id_t                          new_b_node_q;
-  trie_summary_t                     up_carry_q;
-
-  logic          [TRIE_KEY_BITS-1:0] key_by_index_q;
-  node_id_t      [   TRIE_DEPTH-1:0] stack_node_q;
-  logic          [   TRIE_DEPTH-1:0] stack_dir_q;
-
-  assign state_q = trie_walk_state;
-  assign walk_insert = trie_walk_insert;
-  assign walk_delete = trie_walk_delete;
-  assign place_q = trie_walk_place;
-  assign split_q = trie_walk_split;
-  assign key_q = trie_walk_key;
-  assign len_q = trie_walk_len;
-  assign key_by_index_q = trie_walk_key_by_index;
-  assign diff_q = trie_walk_diff;
-  assign node_bit_q = trie_walk_node_bit;
-  assign record_q = trie_walk_record;
-  assign stack_node_q = trie_walk_stack_node;
-  assign stack_dir_q = trie_walk_stack_dir;
-  assign depth_q = trie_walk_depth;
-  assign free_valid_q = trie_walk_free_valid;
-  assign free_head_q = trie_walk_free_head;
-  assign new_q_node_q = trie_walk_new_q_node;
-  assign new_b_node_q = trie_walk_new_b_node;
 
   // SPLIT
   // The new branch node sits at the first bit where the key and the node
@@ -94,13 +44,13 @@ module sol_trie_walk
   logic                                        split_bit_q;  // key bit under the new branch node
 
   always_ff @(posedge clk) begin
-    if (state_q == T_SPLIT_CHUNK) begin
+    if (trie_walk_state == T_SPLIT_CHUNK) begin
       for (int chunk = 0; chunk < NUM_CHUNKS; chunk++) begin
         chunk_any_q[chunk]   <= 1'b0;
         chunk_zeros_q[chunk] <= '0;
         for (int bit_index = CHUNK_W - 1; bit_index >= 0; bit_index--) begin
           if (chunk * CHUNK_W + bit_index < ROUTE_TRIE_W
-              && diff_q[KEY_MSB-(chunk*CHUNK_W+bit_index)]) begin
+              && trie_walk_descent.diff[KEY_MSB-(chunk*CHUNK_W+bit_index)]) begin
             chunk_any_q[chunk]   <= 1'b1;
             chunk_zeros_q[chunk] <= CHUNK_IDX_W'(bit_index);
           end
@@ -110,7 +60,7 @@ module sol_trie_walk
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == T_SPLIT_COUNT) begin
+    if (trie_walk_state == T_SPLIT_COUNT) begin
       split_len_q <= '0;
       for (int chunk = NUM_CHUNKS - 1; chunk >= 0; chunk--) begin
         if (chunk_any_q[chunk]) begin
@@ -121,9 +71,9 @@ module sol_trie_walk
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == T_SPLIT_KEY) begin
-      split_key_q <= key_q & length_mask(split_len_q);
-      split_bit_q <= key_by_index_q[split_len_q];
+    if (trie_walk_state == T_SPLIT_KEY) begin
+      split_key_q <= trie_walk_descent.key & length_mask(split_len_q);
+      split_bit_q <= trie_walk_descent.key_by_index[split_len_q];
     end
   end
 
@@ -136,6 +86,7 @@ module sol_trie_walk
   logic          create_pending_q;
   logic          creating_branch_q;
   logic          carry_valid_q;  // up_carry_q replaces the child on the path
+  trie_summary_t up_carry_q;
   node_id_t      up_node_q;
   logic          up_dir_q;
   logic          up_bottom_q;
@@ -152,19 +103,19 @@ module sol_trie_walk
   trie_summary_t up_only_child;
 
   assign up_edit = cao_walk_edit_valid && cao_walk_edit.node == up_node_q;
-  assign walk_cao_edit_take = state_q == T_UP_COMPUTE && up_edit;
+  assign walk_cao_edit_take = trie_walk_state == T_UP_COMPUTE && up_edit;
 
   always_comb begin
-    up_record = record_q;
+    up_record = trie_walk_descent.record;
     up_record.table_r6 = trie_walk_table_r6;
     if (carry_valid_q) begin
       up_record.child[up_dir_q] = up_carry_q;
     end
-    if (up_bottom_q && walk_insert && place_q == PLACE_EXACT) begin
+    if (up_bottom_q && trie_walk_insert && trie_walk_descent.place == PLACE_EXACT) begin
       up_record.is_prefix = 1'b1;
       up_record.pos = trie_walk_pos;
     end
-    if (up_bottom_q && walk_delete) begin
+    if (up_bottom_q && trie_walk_delete) begin
       up_record.is_prefix = 1'b0;
       up_record.pos = '0;
     end
@@ -181,26 +132,26 @@ module sol_trie_walk
   always_comb begin
     new_record = '0;
     new_record.table_r6 = trie_walk_table_r6;
-    new_node = new_q_node_q;
-    if (state_q == T_NEW_B) begin
-      new_node = new_b_node_q;
+    new_node = trie_walk_new_q_node;
+    if (trie_walk_state == T_NEW_B) begin
+      new_node = trie_walk_new_b_node;
       new_record.key = split_key_q;
       new_record.len = split_len_q;
       new_record.child[split_bit_q] = new_q_summary_q;
       new_record.child[!split_bit_q] = up_carry_q;
     end else begin
-      new_record.key = key_q;
-      new_record.len = len_q;
+      new_record.key = trie_walk_descent.key;
+      new_record.len = trie_walk_descent.len;
       new_record.is_prefix = 1'b1;
       new_record.pos = trie_walk_pos;
-      if (place_q == PLACE_ABOVE) begin
-        new_record.child[node_bit_q] = up_carry_q;
+      if (trie_walk_descent.place == PLACE_ABOVE) begin
+        new_record.child[trie_walk_descent.node_bit] = up_carry_q;
       end
     end
   end
 
   // The stack entry one level up. The walk reads it only while level_q is
-  // between 1 and depth_q, and any other level reads as zero.
+  // between 1 and the descent depth, and any other level reads as zero.
   trie_depth_t up_level;
   node_id_t    stack_node;
   logic        stack_dir;
@@ -211,16 +162,18 @@ module sol_trie_walk
     stack_node = '0;
     stack_dir  = 1'b0;
     for (int level = 0; level < TRIE_DEPTH; level++) begin
-      stack_node = stack_node | (stack_node_q[level] & {NODE_W{up_level == TRIE_DEPTH_W'(level)}});
-      stack_dir  = stack_dir | (stack_dir_q[level] && up_level == TRIE_DEPTH_W'(level));
+      stack_node = stack_node
+          | (trie_walk_descent.stack_node[level] & {NODE_W{up_level == TRIE_DEPTH_W'(level)}});
+      stack_dir = stack_dir
+          | (trie_walk_descent.stack_dir[level] && up_level == TRIE_DEPTH_W'(level));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == T_UP_NEXT) begin
+    if (trie_walk_state == T_UP_NEXT) begin
       up_node_q <= stack_node;
       up_dir_q <= stack_dir;
-      up_bottom_q <= level_q == depth_q;
+      up_bottom_q <= level_q == trie_walk_descent.depth;
     end
   end
 
@@ -229,13 +182,13 @@ module sol_trie_walk
   logic       write_new;
   trie_node_t free_record;
 
-  assign write_new  = state_q == T_NEW_Q || state_q == T_NEW_B;
-  assign write_load = state_q == T_UP_COMPUTE || write_new;
+  assign write_new  = trie_walk_state == T_NEW_Q || trie_walk_state == T_NEW_B;
+  assign write_load = trie_walk_state == T_UP_COMPUTE || write_new;
 
   always_comb begin
     free_record = '0;
-    free_record.child[0].valid = free_valid_q;
-    free_record.child[0].node = free_head_q;
+    free_record.child[0].valid = trie_walk_free_valid;
+    free_record.child[0].node = trie_walk_free_head;
   end
 
   always_ff @(posedge clk) begin
@@ -250,7 +203,7 @@ module sol_trie_walk
     if (!rst_n) begin
       creating_branch_q <= 1'b0;
     end else if (write_new) begin
-      creating_branch_q <= state_q == T_NEW_B;
+      creating_branch_q <= trie_walk_state == T_NEW_B;
     end
   end
 
@@ -268,9 +221,9 @@ module sol_trie_walk
   trie_summary_t new_summary;
   trie_summary_t up_summary;
 
-  assign carry_clear = state_q == T_RESPOND;
-  assign carry_load = carry_clear || state_q == T_UP_COMPUTE || state_q == T_NEW_B
-      || (state_q == T_NEW_Q && !split_q);
+  assign carry_clear = trie_walk_state == T_RESPOND;
+  assign carry_load = carry_clear || trie_walk_state == T_UP_COMPUTE || trie_walk_state == T_NEW_B
+      || (trie_walk_state == T_NEW_Q && !trie_walk_descent.split);
   assign new_summary = export_summary(
       new_record.is_prefix, new_record.pos, new_record.child, new_node
   );
@@ -287,7 +240,7 @@ module sol_trie_walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carry_valid_q <= 1'b0;
-    end else if (carry_clear || state_q == T_UP_COMPUTE || state_q == T_NEW_Q) begin
+    end else if (carry_clear || trie_walk_state == T_UP_COMPUTE || trie_walk_state == T_NEW_Q) begin
       carry_valid_q <= !carry_clear;
     end
   end
@@ -296,14 +249,14 @@ module sol_trie_walk
     if (!rst_n) begin
       up_carry_q <= '0;
     end else if (carry_load) begin
-      up_carry_q <= carry_clear ? '0 : (state_q == T_UP_COMPUTE) ? up_summary : new_summary;
+      up_carry_q <= carry_clear ? '0 : (trie_walk_state == T_UP_COMPUTE) ? up_summary : new_summary;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       new_q_summary_q <= '0;
-    end else if (state_q == T_NEW_Q) begin
+    end else if (trie_walk_state == T_NEW_Q) begin
       new_q_summary_q <= new_summary;
     end
   end
@@ -313,14 +266,15 @@ module sol_trie_walk
   logic walk_start;
   logic create_done;
 
-  assign walk_start  = state_q == T_RESPOND;
-  assign create_done = state_q == T_NEW_WRITE && (!split_q || creating_branch_q);
+  assign walk_start = trie_walk_state == T_RESPOND;
+  assign create_done = trie_walk_state == T_NEW_WRITE
+      && (!trie_walk_descent.split || creating_branch_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_q <= '0;
-    end else if (walk_start || state_q == T_UP_WRITE) begin
-      level_q <= walk_start ? depth_q : level_q - 1'b1;
+    end else if (walk_start || trie_walk_state == T_UP_WRITE) begin
+      level_q <= walk_start ? trie_walk_descent.depth : level_q - 1'b1;
     end
   end
 
@@ -328,7 +282,8 @@ module sol_trie_walk
     if (!rst_n) begin
       create_level_q <= '0;
     end else if (walk_start) begin
-      create_level_q <= (place_q == PLACE_LEAF && !split_q) ? depth_q : depth_q - 1'b1;
+      create_level_q <= (trie_walk_descent.place == PLACE_LEAF && !trie_walk_descent.split)
+          ? trie_walk_descent.depth : trie_walk_descent.depth - 1'b1;
     end
   end
 
@@ -336,7 +291,7 @@ module sol_trie_walk
     if (!rst_n) begin
       create_pending_q <= 1'b0;
     end else if (walk_start || create_done) begin
-      create_pending_q <= walk_start && walk_insert && place_q != PLACE_EXACT;
+      create_pending_q <= walk_start && trie_walk_insert && trie_walk_descent.place != PLACE_EXACT;
     end
   end
 
