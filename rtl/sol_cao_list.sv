@@ -87,14 +87,12 @@ module sol_cao_list
   // The entry after the current one is read a cycle ahead, so the issue
   // sees a register and not the list mux.
   list_count_t index_q;
-  list_count_t prefetch_index;
   route_pos_t  next_pos_q;
 
   function automatic list_idx_t issue_slot(list_count_t index, logic forward, list_count_t count);
     return forward ? LIST_IDX_W'(index) : LIST_IDX_W'(count - 1'b1 - index);
   endfunction
 
-  assign prefetch_index = cao_list_load ? list_count_t'(1) : index_q + list_count_t'(2);
   assign list_cao_index = index_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -107,14 +105,23 @@ module sol_cao_list
     end
   end
 
+  // Both candidates of the next entry are read, and the load picks one at
+  // the register. The load comes late from the CHECK count, so it must not
+  // steer the list mux.
   route_pos_t load_pos;
+  route_pos_t load_next_pos;
+  route_pos_t step_next_pos;
 
   assign load_pos = pos_at(pos_q, issue_slot('0, cao_list_forward, count_q));
+  assign load_next_pos = pos_at(pos_q, issue_slot(list_count_t'(1), cao_list_forward, count_q));
+  assign step_next_pos = pos_at(
+      pos_q, issue_slot(index_q + list_count_t'(2), cao_list_forward, count_q)
+  );
 
   always_ff @(posedge clk) begin
     if (cao_list_load || cao_list_step) begin
       list_cao_source_pos <= cao_list_load ? load_pos : next_pos_q;
-      next_pos_q <= pos_at(pos_q, issue_slot(prefetch_index, cao_list_forward, count_q));
+      next_pos_q <= cao_list_load ? load_next_pos : step_next_pos;
     end
   end
 
