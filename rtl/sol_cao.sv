@@ -169,6 +169,7 @@ module sol_cao
   route_pos_t  append_pos;
   logic        list_load;
   logic        list_step;
+  logic        list_load_ahead;
   logic        walk_start;
   logic        walk_edits;
 
@@ -187,6 +188,7 @@ module sol_cao
       .cao_list_forward    (list_forward_q),
       .cao_list_load       (list_load),
       .cao_list_step       (list_step),
+      .cao_list_load_ahead (list_load_ahead),
       .cao_list_first_dst  (first_dst_q),
       .cao_list_walk_start (walk_start),
       .cao_list_walk_edits (walk_edits),
@@ -413,6 +415,10 @@ module sol_cao
 
   assign list_load = state == C_LOAD || (state == C_CHECK && checks_clean);
   assign list_step = issue && (state == C_CHECK || state == C_MOVE);
+
+  // In C_CHECK a step needs a CHECK left and a load needs none, so the
+  // count alone tells them apart before the answers arrive.
+  assign list_load_ahead = state == C_LOAD || (state == C_CHECK && !checks_left);
 
   always_comb begin
     op_kind = SOP_CHECK;

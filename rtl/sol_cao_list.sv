@@ -15,6 +15,7 @@ module sol_cao_list
     input  logic                          cao_list_forward,      // issue from the first entry found
     input  logic                          cao_list_load,         // restart the issue order
     input  logic                          cao_list_step,         // next entry in issue order
+    input  logic                          cao_list_load_ahead,   // a load, if the list moves now
     input  route_pos_t                    cao_list_first_dst,
     input  logic                          cao_list_walk_start,
     input  logic                          cao_list_walk_edits,   // the walk takes the list's edits
@@ -98,16 +99,14 @@ module sol_cao_list
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       index_q <= '0;
-    end else if (cao_list_load) begin
-      index_q <= '0;
-    end else if (cao_list_step) begin
-      index_q <= index_q + 1'b1;
+    end else if (cao_list_load || cao_list_step) begin
+      index_q <= cao_list_load_ahead ? '0 : index_q + 1'b1;
     end
   end
 
-  // Both candidates of the next entry are read, and the load picks one at
-  // the register. The load comes late from the CHECK count, so it must not
-  // steer the list mux.
+  // The load comes late from the CHECK answers, so it only enables the
+  // registers. The data is picked by the early cao_list_load_ahead, which
+  // agrees with the load whenever the list moves.
   route_pos_t load_pos;
   route_pos_t load_next_pos;
   route_pos_t step_next_pos;
@@ -120,8 +119,8 @@ module sol_cao_list
 
   always_ff @(posedge clk) begin
     if (cao_list_load || cao_list_step) begin
-      list_cao_source_pos <= cao_list_load ? load_pos : next_pos_q;
-      next_pos_q <= cao_list_load ? load_next_pos : step_next_pos;
+      list_cao_source_pos <= cao_list_load_ahead ? load_pos : next_pos_q;
+      next_pos_q <= cao_list_load_ahead ? load_next_pos : step_next_pos;
     end
   end
 
