@@ -15,6 +15,7 @@ module sol_cao_list
     input  logic                          cao_list_forward,      // issue from the first entry found
     input  logic                          cao_list_load,         // restart the issue order
     input  logic                          cao_list_step,         // next entry in issue order
+    input  logic                          cao_list_load_ahead,   // a load, if the list moves now
     input  route_pos_t                    cao_list_first_dst,
     input  logic                          cao_list_walk_start,
     input  logic                          cao_list_walk_edits,   // the walk takes the list's edits
@@ -87,34 +88,39 @@ module sol_cao_list
   // The entry after the current one is read a cycle ahead, so the issue
   // sees a register and not the list mux.
   list_count_t index_q;
-  list_count_t prefetch_index;
   route_pos_t  next_pos_q;
 
   function automatic list_idx_t issue_slot(list_count_t index, logic forward, list_count_t count);
     return forward ? LIST_IDX_W'(index) : LIST_IDX_W'(count - 1'b1 - index);
   endfunction
 
-  assign prefetch_index = cao_list_load ? list_count_t'(1) : index_q + list_count_t'(2);
   assign list_cao_index = index_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       index_q <= '0;
-    end else if (cao_list_load) begin
-      index_q <= '0;
-    end else if (cao_list_step) begin
-      index_q <= index_q + 1'b1;
+    end else if (cao_list_load || cao_list_step) begin
+      index_q <= cao_list_load_ahead ? '0 : index_q + 1'b1;
     end
   end
 
+  // The load comes late from the CHECK answers, so it only enables the
+  // registers. The data is picked by the early cao_list_load_ahead, which
+  // agrees with the load whenever the list moves.
   route_pos_t load_pos;
+  route_pos_t load_next_pos;
+  route_pos_t step_next_pos;
 
   assign load_pos = pos_at(pos_q, issue_slot('0, cao_list_forward, count_q));
+  assign load_next_pos = pos_at(pos_q, issue_slot(list_count_t'(1), cao_list_forward, count_q));
+  assign step_next_pos = pos_at(
+      pos_q, issue_slot(index_q + list_count_t'(2), cao_list_forward, count_q)
+  );
 
   always_ff @(posedge clk) begin
     if (cao_list_load || cao_list_step) begin
-      list_cao_source_pos <= cao_list_load ? load_pos : next_pos_q;
-      next_pos_q <= pos_at(pos_q, issue_slot(prefetch_index, cao_list_forward, count_q));
+      list_cao_source_pos <= cao_list_load_ahead ? load_pos : next_pos_q;
+      next_pos_q <= cao_list_load_ahead ? load_next_pos : step_next_pos;
     end
   end
 
