@@ -396,9 +396,22 @@ seed.
 ``make ci`` and ``make formal`` leave out. It fails on any failed case or
 proof. Every other set has one form only and runs in ``make ci`` alone.
 
-Every set keeps its coverage run, and the coverage runs of ``cao`` and
-``top_bankmove`` take their CI form. No per-set comparison of the coverage
-data has been made yet, so no coverage run is left out.
+The coverage runs of ``cao`` and ``top_bankmove`` take their CI form. Every
+set keeps its test run, but thirteen sets have no coverage run: ``writer``,
+``cmd_layout``, ``scrub``, ``tcam_bank``, ``bankmap_layout``, ``prio``,
+``bankmap``, ``tcam_bank_layout``, ``adram_macros``, ``keybld``,
+``wrappers``, ``secded`` and ``prio_layout``. ``make coverage-redundant``,
+run over the coverage files of every set at commit 1a7b605, found that each
+of them reaches no line, branch or cover point bin under ``rtl/`` that the
+sets still run do not also reach. We dropped them one at a time, the most
+expensive first, and counted again after each drop. Sets without a coverage
+file in that run were not judged and stay, and so do the CSR, ACL engine and
+top-level sets, because ``sol_csr``, ``sol_plo`` and the register test
+changed after that commit. Over the data of that commit, ``make
+coverage-report`` gives the same merged line (98.2%) and branch (96.7%)
+figures and the same cover point bins with and without the thirteen sets.
+Not every cover point is met in that data, because the sets that reach the
+rest had no coverage file there.
 
 .. list-table::
    :header-rows: 1

@@ -31,10 +31,43 @@ COV_COMPILE_PATTERNS := +define+% +incdir+% -D%
 COV_NOTHING :=
 COV_SPACE := $(COV_NOTHING) $(COV_NOTHING)
 
+# DROPPED RUNS
+# A set leaves the coverage stage only when make coverage-redundant, run over
+# the coverage files of every set at commit 1a7b605, finds no line, branch or
+# cover point bin under rtl/ that it alone reaches. The sets were dropped in
+# the order below, the most expensive first, and the rest were counted again
+# after every drop. The same target checks the whole list against the sets
+# that stay. Sets without a coverage file there and the sets in COV_UNJUDGED
+# are never dropped. Every dropped set still runs in the test stage.
+COV_DROPPED :=
+COV_DROPPED += writer            # all 546 points also reached by writer_layout
+COV_DROPPED += cmd_layout        # 942 of 943 points reached by cmd, the last by top-level sets
+COV_DROPPED += scrub             # all 196 points also reached by scrub_layout
+COV_DROPPED += tcam_bank         # all 75 points reached by top_latency alone
+COV_DROPPED += bankmap_layout    # all 165 points reached by top_latency alone
+COV_DROPPED += prio              # all 91 points reached by top_latency alone
+COV_DROPPED += bankmap           # all 165 points reached by top_latency alone
+COV_DROPPED += tcam_bank_layout  # all 75 points reached by top_latency alone
+COV_DROPPED += adram_macros      # reached by adram, wrappers_macros and the top-level sets
+COV_DROPPED += keybld            # all 183 points also reached by keybld_layout
+COV_DROPPED += wrappers          # all 74 points reached by top_latency alone
+COV_DROPPED += secded            # reaches no point under rtl/ at all
+COV_DROPPED += prio_layout       # all 91 points reached by top_latency alone
+
+# sol_csr and sol_plo changed after that commit, and so did the CSR and
+# register tests. Every top-level set holds both units.
+COV_UNJUDGED := csr csr_layout plo_writer plo_writer_layout \
+  $(filter top_%,$(TESTS))
+
 # The proof harnesses' simulations (fv_*) stay out: Verilator rejects the
 # variable selects inside their cover statements, and every unit they hold is
 # covered by its own test sets.
-COV_TESTS := $(filter-out fv_%,$(TESTS))
+COV_ALL_TESTS := $(filter-out fv_%,$(TESTS))
+COV_TESTS := $(filter-out $(COV_DROPPED),$(COV_ALL_TESTS))
+
+# Defines that a file list already sets. A second model with the same define
+# on its command line would only repeat the same build.
+COV_FILE_DEFINES_dv/top/tb_layout.f := +define+SOL_CFG_LAYOUT
 
 # MODELS
 # Test sets with the same toplevel, file list and defines share one model,
@@ -47,7 +80,8 @@ define cov_test
 COV_ARGS_$(1) := $$(strip $$($(1)_DEFS) \
   $$(if $$(and $$(COV_TOP_LAYOUT),$$(call cov_big,$(1))),$$(COV_LAYOUT_ARGS)) \
   $$(if $$(call cov_random,$(1)),$$(COV_RANDOM_INIT)))
-COV_COMPILE_$(1) := $$(sort $$(filter $$(COV_COMPILE_PATTERNS),$$(COV_ARGS_$(1))))
+COV_COMPILE_$(1) := $$(sort $$(filter-out $$(COV_FILE_DEFINES_$$($(1)_F)),\
+  $$(filter $$(COV_COMPILE_PATTERNS),$$(COV_ARGS_$(1)))))
 COV_PLUSARGS_$(1) := $$(sort $$(filter-out $$(COV_COMPILE_PATTERNS),$$(COV_ARGS_$(1))))
 COV_MODEL_$(1) := $$(call cov_name,$$($(1)_TOP) $$($(1)_F) $$(COV_COMPILE_$(1)))
 COV_TOP_$$(COV_MODEL_$(1)) := $$($(1)_TOP)
@@ -56,7 +90,7 @@ COV_DEFINES_$$(COV_MODEL_$(1)) := $$(COV_COMPILE_$(1))
 COV_OPT_$$(COV_MODEL_$(1)) := $$(if $$(call cov_big,$(1)),$$(COV_BIG_OPT),$$(COV_OPT))
 COV_JOBS_$$(COV_MODEL_$(1)) := $$(if $$(call cov_big,$(1)),$$(COV_BIG_JOBS),$$(COV_BUILD_JOBS))
 endef
-$(foreach name,$(COV_TESTS),$(eval $(call cov_test,$(name))))
+$(foreach name,$(COV_ALL_TESTS),$(eval $(call cov_test,$(name))))
 COV_MODELS := $(sort $(foreach name,$(COV_TESTS),$(COV_MODEL_$(name))))
 
 # A failed build removes its model, so that no run picks up an old one.
@@ -102,10 +136,25 @@ $(foreach name,$(COV_TESTS),$(eval $(call cov_run,$(name))))
 # REPORT
 COV_FIRST := $(foreach name,$(COV_TESTS),$(if $(call cov_big,$(name)),$(name)))
 
-.PHONY: coverage $(addprefix coverage-build-,$(COV_MODELS)) $(addprefix coverage-run-,$(COV_TESTS))
+.PHONY: coverage coverage-report coverage-redundant $(addprefix coverage-build-,$(COV_MODELS)) $(addprefix coverage-run-,$(COV_TESTS))
 COV_REPORT = $(PYTHON) dv/coverage/report.py --out $(COV_DIR)/report --min $(COV_MIN) \
   --points-min $(COV_POINTS_MIN) --exclusions dv/coverage/exclusions.txt \
   $(addprefix $(COV_DIR)/,$(COV_TESTS))
 
 coverage: $(addprefix coverage-run-,$(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_TESTS)))
 	@$(COV_REPORT)
+
+# The report alone, over the runs already in COV_DIR
+coverage-report:
+	@$(COV_REPORT) $(COV_REPORT_ARGS)
+
+# REDUNDANT RUNS
+# Lists the points that only one set reaches and checks COV_DROPPED, over the
+# coverage files in COV_DIR. These must be from every set, as a make coverage
+# run with COV_DROPPED= leaves them.
+coverage-redundant:
+	@$(PYTHON) dv/coverage/redundant.py --seconds $(CI_TABLE) \
+	  $(foreach name,$(COV_ALL_TESTS),--model $(name)=$(COV_MODEL_$(name))) \
+	  $(addprefix --keep ,$(COV_UNJUDGED)) $(addprefix --dropped ,$(COV_DROPPED)) \
+	  $(COV_REDUNDANT_ARGS) \
+	  $(addprefix $(COV_DIR)/,$(COV_ALL_TESTS))

@@ -158,13 +158,18 @@ def cover_points(folders):
 
 
 def main():
+    global ROOT
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--points-min", type=float, default=100.0)
     parser.add_argument("--exclusions", type=Path, required=True)
+    parser.add_argument("--source-root", type=Path, default=ROOT,
+                        help="tree whose rtl/ the coverage files were measured on")
     parser.add_argument("folders", nargs="*", type=Path)
     args = parser.parse_args()
+    ROOT = args.source_root.resolve()
+    args.out = args.out.resolve()
     problems = []
 
     # RUNS
