@@ -391,3 +391,10 @@ top_frozen_recovery_nodes_TOP = sol_tcam_top
 top_frozen_recovery_nodes_F = dv/top/tb.f
 top_frozen_recovery_nodes_MOD = test_top_frozen_recovery_nodes
 top_frozen_recovery_nodes_PYDIR = dv/top
+
+# WIDE ENTRIES AT THE END OF A BANK
+TESTS += top_wide_last_quad
+top_wide_last_quad_TOP = sol_tcam_top
+top_wide_last_quad_F = dv/top/tb_layout.f
+top_wide_last_quad_MOD = test_top_wide_last_quad
+top_wide_last_quad_PYDIR = dv/top

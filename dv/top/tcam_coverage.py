@@ -141,6 +141,18 @@ def bank_move(kind):
     pass
 
 
+# How an A6 rule reached or left the last aligned quad of a bank: moved in by
+# an upper-class shift, moved on into the first quad of the next bank, moved
+# back in by a delete's ripple, moved in from the last quad of the next bank
+# by a lower-class shift, or slid in by a BANK_MOVE
+WIDE_LAST_QUAD = ["shift_in", "shift_across", "ripple_in", "lower_shift_in", "slide_in"]
+
+
+@CoverPoint("top.acl.wide_last_quad", vname="kind", bins=WIDE_LAST_QUAD)
+def wide_last_quad(kind):
+    pass
+
+
 @CoverPoint("top.bankmove.frozen_refusal", vname="opcode", bins=["update", "BANK_MOVE"])
 def frozen_refusal(opcode):
     pass
