@@ -398,3 +398,28 @@ top_wide_last_quad_TOP = sol_tcam_top
 top_wide_last_quad_F = dv/top/tb_layout.f
 top_wide_last_quad_MOD = test_top_wide_last_quad
 top_wide_last_quad_PYDIR = dv/top
+
+# ROUTER TABLE SIZES
+# Long runs at the release size, one set per table so that they can run in
+# parallel. They go to the regression run, not to the test list, and each
+# gets four hours of wall clock instead of the usual half hour.
+ROUTER_SIZES_TIMEOUT ?= 14400
+$(foreach name,r4 r6 acl,$(eval test-run-top_router_sizes_$(name): SIM_TIMEOUT = $(ROUTER_SIZES_TIMEOUT)))
+
+top_router_sizes_r4_TOP = sol_tcam_top
+top_router_sizes_r4_F = dv/top/tb.f
+top_router_sizes_r4_MOD = test_top_router_sizes_r4
+top_router_sizes_r4_PYDIR = dv/top
+REGRESS_TESTS += top_router_sizes_r4
+
+top_router_sizes_r6_TOP = sol_tcam_top
+top_router_sizes_r6_F = dv/top/tb.f
+top_router_sizes_r6_MOD = test_top_router_sizes_r6
+top_router_sizes_r6_PYDIR = dv/top
+REGRESS_TESTS += top_router_sizes_r6
+
+top_router_sizes_acl_TOP = sol_tcam_top
+top_router_sizes_acl_F = dv/top/tb.f
+top_router_sizes_acl_MOD = test_top_router_sizes_acl
+top_router_sizes_acl_PYDIR = dv/top
+REGRESS_TESTS += top_router_sizes_acl
