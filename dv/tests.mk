@@ -400,26 +400,14 @@ top_wide_last_quad_MOD = test_top_wide_last_quad
 top_wide_last_quad_PYDIR = dv/top
 
 # ROUTER TABLE SIZES
-# Long runs at the release size, one set per table so that they can run in
-# parallel. They go to the regression run, not to the test list, and each
-# gets four hours of wall clock instead of the usual half hour.
-ROUTER_SIZES_TIMEOUT ?= 14400
-$(foreach name,r4 r6 acl,$(eval test-run-top_router_sizes_$(name): SIM_TIMEOUT = $(ROUTER_SIZES_TIMEOUT)))
+# A long run at the release size, so it goes to the regression run and not
+# to the test list. It takes about 45 minutes of wall clock, so it gets two
+# hours instead of the usual half hour.
+ROUTER_SIZES_TIMEOUT ?= 7200
+test-run-top_router_sizes: SIM_TIMEOUT = $(ROUTER_SIZES_TIMEOUT)
 
-top_router_sizes_r4_TOP = sol_tcam_top
-top_router_sizes_r4_F = dv/top/tb.f
-top_router_sizes_r4_MOD = test_top_router_sizes_r4
-top_router_sizes_r4_PYDIR = dv/top
-REGRESS_TESTS += top_router_sizes_r4
-
-top_router_sizes_r6_TOP = sol_tcam_top
-top_router_sizes_r6_F = dv/top/tb.f
-top_router_sizes_r6_MOD = test_top_router_sizes_r6
-top_router_sizes_r6_PYDIR = dv/top
-REGRESS_TESTS += top_router_sizes_r6
-
-top_router_sizes_acl_TOP = sol_tcam_top
-top_router_sizes_acl_F = dv/top/tb.f
-top_router_sizes_acl_MOD = test_top_router_sizes_acl
-top_router_sizes_acl_PYDIR = dv/top
-REGRESS_TESTS += top_router_sizes_acl
+top_router_sizes_TOP = sol_tcam_top
+top_router_sizes_F = dv/top/tb.f
+top_router_sizes_MOD = test_top_router_sizes
+top_router_sizes_PYDIR = dv/top
+REGRESS_TESTS += top_router_sizes

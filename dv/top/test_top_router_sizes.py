@@ -1,3 +1,5 @@
+import cocotb
+
 from test_top_route import RouteBench
 from test_top_route_repair import trie_depths
 from solgen import MAX_CHAIN, AclRules
@@ -38,7 +40,7 @@ class RouterBench(RouteBench):
         rules.banks[table] = len(banks)
 
     def route_update(self, view, fill):
-        """Send one BGP-like update and note how deep its route sits in the trie."""
+        """Beats of one BGP-like update and the trie depth of its route."""
         beats = view.update(fill)
         command = Command(beats)
         key = view.key(command.vrf, beats[1], command.prefix_length)
@@ -53,7 +55,7 @@ class RouterBench(RouteBench):
         return record
 
     async def scrub_on(self):
-        """The sweeps run from reset, and stay on through the run."""
+        """Both sweeps are on from reset and are left on."""
         value = await self.env.check_read(Reg.SCRUB_CTRL)
         if value & 0x3 != 0x3:
             self.env.error(f"SCRUB_CTRL reads 0x{value:x}, both sweeps should run")
@@ -227,3 +229,21 @@ async def acl_sizes(dut, seed, banks, route_bank, what):
         if line:
             env.log.info("SUMMARY %s, %d bank sweeps during the updates", line, passes)
     await bench.finish()
+
+
+@cocotb.test(timeout_time=40000, timeout_unit="us")
+async def router_sizes_r4(dut):
+    """R4 at 95% of eight banks with chains up to six, commit latency against 256 cycles."""
+    await route_sizes(dut, 611, Table.R4, list(range(8)), Table.A4, 8, 250, "router size R4, release, 8 banks")
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def router_sizes_r6(dut):
+    """R6 at 95% of four banks with chains up to six, commit latency against 640 cycles."""
+    await route_sizes(dut, 612, Table.R6, [4, 5, 6, 7], Table.A6, 8, 300, "router size R6, release, 4 banks")
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def router_sizes_acl(dut):
+    """A4 and A6 at 95% of two banks each, commit latency against 384 cycles."""
+    await acl_sizes(dut, 613, {Table.A4: [8, 9], Table.A6: [10, 11]}, 12, "router size ACL, release")
