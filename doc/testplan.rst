@@ -361,6 +361,25 @@ Tests
      - TABLE_MODE raw of a frozen A4, R4 and R6, the invalidation, bank moves
        and re-insertion that follow, and the other table of the engine
        filled to every entry with the freed rule ids and trie nodes
+   * - ``wide_last_quad``, ``wide_last_quad_lower``
+     - ``test_top_wide_last_quad``
+     - A6 rules of the 2 x 64 build moved into the last aligned quad of a
+       bank (rows 60 to 63): the first entry of a down slide, a one-rule
+       class shifted in by head-class inserts and on into the first quad of
+       the next bank, a delete ripple that brings it back, and a lower-class
+       insert that hands a rule from the last quad of rank 1 to the last
+       quad of rank 0. Every bank write of these commands is compared with
+       the placement model (``dv/placement``), and most lookups are aimed at
+       the moving rule, which must answer every one of them
+   * - ``router_sizes_r4``, ``router_sizes_r6``, ``router_sizes_acl``
+     - ``test_top_router_sizes``
+     - tables of router size in the release build at 95%: R4 over eight
+       banks and R6 over four with chains up to six, A4 and A6 over two
+       banks each. A lookup every cycle, completions held back, both sweeps
+       on and the other kind's updates interleaved. Commit latency, moves,
+       trie depth and distance lapses are reported against 256, 640 and 384
+       cycles. The set takes about 45 minutes, so it runs in
+       ``make regress`` and not in CI
 
 Every route test turns on the bank-write monitor. After every bank write
 it checks chain-ancestor order in each managed route table and that no
@@ -427,6 +446,10 @@ Cover points
        managed table that holds entries
    * - ``top.bankmove.frozen_refusal``
      - a command refused because its table is frozen
+   * - ``top.acl.wide_last_quad``
+     - an A6 rule moved into the last quad of a bank by an upper-class
+       shift, by a delete ripple, by a lower-class shift from the next bank
+       and by a BANK_MOVE slide, and one shifted on into the next bank
    * - ``top.csr.register_x_access``
      - reads of every register, writes of every writable one, partial
        strobes on RW registers, unmapped addresses
