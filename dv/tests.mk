@@ -391,3 +391,23 @@ top_frozen_recovery_nodes_TOP = sol_tcam_top
 top_frozen_recovery_nodes_F = dv/top/tb.f
 top_frozen_recovery_nodes_MOD = test_top_frozen_recovery_nodes
 top_frozen_recovery_nodes_PYDIR = dv/top
+
+# WIDE ENTRIES AT THE END OF A BANK
+TESTS += top_wide_last_quad
+top_wide_last_quad_TOP = sol_tcam_top
+top_wide_last_quad_F = dv/top/tb_layout.f
+top_wide_last_quad_MOD = test_top_wide_last_quad
+top_wide_last_quad_PYDIR = dv/top
+
+# ROUTER TABLE SIZES
+# A long run at the release size, so it goes to the regression run and not
+# to the test list. It takes about 45 minutes of wall clock, so it gets two
+# hours instead of the usual half hour.
+ROUTER_SIZES_TIMEOUT ?= 7200
+test-run-top_router_sizes: SIM_TIMEOUT = $(ROUTER_SIZES_TIMEOUT)
+
+top_router_sizes_TOP = sol_tcam_top
+top_router_sizes_F = dv/top/tb.f
+top_router_sizes_MOD = test_top_router_sizes
+top_router_sizes_PYDIR = dv/top
+REGRESS_TESTS += top_router_sizes
