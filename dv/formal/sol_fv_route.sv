@@ -361,6 +361,12 @@ module sol_fv_route
   logic command_present_q;
   logic command_full_q;
   cycle_t age_q;
+  logic ancestor_moved_q;  // Case I
+  logic descendant_moved_q;  // Case II
+  logic ripple_moved_q;
+  logic hop_checked_q;
+  logic hop_moved_q;
+  route_t move_route;
 
   always_comb begin
     commit_op = 1'b0;
@@ -375,6 +381,7 @@ module sol_fv_route
   end
 
   assign bank_op = cao_cmd_op.op != SOP_CHECK;
+  assign move_route = array_q[op_src].route;
 
   always_comb begin
     record_next = record_q;
@@ -411,6 +418,11 @@ module sol_fv_route
       command_present_q <= 1'b0;
       command_full_q <= 1'b0;
       age_q <= '0;
+      ancestor_moved_q <= 1'b0;
+      descendant_moved_q <= 1'b0;
+      ripple_moved_q <= 1'b0;
+      hop_checked_q <= 1'b0;
+      hop_moved_q <= 1'b0;
     end else begin
       record_q <= record_next;
       if (request_accept) begin
@@ -427,6 +439,11 @@ module sol_fv_route
         command_present_q <= record_next[key_index(request_route)];
         command_full_q <= live_count(record_next) == SLOT_COUNT_W'(SLOTS);
         age_q <= '0;
+        ancestor_moved_q <= 1'b0;
+        descendant_moved_q <= 1'b0;
+        ripple_moved_q <= 1'b0;
+        hop_checked_q <= 1'b0;
+        hop_moved_q <= 1'b0;
       end else begin
         if (cao_cmd_done) busy_q <= 1'b0;
         if (cao_cmd_done) committed_q <= 1'b0;
@@ -435,6 +452,19 @@ module sol_fv_route
           any_op_q <= 1'b1;
           if (bank_op) bank_ops_q <= 1'b1;
           if (cao_cmd_op.op == SOP_MOVE) moves_q <= moves_q + 1'b1;
+
+          // Kinds of move
+          if (cao_cmd_op.op == SOP_MOVE && command_kind_q == KIND_INSERT) begin
+            if (covers(move_route, command_route_q)) ancestor_moved_q <= 1'b1;
+            if (covers(command_route_q, move_route)) descendant_moved_q <= 1'b1;
+          end
+
+          // A delete's CHECK after its commit starts the restore hop.
+          if (command_kind_q == KIND_DELETE && commit_count_q != '0) begin
+            if (cao_cmd_op.op == SOP_CHECK) hop_checked_q <= 1'b1;
+            if (cao_cmd_op.op == SOP_MOVE && !hop_checked_q) ripple_moved_q <= 1'b1;
+            if (cao_cmd_op.op == SOP_MOVE && hop_checked_q) hop_moved_q <= 1'b1;
+          end
           if (commit_op) begin
             commit_count_q <= commit_count_q + 1'b1;
             commit_stamp_q <= stamp_q;
@@ -717,30 +747,36 @@ module sol_fv_route
 
   // COVER
   logic [SLOT_COUNT_W-1:0] live_now;
+  logic done_ok;
 
   assign live_now = live_count(record_q);
+  assign done_ok = rst_n && cao_cmd_done && cao_cmd_result.status == ST_OK;
 
   cover_insert_done :
-  cover property (@(posedge clk) rst_n && cao_cmd_done && command_kind_q == KIND_INSERT
-      && cao_cmd_result.status == ST_OK);
+  cover property (@(posedge clk) done_ok && command_kind_q == KIND_INSERT);
   cover_missing_done :
   cover property (@(posedge clk) rst_n && cao_cmd_done && cao_cmd_result.status == ST_KEY_MISSING);
+  cover_case_one_moves :
+  cover property (@(posedge clk) done_ok && command_kind_q == KIND_INSERT && ancestor_moved_q
+      && moves_q >= MOVE_CNT_W'(2));
+  cover_case_two_move :
+  cover property (@(posedge clk) done_ok && command_kind_q == KIND_INSERT && descendant_moved_q);
+  cover_delete_ripple :
+  cover property (@(posedge clk) done_ok && command_kind_q == KIND_DELETE && ripple_moved_q);
+  cover_restore_hop :
+  cover property (@(posedge clk) done_ok && command_kind_q == KIND_DELETE && hop_moved_q);
+  cover_table_full :
+  cover property (@(posedge clk) rst_n && cao_cmd_done && cao_cmd_result.status == ST_TABLE_FULL);
+  cover_rewrite :
+  cover property (@(posedge clk) done_ok && command_kind_q == KIND_INSERT && command_present_q);
 
 `ifndef FORMAL
-  // Deeper covers, past the proof depth, for the simulation
+  // Simulation only
   cover_second_command :
   cover property (@(posedge clk) rst_n && request_accept && live_now != '0);
-  cover_insert_with_move :
-  cover property (@(posedge clk) rst_n && cao_cmd_done && command_kind_q == KIND_INSERT
-      && cao_cmd_result.status == ST_OK && moves_q != '0);
-  cover_delete_ripple :
-  cover property (@(posedge clk) rst_n && cao_cmd_done && command_kind_q == KIND_DELETE
-      && cao_cmd_result.status == ST_OK && moves_q != '0);
   cover_query_hit :
   cover property (@(posedge clk) rst_n && cao_cmd_done && command_kind_q == KIND_QUERY
       && cao_cmd_result.hit);
-  cover_table_full :
-  cover property (@(posedge clk) rst_n && cao_cmd_done && cao_cmd_result.status == ST_TABLE_FULL);
   cover_distance_lapse :
   cover property (@(posedge clk) rst_n && quiet && pool_found && !distance_ok);
 `endif
@@ -756,6 +792,84 @@ module sol_fv_route
   always_comb begin
     if (formal_start_q) assume (!rst_n);
   end
+
+`ifdef SOL_FV_ROUTE_STREAM
+  // SHORT COMMAND STREAM
+  // Inserts and deletes back to back, over the nine prefixes /0, 0/1, 1/1,
+  // 00/2, 01/2, 000/3, 001/3, 0000/4 and 0001/4, with no reset after the
+  // first, so that the depth goes to commands.
+  logic sample_key;
+
+  assign sample_key = request_len <= LEN_W'(1)
+      || (cmd_addr & addr_mask(request_len - LEN_W'(1))) == '0;
+
+  always_comb begin
+    if (!formal_start_q) assume (rst_n);
+    assume (cmd_valid);
+    assume (cmd_kind == 2'd0 || cmd_kind == 2'd1);
+    assume (sample_key);
+    assume (cmd_len <= 3'(ADDR_W));
+  end
+`endif
+
+`ifdef SOL_FV_ROUTE_SCRIPT
+  // COMMAND SCRIPTS
+  // One command sequence, taken back to back. The move script builds the
+  // chain /0 to 0000/4 with Case I moves and a rewrite of 000/3, deletes /0
+  // with a ripple and 0/1 with a restore hop, and ends with a Case II insert
+  // of /0. The fill script inserts the eight /3 routes and then /0, which
+  // finds the table full.
+  localparam int SCRIPT_LENGTH = 9;
+
+  typedef struct packed {
+    logic              delete;
+    logic [2:0]        len;
+    logic [ADDR_W-1:0] addr;
+  } script_step_t;
+
+  function automatic script_step_t script_step(int index);
+`ifdef SOL_FV_ROUTE_SCRIPT_FILL
+    if (index < 8) return '{delete: 1'b0, len: 3'd3, addr: ADDR_W'(index << 1)};
+    return '{delete: 1'b0, len: 3'd0, addr: 4'b0000};
+`else
+    case (index)
+      0, 8: return '{delete: 1'b0, len: 3'd0, addr: 4'b0000};
+      1: return '{delete: 1'b0, len: 3'd1, addr: 4'b0000};
+      2: return '{delete: 1'b0, len: 3'd2, addr: 4'b0000};
+      3, 4: return '{delete: 1'b0, len: 3'd3, addr: 4'b0000};
+      5: return '{delete: 1'b0, len: 3'd4, addr: 4'b0000};
+      6: return '{delete: 1'b1, len: 3'd0, addr: 4'b0000};
+      default: return '{delete: 1'b1, len: 3'd1, addr: 4'b0000};
+    endcase
+`endif
+  endfunction
+
+  logic [3:0] script_index_q;
+  script_step_t script_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      script_index_q <= '0;
+    end else if (request_accept) begin
+      script_index_q <= script_index_q + 1'b1;
+    end
+  end
+
+  assign script_now = script_step(int'(script_index_q));
+
+  always_comb begin
+    if (!formal_start_q) assume (rst_n);
+    if (script_index_q < 4'(SCRIPT_LENGTH)) begin
+      assume (cmd_valid && cmd_kind == {1'b0, script_now.delete} && cmd_len == script_now.len
+          && cmd_addr == script_now.addr);
+    end else begin
+      assume (!cmd_valid);
+    end
+  end
+
+  cover_script_end :
+  cover property (@(posedge clk) script_index_q == 4'(SCRIPT_LENGTH) && quiet);
+`endif
 `endif
 
 endmodule
