@@ -76,8 +76,11 @@ def report(folder):
             continue
         recorded, step = table.get(name, (None, None))
         if flavor == "cover":
-            if recorded == "PASS":
-                line = f"reached at step {step}"
+            if recorded == "PASS" and str(step).isdigit():
+                line = f"reached at step {step}, trace length {int(step) + 1} cycles"
+            elif recorded == "PASS":
+                line = "FAIL, reached with no trace length recorded"
+                passed = False
             else:
                 line = f"FAIL, not reached within {depth} steps" if status == "PASS" else "undecided"
                 passed = False
