@@ -291,6 +291,50 @@ needs one move. In Case I the deepest moved ancestor already had at most
 ripples are bounded the same way. At the tested chain length of six the bound
 is 4 moves.
 
+Proof size
+~~~~~~~~~~
+
+The route proofs run the engine on one bank of eight R4 slots, with a trie
+key of one VRF bit and four address bits. A root path then holds at most six
+nodes (``d = 6``) and a chain at most five prefixes (/0 to /4), so
+``h + w <= 10`` and ``k <= 5``. The writer model takes an operation within one
+cycle and answers it within two more, which gives ``R = 4``.
+
+The completion bound takes the commit latency formulas of the architecture
+note (Route engine) at these values, with every descent counted at three
+cycles a level, and adds the bookkeeping that a delete waits for.
+
+=====================================================  ======
+term                                                   cycles
+=====================================================  ======
+insert commit, ``3d + 5(h + w) + 2k + R + 10``         92
+delete commit, both forms, ``6d + 6k + 2R + 20``       94
+two trie walks of 8 cycles a level                     96
+restore chain read, ``3d + 5`` per chain member        43
+restore hop, ``3R``, one walk and 10                   70
+=====================================================  ======
+
+An insert completes when its commit is answered, within 92 cycles. A delete
+completes after its walks and its hop, within 94 + 96 + 43 + 70 = 303 cycles.
+The proofs hold every accepted route command to the larger figure
+(``route_done_bound``).
+
+The deep proofs narrow the command stream, and every bounded task states its
+depth in the proof report. The constraints are:
+
+- Commands go to R4 in VRF 0, back to back, with one reset at the start.
+- The stream tasks issue inserts and deletes of the nine prefixes /0, 0/1,
+  1/1, 00/2, 01/2, 000/3, 001/3, 0000/4 and 0001/4, with no HIT_QUERY.
+- The move script inserts /0, 0/1, 00/2, 000/3, 000/3 again (a rewrite) and
+  0000/4, deletes /0 and 0/1, and inserts /0. It contains Case I inserts with
+  two moves, a ripple, a restore hop and a Case II insert.
+- The fill script inserts the eight /3 routes and then /0, which finds the
+  table full.
+
+The cover tasks start every register without a reset value, and every RAM
+word, at zero. That is one of the power-up states, so each trace they find
+can also be reached from reset.
+
 ACL classes
 -----------
 
