@@ -52,6 +52,23 @@ def statuses(folder):
     return table
 
 
+def btor_reached(folder):
+    """Covers that the btor engine reached, by name, with their steps. The
+    engine numbers its targets in the order of the model's bad lines."""
+    model = folder / "model" / "design_btor.btor"
+    log = folder / "logfile.txt"
+    if not model.is_file() or not log.is_file():
+        return {}
+    names = [line.split()[3] for line in model.read_text().splitlines()
+             if len(line.split()) > 3 and line.split()[1] == "bad"]
+    reached = {}
+    pattern = r"bad state property (\d+) reachable at bound k = (\d+)"
+    for number, step in re.findall(pattern, log.read_text(errors="replace")):
+        if int(number) < len(names):
+            reached[names[int(number)].replace("\\", "")] = ("PASS", step)
+    return reached
+
+
 def elapsed(folder):
     log = folder / "logfile.txt"
     match = re.search(r"Elapsed clock time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)",
@@ -70,6 +87,10 @@ def report(folder):
     mode, depth, engine = options(folder)
     seconds = elapsed(folder)
     table = statuses(folder)
+    if mode == "cover":
+        for name, entry in btor_reached(folder).items():
+            if table.get(name, (None, None))[0] != "PASS":
+                table[name] = entry
     passed = status == "PASS"
     for name, flavor in properties(folder):
         if (flavor == "cover") != (mode == "cover"):
