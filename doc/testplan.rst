@@ -427,6 +427,9 @@ answer and stamp. The tests of the shadow write stage are:
      - a reset lands while the stage holds a write
    * - ``stage_squash_with_write_held``
      - a MOVE fails while the stage holds the WRITE ahead of it
+   * - ``stage_back_to_back_one_word``
+     - every kind of operation and three repairs on one word with no gap,
+       at each width
 
 The writer proofs (``writer_*`` tasks of ``make formal``) read the shadow
 store as an uncoded model with the same write stage, which the ``shadow``

@@ -1,6 +1,7 @@
 import random
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 from writer_bench import PACE_OPS, PACE_WINDOW, PORTS, WriterBench
 from writer_model import (
     INJECT_BITS,
@@ -979,6 +980,16 @@ def write_requested(bench):
     return int(bench.dut.u_writer.u_commit.shadow_write_request.value)
 
 
+async def stage_at_squash(bench):
+    """The stage's valid bit in the cycle that sets the squash."""
+    commit = bench.dut.u_writer.u_commit
+    while True:
+        await RisingEdge(bench.dut.clk)
+        await ReadOnly()
+        if int(commit.squash_set.value):
+            return stage_valid(bench)
+
+
 @cocotb.test()
 async def stage_first_read_after_init(dut):
     """Reads of the last initialization quad, taken as soon as the sweep ends, find it cleared."""
@@ -1159,6 +1170,9 @@ async def stage_reset_with_write_held(dut):
     while not (bench.accepts and bench.accepts[-1].op is not None and bench.accepts[-1].op.dst == target
                and write_requested(bench)):
         await bench.step()
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert stage_valid(bench) == 1, "the stage is empty when the reset comes"
 
     # The reset lands before the clock edge at which the stage writes the RAMs
     again = WriterBench(dut, seed=40)
@@ -1186,9 +1200,11 @@ async def stage_squash_with_write_held(dut):
     await bench.start()
     await bench.drain()
     await break_word(bench, source + 1)
+    watch = cocotb.start_soon(stage_at_squash(bench))
     bench.send(entry(bench, written, 1), move(source, at(cfg, 13, 16), 1),
                move(written, at(cfg, 13, 24), 1), Op(SOP_CHECK, src=written, width_log2=1))
     await bench.drain()
+    assert watch.done() and watch.result() == 1, "the stage is empty when the squash is set"
     assert statuses(bench.responses[-4:]) == [SOP_OK, SOP_SHADOW_ERR, SOP_SKIPPED, SOP_SKIPPED]
     bench.clear_squash()
     await bench.run(3)
@@ -1196,3 +1212,29 @@ async def stage_squash_with_write_held(dut):
     await bench.drain()
     assert statuses(bench.responses[-2:]) == [SOP_OK, SOP_OK]
     bench.check()
+
+
+@cocotb.test()
+async def stage_back_to_back_one_word(dut):
+    """Every kind of operation on one word with no gap, each read right behind the last write."""
+    bench = WriterBench(dut, seed=42)
+    cfg = bench.cfg
+    set_tables(bench, [2] * cfg.num_banks)
+    word = at(cfg, 14, 8)
+    other = at(cfg, 14, 12)
+    await bench.start()
+    raise_on_accept(bench, lambda accept: accept.op.kind == SOP_AD_WRITE and accept.op.ad == 0x1234,
+                    lambda accept: [(1, "scrub_refresh", word), (1, "scrub_fix", word), (2, "adram", word + 1)])
+    bench.send(entry(bench, word, 1), Op(SOP_AD_WRITE, dst=word, width_log2=1, ad=0x1234),
+               Op(SOP_CHECK, src=word, width_log2=1), Op(SOP_AD_WRITE, dst=word, width_log2=1, ad=0x4321),
+               move(word, other, 1), move(other, word, 1), Op(SOP_CHECK, src=word, width_log2=1),
+               entry(bench, word, 2), Op(SOP_CHECK, src=word, width_log2=2), move(word, other, 2),
+               Op(SOP_INVALIDATE, dst=word, width_log2=2), Op(SOP_CHECK, src=word, width_log2=2),
+               entry(bench, word, 0), entry(bench, word + 1, 0), move(word, word + 2, 0),
+               move(word + 1, word, 0), Op(SOP_CHECK, src=word, width_log2=1))
+    await bench.drain()
+    bench.check()
+    engine = [accept for accept in bench.accepts if accept.source == "engine"]
+    assert len(engine) == 17 and len(bench.accepts) == 20
+    assert all(event.value["status"] == SOP_OK for event in bench.responses)
+    assert not bench.shadow_errors and not bench.shadow_fixes
