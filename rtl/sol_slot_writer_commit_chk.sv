@@ -109,6 +109,14 @@ module sol_slot_writer_commit_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(shadow_read_en && shadow_write_busy))
   else $error("shadow read in the cycle of a staged write");
 
+  // The first read after the sweep comes a cycle after the last quad's
+  // write, so no read shows a busy bit that misses the sweep. The bit is
+  // checked against every request instead.
+  shadow_busy_of_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> shadow_write_busy == $past(shadow_write_en))
+  else $error("shadow busy bit differs from the last write request");
+
   // A read commits READ_TO_COMMIT cycles later and the RAMs take the write
   // one cycle after its request. A read of the same words in the cycle of
   // the request or just before it came from a younger operation, which then
