@@ -670,9 +670,11 @@ The shadow write stage of the slot writer was reviewed from its plan
        on the one-port RAMs.
      - The copy is loaded from the same request as ``write_valid_q``,
        initialization writes included, and reset with it. A bound assertion
-       forbids a shadow read while it is set.
+       forbids a shadow read while it is set, and a second one checks the
+       copy against the request of the cycle before.
      - ``writer: stage_first_read_after_init``,
-       ``sol_slot_writer_commit_chk`` (shadow_one_port)
+       ``sol_slot_writer_commit_chk`` (shadow_one_port,
+       shadow_busy_of_request), mutant M050
    * - W2
      - minor
      - ERR_INJECT is armed and the next commit writes no shadow word (a
@@ -701,3 +703,11 @@ The shadow write stage of the slot writer was reviewed from its plan
        capture to the data write grows from 12 to 13 cycles with it.
      - ``writer: stage_read_wait_bound``, ``writer: move_chain_throughput``,
        ``fv_writer`` and ``make formal`` (writer_effect_bound)
+
+The failing case of W1 cannot occur in the RTL as built. The first
+operation is taken in the cycle after the last quad's request, while the
+stage writes that quad, but its read issues from the read stage one cycle
+later, when the port is free. A busy copy that skips the sweep (mutant
+M050) therefore passed the writer_layout set and the one-port assertion. We
+kept the fix as a margin against a shorter capture path, and
+shadow_busy_of_request is the check that kills M050.
