@@ -263,7 +263,8 @@ in the cycle after the write stage has written them, and it sees the new
 words. The commit part keeps a one-bit register (``shadow_write_busy_q``)
 that is loaded from the same request as ``write_valid_q``, initialization
 writes included and after the squash gating, and is reset with it. A bound
-assertion checks that no shadow read is enabled while it is set.
+assertion checks that no shadow read is enabled while it is set, and another
+that it follows the request of the cycle before.
 
 A read that depends on the previous operation issues one cycle later than
 without the stage. Any read can now wait up to 4 cycles in the read stage
