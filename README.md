@@ -96,9 +96,9 @@ tools/README.rst.
 | bank parity sweep | about 1,016 cycles per pass at the release size (limit 20,000) | `make test` (top_scrub) |
 | synthesis, release, RTL with bank moves in managed tables | about 1.61 million cells, 500,105 um2, +1 ps estimated slack at 400 MHz (+26.3 ps by the ideal clock) | `make synth` |
 | synthesis, layout build, RTL with bank moves in managed tables | 213,895 cells, 46,133 um2, +34 ps estimated slack at 400 MHz | `make synth` |
-| layout, layout build by unit, RTL with the route engine | 267,073 cells, 50,739 um2 in 12 units (sol_cao included); worst setup slack +480.0 ps at WC, worst hold slack +15.8 ps at BC; every net routed, no router DRC violation | `make pnr` |
-| routed netlists against the RTL with the route engine | every unit proved equal, no x of the RTL taken as any value | `make pnr` |
-| synthesized netlist of the layout build, RTL with the route engine | `layout_smoke` passes; every control output known from reset on, started from X | `make pnr` |
+| layout, layout build by unit (five units on commit 32c1d35, the nine with unchanged RTL on 470646b, syn/README.rst, Layout results) | 271,674 cells, 51,427 um2 in 14 units, the bank counted twice; worst setup slack +528.3 ps at WC (sol_csr), worst hold slack +9.7 ps at BC (sol_slot_writer); every net routed, no router DRC violation | `make pnr` |
+| routed netlists against the RTL | every unit proved equal; in sol_cmd and sol_cao one x of the RTL, a multiplexer default that is never selected, is taken as any value | `make pnr` |
+| synthesized netlist of the layout build, commit 32c1d35 | `layout_smoke` passes; every control output known from reset on, started from X | `make pnr` |
 | line and branch coverage of rtl/ | 99.9% lines, 98.8% branches, every cover point hit | `make coverage` |
 | mutants | 40 killed, 2 waived of 42: 37 drawn and 5 directed at the trie scan and drop and the writer squash (three drawn rows left the table when the redundant lines they hit were removed) | `make mutants` |
 | formal proofs | bank and merge, result latency and writer progress proved unbounded; writer ordering, lookup path and shadow store bounded at 10 to 32 cycles; route engine (chain-ancestor order, nothing lost or duplicated, one commit per command, move cap, free pool one run) bounded at 22 to 30 cycles, with the distance bound holding in every state reached | `make formal` |
@@ -136,8 +136,7 @@ tools/README.rst.
   engine's unit testbench alone.
 - The layout build is laid out unit by unit (`make pnr`), because it is far
   above 40,000 cells. A path between two units is timed as two halves under
-  the port budgets of syn/sol_tcam.sdc, and the reset synchronizer and bank
-  write decode of the top are not laid out.
+  the port budgets of syn/sol_tcam.sdc.
 - The shadow-store write data path of the slot writer has little timing
   margin at the release size: +1 ps on the synthesis estimate and +26.3 ps by
   the ideal clock (`make synth`, syn/README.rst). Its SECDED encoder drives
@@ -152,5 +151,3 @@ tools/README.rst.
 - `sol_plo` (about 720 lines of logic) and `sol_slot_writer` (about 655)
   are past the guideline of about 600 lines per module and are not split
   further.
-- The layout figures (`make pnr`) were measured on the RTL before bank moves
-  in managed tables and the writer squash, and were not run again.
