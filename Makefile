@@ -122,7 +122,8 @@ test-compile-$(1):
 test-$(1): test-run-$(1)
 	@$$(PYTHON) dv/check_results.py $(TEST_OUT)/$(1)
 endef
-$(foreach name,$(TESTS),$(eval $(call test_rule,$(name))))
+# Sets that run only in the regression get their rules as well
+$(foreach name,$(sort $(TESTS) $(REGRESS_TESTS)),$(eval $(call test_rule,$(name))))
 
 # Self-tests of the reference model and the stimulus generator, and the
 # placement model's exploration
