@@ -363,14 +363,18 @@ Tests
        filled to every entry with the freed rule ids and trie nodes
    * - ``wide_last_quad``, ``wide_last_quad_lower``
      - ``test_top_wide_last_quad``
-     - A6 rules of the 2 x 64 build moved into the last aligned quad of a
-       bank (rows 60 to 63): the first entry of a down slide, a one-rule
-       class shifted in by head-class inserts and on into the first quad of
-       the next bank, a delete ripple that brings it back, and a lower-class
-       insert that hands a rule from the last quad of rank 1 to the last
-       quad of rank 0. Every bank write of these commands is compared with
-       the placement model (``dv/placement``), and most lookups are aimed at
-       the moving rule, which must answer every one of them
+     - A6 rules moved into the last aligned quad of a bank, rows 60 to 63
+       in the 2 x 64 build (set ``top_wide_last_quad``) and rows 252 to 255
+       in the release build (set ``top_wide_last_quad_release``): the first
+       entry of a down slide, a one-rule class shifted in by head-class
+       inserts and on into the first quad of the next bank, a delete ripple
+       that brings it back, and a lower-class insert that hands a rule from
+       the last quad of rank 1 to the last quad of rank 0. Every bank write
+       of these commands is compared with the placement model
+       (``dv/placement``). While a command that the placement model says
+       moves the rule runs, from five cycles before its last beat to its
+       completion, a lookup is accepted in every cycle and each one is aimed
+       at the moving rule, which must answer every one of them
    * - ``router_sizes_r4``, ``router_sizes_r6``, ``router_sizes_acl``
      - ``test_top_router_sizes``
      - tables of router size in the release build at 95%: R4 over eight

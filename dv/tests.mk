@@ -399,6 +399,14 @@ top_wide_last_quad_F = dv/top/tb_layout.f
 top_wide_last_quad_MOD = test_top_wide_last_quad
 top_wide_last_quad_PYDIR = dv/top
 
+# The release build's last quad is rows 252 to 255, where the row number
+# takes all eight bits
+TESTS += top_wide_last_quad_release
+top_wide_last_quad_release_TOP = sol_tcam_top
+top_wide_last_quad_release_F = dv/top/tb.f
+top_wide_last_quad_release_MOD = test_top_wide_last_quad
+top_wide_last_quad_release_PYDIR = dv/top
+
 # ROUTER TABLE SIZES
 # A long run at the release size, so it goes to the regression run and not
 # to the test list. It takes about 45 minutes of wall clock, so it gets two

@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 import cocotb
 
 import tcam_coverage as coverage
-from tcam_env import random_pause
+from tcam_env import SEARCH_STAGE, random_pause
 from test_top_acl import AclBench
 from test_top_route import build_config
 from placement.ops import MOVE
@@ -22,6 +22,7 @@ LOWER_RULES = 3
 LATER_CLASS = 50  # lower class behind LOWER_CLASS
 AIMED = 0.7
 CPL_PAUSE = 0.3
+AIM_LEAD = 16  # cycles for the queued requests to drain before a command that moves the focus rule
 ACTION_SHIFT = 36
 ACL_HIT_BIT = 61
 
@@ -44,6 +45,7 @@ class Step:
     expected: list
     seen: list
     focus: object = None
+    aim_all: bool = False
     ops: list = field(default_factory=list)
     kinds: list = field(default_factory=list)
 
@@ -66,6 +68,7 @@ class WideBench:
         self.by_rows = {}
         self.addresses = set()
         self.focus = None
+        self.aim_all = False
         self.aimed = {}
         self.steps = []
         self.monitor = self.env.watch_routes()
@@ -122,7 +125,7 @@ class WideBench:
 
     def request(self):
         rules = self.rules
-        if self.focus is not None and self.rng.random() < AIMED:
+        if self.focus is not None and (self.aim_all or self.rng.random() < AIMED):
             rule = rules.live[self.focus]
             number = self.rng.choice(rules.searching[TABLE])
             header = rules.headers.acl_header(rules.profiles[number], rules.ranges, TABLE, rule.value, rule.mask)
@@ -135,10 +138,18 @@ class WideBench:
 
     # COMMANDS
 
-    async def run(self, beats, what, expected):
+    def moves_focus(self):
+        return self.focus is not None and any(owner == self.focus for _, owner in self.predicted)
+
+    async def run(self, beats, what, expected, aim_all=False):
+        """With aim_all, every lookup from a few cycles ahead of the command to its completion seeks the focus rule."""
         env = self.env
+        if aim_all:
+            self.aim_all = True
+            await env.cycles(AIM_LEAD)
         self.writes = []
         record = await env.command(beats)
+        self.aim_all = False
         self.monitor.flush()
         if record.seen.status != Status.OK:
             env.error(f"{what}: {record.seen.describe()}")
@@ -148,7 +159,7 @@ class WideBench:
             env.error(f"{what}: bank writes of {sorted({write.rows for write in wrong_width})} rows in an A6 table")
         if seen != expected:
             env.error(f"{what}: bank writes {seen}, the placement gives {expected}")
-        step = Step(what, record, expected, seen, self.focus)
+        step = Step(what, record, expected, seen, self.focus, aim_all)
         self.steps.append(step)
         return step
 
@@ -159,7 +170,7 @@ class WideBench:
         self.placer.insert(PlacedRule(rule_id, rule_class, rule.value, rule.mask, rule.action))
         expected = [(*self.slot(op.dst), owner) for op, owner in self.predicted]
         beats = acl_insert(self.rules.next_tag(), TABLE, rule_class, rule_id, rule.action, rule.value, rule.mask)
-        step = await self.run(beats, what, expected)
+        step = await self.run(beats, what, expected, self.moves_focus())
         step.ops = list(self.predicted)
         return rule_id, step
 
@@ -168,7 +179,7 @@ class WideBench:
         self.placer.delete(rule_id)
         expected = [(*self.slot(op.dst), owner) for op, owner in self.predicted]
         del self.rules.live[rule_id]
-        step = await self.run(acl_delete(self.rules.next_tag(), TABLE, rule_id), what, expected)
+        step = await self.run(acl_delete(self.rules.next_tag(), TABLE, rule_id), what, expected, self.moves_focus())
         step.ops = list(self.predicted)
         return step
 
@@ -216,6 +227,25 @@ class WideBench:
                          step.record.seen.moves, during)
             if step.kinds and not during:
                 env.error(f"{step.what}: no lookup was aimed at the moving rule while the command ran")
+            if step.kinds and not step.aim_all:
+                env.error(f"{step.what}: the placement did not predict the move, so not every lookup sought the rule")
+            if step.aim_all:
+                self.check_every_sequence(step)
+
+    def check_every_sequence(self, step):
+        """A request in every cycle that can see the command's writes, each one aimed at the moving rule."""
+        env = self.env
+        first = step.record.accept_cycle - SEARCH_STAGE
+        window = [record for record in env.lookups if first <= record.cycle <= step.record.cpl_cycle]
+        cycles = step.record.cpl_cycle - first + 1
+        if len(window) != cycles:
+            env.error(f"{step.what}: {len(window)} requests in the {cycles} cycles from {first}, one per cycle needed")
+        other = [record.seq for record in window if self.aimed.get(record.header) != step.focus]
+        if other:
+            env.error(f"{step.what}: lookups {other[:5]} sought another rule while rule {step.focus} moved")
+        elif window:
+            env.log.info("%s: lookups %d to %d all sought rule %d", step.what, window[0].seq, window[-1].seq,
+                         step.focus)
 
 
 async def manage(wide, banks):
@@ -274,7 +304,8 @@ async def slide_into_last_quad(wide, bank):
         rule_id = placer.array.slots[index].rule_id
         expected += [(bank, index * WIDTH, rule_id), (source, index * WIDTH, None)]
     await env.cycles(32)
-    step = await wide.run(bank_move(wide.rules.next_tag(), bank, TABLE, 0), "BANK_MOVE with a down slide", expected)
+    step = await wide.run(bank_move(wide.rules.next_tag(), bank, TABLE, 0), "BANK_MOVE with a down slide", expected,
+                          aim_all=True)
     wide.join(bank)
     wide.rules.banks[TABLE] = len(wide.banks)
     if step.seen[:1] == [(bank, wide.last * WIDTH, wide.focus)]:
