@@ -5,6 +5,7 @@ from test_top_route_repair import trie_depths
 from solgen import MAX_CHAIN, AclRules
 from solmodel import ChainForest, Opcode, Reg, Status, Table, bank_move, table_mode
 from solmodel.commands import Command
+from solmodel.scrub import REPAIR_MARGIN
 from solmodel.spec import ACL_COMMIT_BOUND, ACL_TABLES, NUM_CLASSES
 
 FILL = 0.95
@@ -62,7 +63,33 @@ class RouterBench(RouteBench):
 
     async def scrub_passes(self):
         value, _ = await self.env.read(Reg.SCRUB_PASSES)
-        return value
+        return value, self.env.cycle
+
+    def check_sweeps(self, start, end, what):
+        """Sweeps completed between two reads, at least one per sweep bound of the cycles between them."""
+        passes = end[0] - start[0]
+        wanted = (end[1] - start[1]) // (self.env.config.scrub_bound + REPAIR_MARGIN)
+        if passes < wanted:
+            self.env.error(f"{what}: {passes} bank sweeps in {end[1] - start[1]} cycles, at least {wanted} expected")
+        return passes
+
+    def check_fill(self, table, count, what):
+        """The model holds every entry the host view planned, at 95% of the table or more."""
+        env = self.env
+        held = len(env.model.routes[table]) if table in env.model.routes else sum(
+            1 for rule in env.model.rules.values() if rule.table == table)
+        capacity = env.model.capacity(table)
+        if held != count or held < int(FILL * capacity):
+            env.error(f"{what}: {table.name} holds {held} entries of {capacity}, the host view {count}, "
+                      f"{int(FILL * capacity)} wanted")
+
+    def unmeasured(self, table, opcodes, measured, what):
+        """Every OK update of the table after the start of the measurement must have a latency."""
+        count = sum(1 for record in self.records
+                    if record.seen is not None and record.seen.status == Status.OK and record.seen.opcode in opcodes
+                    and Command(record.beats).table == table and record.accept_cycle >= self.measure_from)
+        if count != len(measured):
+            self.env.error(f"{what}: {count - len(measured)} of {count} {table.name} updates have no commit cycle")
 
     async def sent(self, count, beats, what):
         """Queue one command and log the progress of long fills and update runs."""
@@ -93,12 +120,17 @@ class RouterBench(RouteBench):
         line = self.report(table, what)
         if line is None:
             return None
+        self.unmeasured(table, (Opcode.ROUTE_INSERT, Opcode.ROUTE_DELETE), self.latencies(table), what)
         depths = [getattr(record, "trie_depth", 0) for _, record in self.latencies(table)]
         deepest = max(trie_depths(table, list(self.views[table].live)).values(), default=0)
         return f"{line}, trie depth of the updated routes worst {max(depths, default=0)}, deepest route at the end {deepest}"
 
     def acl_latencies(self, table):
-        """Commit latency of the ACL updates: lookup commit_seq taken less the last beat taken."""
+        """Commit latency of the ACL updates: the cycle of the write that commit_seq names, less the last beat taken.
+
+        The write is timed as for the routes, four cycles after the acceptance of lookup commit_seq, so both
+        kinds are measured to the same edge.
+        """
         env = self.env
         found = []
         for record in self.records:
@@ -107,8 +139,9 @@ class RouterBench(RouteBench):
                 continue
             if Command(record.beats).table != table or record.accept_cycle < self.measure_from:
                 continue
-            if seen.commit_seq < env.req_count:
-                found.append((env.lookups[seen.commit_seq].cycle - record.accept_cycle, record))
+            cycle = env.commit_write_cycle(record)
+            if cycle is not None:
+                found.append((cycle - record.accept_cycle, record))
         return found
 
     def acl_interim(self, what):
@@ -126,6 +159,7 @@ class RouterBench(RouteBench):
         if not found:
             env.error(f"{what}: no {table.name} update was measured")
             return None
+        self.unmeasured(table, ACL_OPCODES, found, what)
         cycles = [latency for latency, _ in found]
         moves = [record.seen.moves for _, record in found]
         inserts = sum(1 for _, record in found if record.seen.opcode == Opcode.ACL_INSERT)
@@ -161,6 +195,8 @@ async def route_sizes(dut, seed, table, banks, acl_table, acl_bank, updates, wha
     for _ in range(int(FILL * acl.capacity(acl_table))):
         await bench.paced(acl.insert(acl_table))
     await bench.drain()
+    bench.check_fill(table, len(view.live), what)
+    bench.check_fill(acl_table, len(acl.rules_of(acl_table)), what)
     longest = ChainForest(table, view.live).longest_chain()
     if longest != MAX_CHAIN:
         env.error(f"{what}: the generated table's longest chain is {longest}, not {MAX_CHAIN}")
@@ -178,7 +214,7 @@ async def route_sizes(dut, seed, table, banks, acl_table, acl_bank, updates, wha
         else:
             await bench.timed_route_update(view, FILL)
     await bench.drain()
-    passes = await bench.scrub_passes() - passes
+    passes = bench.check_sweeps(passes, await bench.scrub_passes(), what)
     await bench.quiet()
     bench.check_gaps(what)
     line = bench.route_line(table, what)
@@ -207,6 +243,9 @@ async def acl_sizes(dut, seed, banks, route_bank, what):
         for count in range(int(FILL * rules.capacity(table))):
             await bench.sent(count, rules.insert(table), f"{what}, {table.name} fill")
     await bench.drain()
+    bench.check_fill(Table.R4, len(view.live), what)
+    for table in ACL_TABLES:
+        bench.check_fill(table, len(rules.rules_of(table)), what)
     env.log.info("%s: %d A4 and %d A6 rules, %d R4 routes", what, len(rules.rules_of(Table.A4)),
                  len(rules.rules_of(Table.A6)), len(view.live))
 
@@ -221,7 +260,7 @@ async def acl_sizes(dut, seed, banks, route_bank, what):
         else:
             await bench.paced(rules.random_command(bench.rng.choice(ACL_TABLES), FILL))
     await bench.drain()
-    passes = await bench.scrub_passes() - passes
+    passes = bench.check_sweeps(passes, await bench.scrub_passes(), what)
     await bench.quiet()
     bench.check_gaps(what)
     for table in ACL_TABLES:
