@@ -69,7 +69,8 @@ class AclBench:
             await self.env.wait_command(record)
 
     def latencies(self):
-        """Cycles from the last beat of each ACL update to the lookup that first saw it."""
+        """Cycles from the last beat of each ACL update to its commit write, four cycles after the first lookup
+        that saw it."""
         env = self.env
         found = []
         for record in self.records:
@@ -78,8 +79,11 @@ class AclBench:
                 continue
             if record.accept_cycle < self.measure_from:
                 continue
-            if seen.commit_seq < env.req_count:
-                found.append((env.lookups[seen.commit_seq].cycle - record.accept_cycle, record))
+            cycle = env.commit_write_cycle(record)
+            if cycle is None:
+                env.error(f"ACL update tag 0x{seen.tag:04x} has no commit cycle, so its latency is unknown")
+                continue
+            found.append((cycle - record.accept_cycle, record))
         return found
 
     def check_latency(self, what):
