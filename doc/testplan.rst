@@ -380,10 +380,74 @@ Tests
      - tables of router size in the release build at 95%: R4 over eight
        banks and R6 over four with chains up to six, A4 and A6 over two
        banks each. A lookup every cycle, completions held back, both sweeps
-       on and the other kind's updates interleaved. Commit latency, moves,
-       trie depth and distance lapses are reported against 256, 640 and 384
-       cycles. The set takes about 45 minutes, so it runs in
-       ``make regress`` and not in CI
+       on and the other kind's updates interleaved. The model must hold the
+       planned 95% before the updates start, every update is timed to its
+       commit write, and at least one bank sweep must complete per sweep
+       bound of the update phase. Commit latency, moves, trie depth and
+       distance lapses are reported against 256, 640 and 384 cycles. Each
+       case runs for half an hour or more, so the set (``top_router_sizes``)
+       runs in ``make regress`` and not in CI
+
+The router-size set gave the figures below (``make test-run-top_router_sizes``
+with ``SOL_REGRESS=1``, as ``make regress`` runs it). Latency is counted from
+the edge that takes a command's last beat to its commit write, over the OK
+inserts and deletes of the update phase, rewrites and replacements included.
+Entries are those held after the fill, out of the table's capacity. Trie
+depth is that of the deepest route an update touched, and a lapse is a
+route command after which a prefix sat beyond the CAO_OPT distance bound.
+The trie and the distance bound belong to the route engine only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - banks
+     - entries
+     - updates
+     - latency worst / mean (cycles)
+     - moves worst / mean
+     - trie depth
+     - lapses
+     - target (cycles)
+   * - R4
+     - 8 (0 to 7)
+     - 1,945 of 2,048
+     - 199
+     - 86 / 49.3
+     - 2 / 0.37
+     - 18
+     - 0
+     - 256, met
+   * - R6
+     - 4 (4 to 7)
+     - 486 of 512
+     - 232
+     - 80 / 44.8
+     - 3 / 0.46
+     - 15
+     - 0
+     - 640, met
+   * - A4
+     - 2 (8, 9)
+     - 243 of 256
+     - 222
+     - 121 / 42.5
+     - 32 / 10.15
+     - none
+     - none
+     - 384, met
+   * - A6
+     - 2 (10, 11)
+     - 121 of 128
+     - 235
+     - 117 / 43.1
+     - 29 / 10.48
+     - none
+     - none
+     - 384, met
+
+The longest chain was six routes at the start and at the end of both
+route cases, and 31 to 41 bank sweeps completed during each update phase.
 
 Every route test turns on the bank-write monitor. After every bank write
 it checks chain-ancestor order in each managed route table and that no
