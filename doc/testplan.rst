@@ -384,9 +384,9 @@ Tests
        planned 95% before the updates start, every update is timed to its
        commit write, and at least one bank sweep must complete per sweep
        bound of the update phase. Commit latency, moves, trie depth and
-       distance lapses are reported against 256, 640 and 384 cycles. Each
-       case runs for half an hour or more, so the set (``top_router_sizes``)
-       runs in ``make regress`` and not in CI
+       distance lapses are reported against 256, 640 and 384 cycles. The
+       R4 case alone can run for most of an hour, so the set
+       (``top_router_sizes``) runs in ``make regress`` and not in CI
 
 The router-size set gave the figures below (``make test-run-top_router_sizes``
 with ``SOL_REGRESS=1``, as ``make regress`` runs it). Latency is counted from

@@ -409,8 +409,9 @@ top_wide_last_quad_release_PYDIR = dv/top
 
 # ROUTER TABLE SIZES
 # A long run at the release size, so it goes to the regression run and not
-# to the test list. Each case takes half an hour to an hour of wall clock on
-# a busy machine, so the set gets two hours instead of the usual half hour.
+# to the test list. On a busy machine the R4 case alone took 56 minutes of
+# wall clock and the other two 5 to 32 minutes each, so the set gets two hours
+# instead of the usual half hour.
 ROUTER_SIZES_TIMEOUT ?= 7200
 test-run-top_router_sizes: SIM_TIMEOUT = $(ROUTER_SIZES_TIMEOUT)
 
