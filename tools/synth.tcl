@@ -67,6 +67,59 @@ proc report_worst_into {ends path} {
   return {- "not timed"}
 }
 
+# ESTIMATE PATHS BY THE IDEAL CLOCK
+# Paths of a module that is built apart carry names inside that module, so
+# only those of the top are timed again here.
+proc report_estimate_ideal {estimate_path path} {
+  global setting
+  set channel [open $estimate_path r]
+  set lines [split [read $channel] \n]
+  close $channel
+
+  set table [open $path w]
+  puts $table [format "%-16s %9s %9s  %s" module estimate ideal path]
+  set module ""
+  foreach line $lines {
+    if {[regexp {^Module (\S+):} $line -> module]} {
+      continue
+    }
+    if {![regexp {^Path from (\S+) to (\S+): .* slack (\S+)$} $line -> from to estimate]} {
+      continue
+    }
+    set ideal "-"
+    if {$module eq $setting(top)} {
+      set ideal [ideal_slack $from $to $path.path]
+    }
+    puts $table [format "%-16s %9.1f %9s  %s -> %s" $module $estimate $ideal $from $to]
+  }
+  close $table
+  file delete $path.path
+}
+
+proc ideal_slack {from to path} {
+  if {[string match */* $from]} {
+    set starts [get_cells -quiet [file dirname $from]]
+  } else {
+    set starts [get_ports -quiet $from]
+  }
+  if {[string match */* $to]} {
+    set ends [get_pins -quiet $to]
+  } else {
+    set ends [get_ports -quiet $to]
+  }
+  if {[llength $starts] == 0 || [llength $ends] == 0} {
+    return "not-found"
+  }
+  report_checks -from $starts -to $ends -format end -digits 1 > $path
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  if {[regexp {slack ([-0-9.]+)} $text -> slack]} {
+    return $slack
+  }
+  return "not-timed"
+}
+
 set_thread_count $setting(threads)
 
 # LIBRARIES
@@ -119,6 +172,7 @@ report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 5 -digits 1 > $out/paths.txt
 report_checks -path_count 200 -format end -digits 1 > $out/endpoints.txt
 report_check_types -digits 1 > $out/electrical.txt
+report_estimate_ideal $out/estimate.txt $out/estimate_ideal.txt
 write_netlist $out/$setting(top).v
 
 # UNITS
