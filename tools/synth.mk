@@ -46,6 +46,11 @@ SYNTH_UNITS      ?=
 SYNTH_PIPE_UNITS ?= u_keybld g_bank u_prio u_adram u_result
 SYNTH_STAGES     ?= 11
 
+# Estimate slack that a build must keep, in ps. The release build keeps room
+# for layout.
+SYNTH_MARGIN          ?= 0
+SYNTH_MARGIN_sol_tcam ?= 50
+
 .PHONY: synth
 synth: $(addprefix synth-,$(RELEASE_BUILDS))
 
@@ -94,4 +99,8 @@ synth-%:
 	    echo "FAIL: synth $*: clock out of reach (FLOW-042), $$summary"; exit 1; \
 	  fi; \
 	  case $$estimate in -*) echo "FAIL: synth $*: $$summary, paths in $$out/estimate.txt"; exit 1;; esac; \
+	  margin=$(or $(SYNTH_MARGIN_$*),$(SYNTH_MARGIN)); \
+	  if awk -v slack=$$estimate -v margin=$$margin 'BEGIN{exit !(slack < margin)}'; then \
+	    echo "FAIL: synth $*: under the margin of $$margin ps, $$summary, paths in $$out/estimate.txt"; exit 1; \
+	  fi; \
 	  echo "synth $*: pass, $$summary"
