@@ -33,6 +33,7 @@ module sol_tcam_bank #(
   logic [LANES-1:0][ROW_W-1:0] lane_x;
   logic [LANES-1:0][ROW_W-1:0] lane_y;
   logic [LANES-1:0] lane_valid;
+  logic [LANES-1:0] entry_parity;
   logic [LANES-1:0] lane_parity;
   logic [LANES-1:0] lane_write;
   logic [QUADS-1:0] quad_write;
@@ -45,6 +46,14 @@ module sol_tcam_bank #(
     endcase
   end
 
+  // The parity trees read the writer's registers, ahead of the lane muxes,
+  // because the width select fans out to every lane bit.
+  for (genvar entry_row = 0; entry_row < LANES; entry_row++) begin : gen_entry_parity
+    assign entry_parity[entry_row] = (^{writer_bank_write.x[entry_row],
+        writer_bank_write.y[entry_row], writer_bank_write.valid[entry_row]})
+        ^ writer_bank_write.parity_invert;
+  end
+
   // Row r of a group takes entry row (r % 4) masked to the group width, so
   // each lane has one small mux shared by all of its rows.
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
@@ -54,8 +63,7 @@ module sol_tcam_bank #(
     assign lane_x[lane] = writer_bank_write.x[source];
     assign lane_y[lane] = writer_bank_write.y[source];
     assign lane_valid[lane] = writer_bank_write.valid[source];
-    assign lane_parity[lane] = (^{lane_x[lane], lane_y[lane], lane_valid[lane]})
-        ^ writer_bank_write.parity_invert;
+    assign lane_parity[lane] = entry_parity[source];
     assign lane_write[lane] = (LANE_W'(lane) & ~group_mask)
         == (writer_bank_write.slot.row[LANE_W-1:0] & ~group_mask);
   end
