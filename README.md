@@ -138,12 +138,11 @@ tools/README.rst.
   above 40,000 cells. A path between two units is timed as two halves under
   the port budgets of syn/sol_tcam.sdc, and the reset synchronizer and bank
   write decode of the top are not laid out.
-- The shadow-store write data path of the slot writer has little timing
-  margin at the release size: +1 ps on the synthesis estimate and +26.3 ps by
-  the ideal clock (`make synth`, syn/README.rst). Its SECDED encoder drives
-  the write data of every shadow macro from the commit stage. Registering
-  the encoded word needs one more writer stage with its read-after-write
-  check, which is not built.
+- The release build misses its 50 ps margin on the synthesis estimate
+  (`make synth-sol_tcam` fails, syn/README.rst). The worst paths are the
+  row select of the slot writer's shadow write stage, whose SECDED encoders
+  still sit ahead of the stage register (+41.6 ps), and the restore scan of
+  the route engine (+44.7 ps).
 - `make ci` on a clean clone took 51 minutes on an 8-core machine, over the
   half-hour aim. The longest runs are the release-size route engine unit
   test (about 12 minutes, more under coverage) and the release-size
