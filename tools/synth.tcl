@@ -87,8 +87,8 @@ proc report_estimate_ideal {estimate_path path} {
       continue
     }
     set ideal "-"
-    if {$module eq $setting(top)} {
-      set ideal [ideal_slack $from $to $path.path]
+    if {$module eq $setting(top) && [catch {ideal_slack $from $to $path.path} ideal]} {
+      set ideal "error"
     }
     puts $table [format "%-16s %9.1f %9s  %s -> %s" $module $estimate $ideal $from $to]
   }
