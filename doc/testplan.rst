@@ -460,21 +460,31 @@ seed.
 proof. Every other set has one form only and runs in ``make ci`` alone.
 
 The coverage runs of ``cao`` and ``top_bankmove`` take their CI form. Every
-set keeps its test run, but thirteen sets have no coverage run: ``writer``,
-``cmd_layout``, ``scrub``, ``tcam_bank``, ``bankmap_layout``, ``prio``,
-``bankmap``, ``tcam_bank_layout``, ``adram_macros``, ``keybld``,
-``wrappers``, ``secded`` and ``prio_layout``. ``make coverage-redundant``,
-run over the coverage files of every set at commit 1a7b605, found that each
-of them reaches no line, branch or cover point bin under ``rtl/`` that the
-sets still run do not also reach. We dropped them one at a time, the most
-expensive first, and counted again after each drop. Sets without a coverage
-file in that run were not judged and stay, and so do the CSR, ACL engine and
-top-level sets, because ``sol_csr``, ``sol_plo`` and the register test
-changed after that commit. Over the data of that commit, ``make
-coverage-report`` gives the same merged line (98.2%) and branch (96.7%)
-figures and the same cover point bins with and without the thirteen sets.
-Not every cover point is met in that data, because the sets that reach the
-rest had no coverage file there.
+set keeps its test run, but 26 sets have no coverage run. They are listed in
+``COV_DROPPED`` in ``dv/coverage/coverage.mk``, each with the sets that reach
+its points. ``make coverage-redundant`` was run on commit 32c1d35 over the
+coverage files of 44 of the 53 sets and found that each dropped set reaches no
+line, branch or cover point bin under ``rtl/`` that the sets still run do not
+also reach. We dropped them one at a time, the most expensive first, and
+counted again after each drop. Of the 44 coverage files, 9 came from a ``make
+ci`` run of that commit and 35 from ``make coverage-run-<set>`` in a second
+tree of the same commit.
+
+The coverage runs of ``top_errors``, ``top_random``, ``top_scrub_layout``,
+``top_acl_layout``, ``cao``, ``top_route_latency_layout``, ``top_bankmove``,
+``top_bankmove_errors`` and ``top_frozen_recovery_nodes`` had not finished
+when the judgement was made. They were not judged and stay, and their points
+were not counted as reached by anyone. Adding their files cannot give a
+dropped set a point of its own, but it may let more sets go.
+
+Over the same 44 coverage files, ``make coverage-report`` gives the same
+merged line (99.8%) and branch (98.8%) figures and the same cover point bins
+with and without the dropped sets. Those figures cover the 44 sets only and
+are not the figures of a full run. That report also fails on this commit
+without any drop, because ``rtl/sol_slot_writer.sv`` and
+``rtl/sol_tcam_top.sv`` have no coverage point, the exclusion entry for
+``rtl/sol_slot_writer.sv`` no longer matches its file, and five top-level
+cover points are below 100% in those 44 files.
 
 .. list-table::
    :header-rows: 1
