@@ -21,6 +21,13 @@ def types_only(source):
             and re.search(r"\b(function|task|always\w*|initial|assign)\b", code) is None)
 
 
+def wiring_only(source):
+    """True for a module of instances and continuous assignments, which has no line or branch point."""
+    code = re.sub(r"//.*", "", source.read_text(errors="replace"))
+    return (re.search(r"^\s*module\b", code, re.M) is not None
+            and re.search(r"\b(function|task|always\w*|initial|if|case)\b|\?", code) is None)
+
+
 def read_points(path):
     """Return (fields, count) of every point of a Verilator coverage file."""
     points = []
@@ -237,7 +244,10 @@ def main():
             continue
         # A package of types and constants alone holds nothing to execute.
         if types_only(source):
-            rows_types_only.append(name)
+            rows_types_only.append(f"{name} declares types only and has no coverage point")
+            continue
+        if wiring_only(source):
+            rows_types_only.append(f"{name} holds only instances and wiring and has no coverage point")
             continue
         problems.append(f"{name} has no coverage point in any run")
     rows = [f"{'file':<32} {'lines':>15} {'branches':>15}"]
@@ -252,8 +262,7 @@ def main():
     rows.append(f"{'total':<32} {totals[0]:>5}/{totals[1]:<5}{line_percent:5.1f}% "
                 f"{totals[2]:>5}/{totals[3]:<5}{branch_percent:5.1f}%")
     rows.append(f"{dropped} points excluded by {len(exclusions)} entries")
-    for name in rows_types_only:
-        rows.append(f"{name} declares types only and has no coverage point")
+    rows += rows_types_only
     if line_percent < args.min:
         problems.append(f"line coverage {line_percent:.1f}% is below {args.min:g}%")
     if branch_percent < args.min:
