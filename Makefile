@@ -43,14 +43,17 @@ ci:
 # Ordered only where it is needed, to keep the parse of every job's own make short
 .PHONY: ci-jobs
 ifneq ($(filter ci-jobs,$(MAKECMDGOALS)),)
-ci-jobs: $(addprefix ci-job-,$(shell $(PYTHON) dv/ci_jobs.py order $(CI_TABLE) $(CI_JOBS)))
+ci-jobs: $(addprefix ci-job-,$(shell $(PYTHON) dv/ci_jobs.py order $(CI_NEEDS) $(CI_TABLE) $(CI_JOBS)))
 endif
 
-# A coverage run needs its model, built once by its own job.
-$(foreach name,$(COV_TESTS),$(eval ci-job-coverage-run-$(name): ci-job-coverage-build-$(COV_MODEL_$(name))))
+# A coverage run needs its model, built once by its own job. The order places
+# the run after the build, and the run waits for the build's time file, so
+# that make never puts the run off to the end of its list.
+CI_NEEDS = $(foreach name,$(COV_TESTS),--needs coverage-run-$(name)=coverage-build-$(COV_MODEL_$(name)))
+$(foreach name,$(COV_TESTS),$(eval CI_AFTER_coverage-run-$(name) := --after coverage-build-$(COV_MODEL_$(name))))
 
 ci-job-%:
-	@$(PYTHON) dv/ci_jobs.py run $* $(CI_DIR) $(MAKE) $* COV_NO_BUILD=1
+	@$(PYTHON) dv/ci_jobs.py run $(CI_AFTER_$*) $* $(CI_DIR) $(MAKE) $* COV_NO_BUILD=1
 
 mutant-%:
 	@$(PYTHON) dv/mutants/run.py --rows-only $*

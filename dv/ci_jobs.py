@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
 import argparse
+import heapq
+import os
 import subprocess
 import sys
 import time
@@ -33,6 +35,12 @@ def run(args):
     other job and the closing checks decide."""
     folder = Path(args.folder)
     folder.mkdir(parents=True, exist_ok=True)
+
+    # A job reached before the job it needs has ended holds its slot until then
+    for needed in args.after:
+        while not (folder / f"{needed}.time").is_file():
+            time.sleep(2)
+
     start = time.monotonic()
     with open(folder / f"{args.name}.log", "w") as log:
         status = subprocess.call(args.command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
@@ -42,9 +50,44 @@ def run(args):
 
 
 def order(args):
+    """Start order of a list schedule on the cores this process may use.
+
+    make starts its prerequisites in list order and puts off a job whose
+    prerequisite is still running until the end of the list, so the order
+    itself carries the dependencies. Every ready job is started longest first,
+    and a job that needs another is placed where that one is expected to
+    have ended."""
     table = read_table(args.table)
-    names = sorted(args.names, key=lambda name: -table.get(name, DEFAULT_SECONDS))
-    print(" ".join(names))
+    seconds = {name: table.get(name, DEFAULT_SECONDS) for name in args.names}
+    needs = {}
+    for pair in args.needs:
+        job, needed = pair.split("=", 1)
+        if job in seconds and needed in seconds:
+            needs.setdefault(job, set()).add(needed)
+    slots = max(1, len(os.sched_getaffinity(0)))
+
+    waiting = set(seconds)
+    ended = {}
+    running = []
+    now = 0.0
+    started = []
+    while waiting:
+        ready = [name for name in waiting if all(ended.get(need, float("inf")) <= now for need in needs.get(name, ()))]
+        ready.sort(key=lambda name: (-seconds[name], name))
+        while ready and len(running) < slots:
+            name = ready.pop(0)
+            waiting.discard(name)
+            started.append(name)
+            heapq.heappush(running, (now + seconds[name], name))
+        if not running:
+            # A job that needs one outside the list starts at once
+            name = min(waiting, key=lambda name: (-seconds[name], name))
+            needs.pop(name, None)
+            continue
+        now, name = heapq.heappop(running)
+        ended[name] = now
+    print(f"ci_jobs: {len(started)} jobs, about {now / 60:.0f} minutes expected on {slots} cores", file=sys.stderr)
+    print(" ".join(started))
     return 0
 
 
@@ -90,12 +133,14 @@ def main():
     commands = parser.add_subparsers(dest="command_name", required=True)
 
     sub = commands.add_parser("run")
+    sub.add_argument("--after", action="append", default=[], help="a job whose time file must exist first")
     sub.add_argument("name")
     sub.add_argument("folder")
     sub.add_argument("command", nargs=argparse.REMAINDER)
     sub.set_defaults(action=run)
 
     sub = commands.add_parser("order")
+    sub.add_argument("--needs", action="append", default=[], help="JOB=NEEDED, a job that starts after another")
     sub.add_argument("table")
     sub.add_argument("names", nargs="*")
     sub.set_defaults(action=order)
