@@ -99,8 +99,8 @@ module sol_cmd
   // so the next command also waits for its idle flag.
   logic         intake_open;
   logic         last_accept;
-  logic         cmd_valid_q3;
-  cmd_decoded_t decoded_q3;
+  logic         decoded_valid;
+  cmd_decoded_t decoded;
 
   assign intake_open = writer_cmd_init_done && disp_state_next == DISP_IDLE && cpl_room_next
       && cao_cmd_idle;
@@ -114,8 +114,8 @@ module sol_cmd
       .s_axis_cmd_tlast      (s_axis_cmd_tlast),
       .cmd_intake_open       (intake_open),
       .intake_cmd_last_accept(last_accept),
-      .intake_cmd_valid_q3   (cmd_valid_q3),
-      .intake_cmd_decoded_q3 (decoded_q3)
+      .intake_cmd_valid_q3   (decoded_valid),
+      .intake_cmd_decoded_q3 (decoded)
   );
 
   // STAGE 3 STATE CHECKS
@@ -140,14 +140,14 @@ module sol_cmd
   logic                       frozen_fail;
   logic                       table_drop;  // TABLE_MODE raw of a frozen table
 
-  assign bank_index = bank_idx_t'(decoded_q3.fields.bank);
+  assign bank_index = bank_idx_t'(decoded.fields.bank);
   assign bank_owned = bankmap_cmd_map[bank_index].assigned
-      && bankmap_cmd_map[bank_index].table_id == decoded_q3.fields.table_id;
-  assign table_managed = table_managed_q[decoded_q3.fields.table_id];
-  assign route_engine = !decoded_q3.fields.table_id[1];
-  assign engine_query = decoded_q3.fields.opcode == OP_HIT_QUERY && table_managed;
+      && bankmap_cmd_map[bank_index].table_id == decoded.fields.table_id;
+  assign table_managed = table_managed_q[decoded.fields.table_id];
+  assign route_engine = !decoded.fields.table_id[1];
+  assign engine_query = decoded.fields.opcode == OP_HIT_QUERY && table_managed;
   assign route_query = engine_query && route_engine;
-  assign to_engine = table_managed && decoded_q3.fields.opcode inside
+  assign to_engine = table_managed && decoded.fields.opcode inside
       {OP_ROUTE_INSERT, OP_ROUTE_DELETE, OP_ACL_INSERT, OP_ACL_DELETE, OP_HIT_QUERY};
   assign table_used = {plo_cmd_table_used, cao_cmd_table_used};
 
@@ -155,7 +155,7 @@ module sol_cmd
     table_owns_banks = 1'b0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (bankmap_cmd_map[bank].assigned
-          && bankmap_cmd_map[bank].table_id == decoded_q3.fields.table_id) begin
+          && bankmap_cmd_map[bank].table_id == decoded.fields.table_id) begin
         table_owns_banks = 1'b1;
       end
     end
@@ -168,8 +168,8 @@ module sol_cmd
     if (bankmap_cmd_map[bank_index].assigned) begin
       move_left[bankmap_cmd_map[bank_index].table_id] = 1'b1;
     end
-    if (decoded_q3.fields.dest < BANK_DEST_NONE) begin
-      move_joined[decoded_q3.fields.dest[1:0]] = 1'b1;
+    if (decoded.fields.dest < BANK_DEST_NONE) begin
+      move_joined[decoded.fields.dest[1:0]] = 1'b1;
     end
   end
 
@@ -177,33 +177,33 @@ module sol_cmd
   // reuse the bank and row bits. Reasons 4 and 5 belong to the route form.
   always_comb begin
     state_fail = '0;
-    state_fail[RSN_PREFIX_LEN] = route_query && decoded_q3.prefix_len_over;
-    state_fail[RSN_PREFIX_BITS] = route_query && decoded_q3.prefix_bits_set;
-    state_fail[RSN_SLOT] = decoded_q3.query_outside && !table_managed;
-    state_fail[RSN_MODE] = (decoded_q3.fields.opcode == OP_SLOT_WRITE && table_managed)
-        || ((decoded_q3.op_route || decoded_q3.fields.opcode inside {OP_ACL_INSERT, OP_ACL_DELETE})
+    state_fail[RSN_PREFIX_LEN] = route_query && decoded.prefix_len_over;
+    state_fail[RSN_PREFIX_BITS] = route_query && decoded.prefix_bits_set;
+    state_fail[RSN_SLOT] = decoded.query_outside && !table_managed;
+    state_fail[RSN_MODE] = (decoded.fields.opcode == OP_SLOT_WRITE && table_managed)
+        || ((decoded.op_route || decoded.fields.opcode inside {OP_ACL_INSERT, OP_ACL_DELETE})
         && !table_managed);
-    state_fail[RSN_OWNER] = decoded_q3.op_slot && !engine_query && !bank_owned;
-    state_fail[RSN_BANK_BUSY] = decoded_q3.fields.opcode == OP_BANK_MOVE
+    state_fail[RSN_OWNER] = decoded.op_slot && !engine_query && !bank_owned;
+    state_fail[RSN_BANK_BUSY] = decoded.fields.opcode == OP_BANK_MOVE
         && writer_cmd_valid_count[bank_index] != '0;
-    state_fail[RSN_TABLE_BANKS] = decoded_q3.fields.opcode == OP_TABLE_MODE && table_owns_banks
+    state_fail[RSN_TABLE_BANKS] = decoded.fields.opcode == OP_TABLE_MODE && table_owns_banks
         && !table_drop;
   end
 
   assign state_reason = lowest_reason(state_fail);
-  assign reason = (decoded_q3.format_reason != RSN_NONE) ? decoded_q3.format_reason : state_reason;
+  assign reason = (decoded.format_reason != RSN_NONE) ? decoded.format_reason : state_reason;
 
   // A frozen table refuses every update, query and bank move, but only once
   // the command is well formed.
-  assign frozen_fail = (decoded_q3.fields.opcode inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE,
-      OP_ACL_INSERT, OP_ACL_DELETE, OP_HIT_QUERY} && table_frozen_q[decoded_q3.fields.table_id])
-      || (decoded_q3.fields.opcode == OP_BANK_MOVE
+  assign frozen_fail = (decoded.fields.opcode inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE,
+      OP_ACL_INSERT, OP_ACL_DELETE, OP_HIT_QUERY} && table_frozen_q[decoded.fields.table_id])
+      || (decoded.fields.opcode == OP_BANK_MOVE
       && ((move_left | move_joined) & table_frozen_q) != '0);
 
   // The way out of a freeze keeps the table's banks, so reason 13 is waived
   // for it alone.
-  assign table_drop = decoded_q3.fields.opcode == OP_TABLE_MODE && !decoded_q3.fields.managed
-      && table_frozen_q[decoded_q3.fields.table_id];
+  assign table_drop = decoded.fields.opcode == OP_TABLE_MODE && !decoded.fields.managed
+      && table_frozen_q[decoded.fields.table_id];
 
   // DISPATCH
   typedef struct packed {
@@ -247,14 +247,14 @@ module sol_cmd
         end
       end
       DISP_CHECK: begin
-        if (cmd_valid_q3) begin
+        if (decoded_valid) begin
           if (reason != RSN_NONE || frozen_fail) begin
             disp_state_next = DISP_COMPLETE;
           end else if (to_engine) begin
             disp_state_next = DISP_ENGINE;
-          end else if (decoded_q3.op_slot) begin
+          end else if (decoded.op_slot) begin
             disp_state_next = DISP_OP;
-          end else if (decoded_q3.fields.opcode == OP_BANK_MOVE) begin
+          end else if (decoded.fields.opcode == OP_BANK_MOVE) begin
             disp_state_next = DISP_MOVE;
           end else if (table_drop) begin
             disp_state_next = DISP_DROP;
@@ -323,7 +323,7 @@ module sol_cmd
   // default, so no branch leaves a field undefined for the equivalence check.
   always_comb begin
     cpl_next = cpl_q;
-    if (disp_state_q == DISP_CHECK && cmd_valid_q3) begin
+    if (disp_state_q == DISP_CHECK && decoded_valid) begin
       cpl_next.status = (reason != RSN_NONE) ? ST_MALFORMED : frozen_fail ? ST_SHADOW_ERROR : ST_OK;
       cpl_next.detail = 32'(reason);
       if (reason == RSN_NONE && frozen_fail) begin
@@ -342,7 +342,7 @@ module sol_cmd
           16'd0, 8'(writer_cmd_resp.err_slot.bank), 8'(writer_cmd_resp.err_slot.row)
         };
       end else begin
-        cpl_next.hit = decoded_q3.fields.opcode == OP_HIT_QUERY && writer_cmd_resp.hit;
+        cpl_next.hit = decoded.fields.opcode == OP_HIT_QUERY && writer_cmd_resp.hit;
       end
     end else if (disp_state_q == DISP_MOVE_WAIT && move_done) begin
       cpl_next.status = move_result.status;
@@ -355,7 +355,7 @@ module sol_cmd
       cpl_next.detail = engine_result.detail;
       cpl_next.seq = engine_result_stamped ? engine_result.commit_seq : writer_cmd_search_seq;
       cpl_next.moves = engine_result.moves;
-      cpl_next.hit    = decoded_q3.fields.opcode == OP_HIT_QUERY && engine_result.status == ST_OK
+      cpl_next.hit    = decoded.fields.opcode == OP_HIT_QUERY && engine_result.status == ST_OK
           && engine_result.hit;
     end
 
@@ -419,21 +419,21 @@ module sol_cmd
   slot_op_t move_op;
 
   assign op_slot_addr.bank = bank_index;
-  assign op_slot_addr.row  = row_idx_t'(decoded_q3.fields.row);
+  assign op_slot_addr.row  = row_idx_t'(decoded.fields.row);
 
   always_comb begin
     command_op = '0;
     command_op.dst = op_slot_addr;
-    command_op.width_log2 = decoded_q3.width_log2;
-    if (decoded_q3.fields.opcode == OP_HIT_QUERY) begin
+    command_op.width_log2 = decoded.width_log2;
+    if (decoded.fields.opcode == OP_HIT_QUERY) begin
       command_op.op = SOP_HIT_QUERY;
-      command_op.hit_clear = decoded_q3.fields.flag;
-    end else if (decoded_q3.fields.flag) begin
+      command_op.hit_clear = decoded.fields.flag;
+    end else if (decoded.fields.flag) begin
       command_op.op = SOP_WRITE;
-      command_op.valid = MAX_GROUP'((1 << (1 << decoded_q3.width_log2)) - 1);
-      command_op.x = decoded_q3.row_x;
-      command_op.y = decoded_q3.row_y;
-      command_op.ad = decoded_q3.fields.ad;
+      command_op.valid = MAX_GROUP'((1 << (1 << decoded.width_log2)) - 1);
+      command_op.x = decoded.row_x;
+      command_op.y = decoded.row_y;
+      command_op.ad = decoded.fields.ad;
     end else begin
       command_op.op = SOP_INVALIDATE;
     end
@@ -461,17 +461,17 @@ module sol_cmd
   // the engine.
   always_comb begin
     cmd_plo_req          = '0;
-    cmd_plo_req.opcode   = decoded_q3.fields.opcode;
-    cmd_plo_req.table_id = decoded_q3.fields.table_id;
-    cmd_plo_req.rule_id  = decoded_q3.fields.rule_id;
-    if (decoded_q3.fields.opcode == OP_ACL_INSERT) begin
-      cmd_plo_req.acl_class = CLASS_W'(decoded_q3.fields.prefix_len);
-      cmd_plo_req.ad = decoded_q3.fields.ad;
-      cmd_plo_req.x = decoded_q3.row_x;
-      cmd_plo_req.y = decoded_q3.row_y;
+    cmd_plo_req.opcode   = decoded.fields.opcode;
+    cmd_plo_req.table_id = decoded.fields.table_id;
+    cmd_plo_req.rule_id  = decoded.fields.rule_id;
+    if (decoded.fields.opcode == OP_ACL_INSERT) begin
+      cmd_plo_req.acl_class = CLASS_W'(decoded.fields.prefix_len);
+      cmd_plo_req.ad = decoded.fields.ad;
+      cmd_plo_req.x = decoded.row_x;
+      cmd_plo_req.y = decoded.row_y;
     end
-    if (decoded_q3.fields.opcode == OP_HIT_QUERY) begin
-      cmd_plo_req.hit_clear = decoded_q3.fields.flag;
+    if (decoded.fields.opcode == OP_HIT_QUERY) begin
+      cmd_plo_req.hit_clear = decoded.fields.flag;
     end
   end
 
@@ -481,17 +481,17 @@ module sol_cmd
   // The next hop is zero extended.
   always_comb begin
     cmd_cao_req            = '0;
-    cmd_cao_req.opcode     = decoded_q3.fields.opcode;
-    cmd_cao_req.table_id   = decoded_q3.fields.table_id;
-    cmd_cao_req.prefix_len = decoded_q3.fields.prefix_len;
-    cmd_cao_req.route_key  = {decoded_q3.fields.vrf, decoded_q3.route_address};
-    if (decoded_q3.fields.opcode == OP_ROUTE_INSERT) begin
-      cmd_cao_req.ad = AD_W'(decoded_q3.fields.ad[NEXT_HOP_W-1:0]);
-      cmd_cao_req.x  = decoded_q3.row_x;
-      cmd_cao_req.y  = decoded_q3.row_y;
+    cmd_cao_req.opcode     = decoded.fields.opcode;
+    cmd_cao_req.table_id   = decoded.fields.table_id;
+    cmd_cao_req.prefix_len = decoded.fields.prefix_len;
+    cmd_cao_req.route_key  = {decoded.fields.vrf, decoded.route_address};
+    if (decoded.fields.opcode == OP_ROUTE_INSERT) begin
+      cmd_cao_req.ad = AD_W'(decoded.fields.ad[NEXT_HOP_W-1:0]);
+      cmd_cao_req.x  = decoded.row_x;
+      cmd_cao_req.y  = decoded.row_y;
     end
-    if (decoded_q3.fields.opcode == OP_HIT_QUERY) begin
-      cmd_cao_req.hit_clear = decoded_q3.fields.flag;
+    if (decoded.fields.opcode == OP_HIT_QUERY) begin
+      cmd_cao_req.hit_clear = decoded.fields.flag;
     end
   end
 
@@ -512,15 +512,15 @@ module sol_cmd
   assign move_start = disp_state_q == DISP_MOVE;
   assign move_op_ready = move_active && writer_cmd_op_ready;
   assign move_resp_valid = move_active && writer_cmd_resp_valid;
-  assign move_rank = (int'(decoded_q3.fields.rank) >= NUM_BANKS)
-      ? BANK_W'(NUM_BANKS - 1) : bank_idx_t'(decoded_q3.fields.rank);
+  assign move_rank = (int'(decoded.fields.rank) >= NUM_BANKS)
+      ? BANK_W'(NUM_BANKS - 1) : bank_idx_t'(decoded.fields.rank);
 
   sol_cmd_move u_move (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .cmd_move_start           (move_start),
       .cmd_move_bank            (bank_index),
-      .cmd_move_dest            (decoded_q3.fields.dest),
+      .cmd_move_dest            (decoded.fields.dest),
       .cmd_move_rank            (move_rank),
       .cmd_move_managed         (table_managed_q),
       .cmd_move_table_used      (table_used),
@@ -576,7 +576,7 @@ module sol_cmd
 
   always_comb begin
     drop_renumber = '0;
-    drop_renumber.drop[decoded_q3.fields.table_id[0]] = 1'b1;
+    drop_renumber.drop[decoded.fields.table_id[0]] = 1'b1;
   end
 
   assign cmd_plo_renumber_valid = move_plo_renumber_valid || plo_drop_q;
@@ -591,9 +591,9 @@ module sol_cmd
 
   always_comb begin
     cpl_entry            = '0;
-    cpl_entry.opcode     = decoded_q3.fields.opcode;
+    cpl_entry.opcode     = decoded.fields.opcode;
     cpl_entry.status     = cpl_q.status;
-    cpl_entry.tag        = decoded_q3.fields.tag;
+    cpl_entry.tag        = decoded.fields.tag;
     cpl_entry.commit_seq = cpl_q.seq;
     cpl_entry.moves      = cpl_q.moves;
     cpl_entry.hit        = cpl_q.hit;
@@ -628,8 +628,8 @@ module sol_cmd
     if (!rst_n) begin
       table_managed_q <= '0;
     end else if (cpl_push && cpl_q.status == ST_OK
-        && decoded_q3.fields.opcode == OP_TABLE_MODE) begin
-      table_managed_q[decoded_q3.fields.table_id] <= decoded_q3.fields.managed;
+        && decoded.fields.opcode == OP_TABLE_MODE) begin
+      table_managed_q[decoded.fields.table_id] <= decoded.fields.managed;
     end
   end
 
@@ -640,19 +640,19 @@ module sol_cmd
     if (!rst_n) begin
       table_frozen_q <= '0;
     end else if (cpl_push && cpl_q.freeze) begin
-      table_frozen_q[(decoded_q3.fields.opcode == OP_BANK_MOVE)
-          ? table_e'(decoded_q3.fields.dest[1:0]) : decoded_q3.fields.table_id] <= 1'b1;
+      table_frozen_q[(decoded.fields.opcode == OP_BANK_MOVE)
+          ? table_e'(decoded.fields.dest[1:0]) : decoded.fields.table_id] <= 1'b1;
     end else if (cpl_push && cpl_q.thaw) begin
-      table_frozen_q[decoded_q3.fields.table_id] <= 1'b0;
+      table_frozen_q[decoded.fields.table_id] <= 1'b0;
     end
   end
 
   // REGISTER UNIT EVENTS
   always_comb begin
     cmd_csr_update = '0;
-    if (cpl_push && cpl_q.status == ST_OK && (decoded_q3.op_route || decoded_q3.fields.opcode inside
+    if (cpl_push && cpl_q.status == ST_OK && (decoded.op_route || decoded.fields.opcode inside
         {OP_ACL_INSERT, OP_ACL_DELETE, OP_SLOT_WRITE})) begin
-      cmd_csr_update[decoded_q3.fields.table_id] = 1'b1;
+      cmd_csr_update[decoded.fields.table_id] = 1'b1;
     end
   end
 

@@ -561,6 +561,6 @@ bind sol_cmd sol_cmd_chk u_cmd_chk (
     .cpl_opcode             (cpl_entry.opcode),
     .cpl_status             (cpl_entry.status),
     .cpl_commit_seq         (cpl_entry.commit_seq),
-    .cpl_table              (decoded_q3.fields.table_id),
-    .cpl_managed            (decoded_q3.fields.managed)
+    .cpl_table              (decoded.fields.table_id),
+    .cpl_managed            (decoded.fields.managed)
 );
