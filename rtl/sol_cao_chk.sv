@@ -39,7 +39,10 @@ module sol_cao_chk
     input trie_cmd_t                                            trie_cmd,
     input logic                                                 trie_resp_valid,
     input logic                                                 edit_enable_q,
-    input logic           [LIST_COUNT_W-1:0]                    edit_left_q
+    input logic           [LIST_COUNT_W-1:0]                    edit_left_q,
+    input logic                                                 list_load,
+    input logic                                                 list_step,
+    input logic                                                 list_load_ahead
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -398,6 +401,12 @@ module sol_cao_chk
   a_edits_taken :
   assert property (walk_open_q && trie_resp_valid && edit_enable_q |-> edit_left_q == '0);
 
+  // MOVE LIST
+  // The list picks its next entry by the early load flag and is enabled by
+  // the late one, so the two must agree whenever it moves.
+  a_list_load_ahead :
+  assert property (list_load || list_step |-> list_load_ahead == list_load);
+
 endmodule
 
 bind sol_cao sol_cao_chk #(
@@ -436,5 +445,8 @@ bind sol_cao sol_cao_chk #(
     .trie_cmd              (trie_cmd),
     .trie_resp_valid       (trie_resp_valid),
     .edit_enable_q         (u_list.edit_enable_q),
-    .edit_left_q           (u_list.edit_left_q)
+    .edit_left_q           (u_list.edit_left_q),
+    .list_load             (list_load),
+    .list_step             (list_step),
+    .list_load_ahead       (list_load_ahead)
 );
