@@ -7,6 +7,12 @@ route_done route_fast check
 route_idle route_fast check
 route_fail route_failing check
 route_cover route_fast
+route_stream_long route_stream check
+route_script_long route_script check
+route_cover_moves_long route_script_cover
+route_cover_fill_long route_fill_cover
+route_moves_long route_script_fast check
+route_fill_long route_fill_fast check
 writer_progress writer_zero check
 writer_order writer_zero check
 writer_bank writer_keys check
@@ -68,6 +74,18 @@ route_fail: mode bmc
 route_fail: depth 22
 route_cover: mode cover
 route_cover: depth 20
+route_stream_long: mode bmc
+route_stream_long: depth 56
+route_script_long: mode bmc
+route_script_long: depth 64
+route_cover_moves_long: mode cover
+route_cover_moves_long: depth 530
+route_cover_fill_long: mode cover
+route_cover_fill_long: depth 420
+route_moves_long: mode bmc
+route_moves_long: depth 490
+route_fill_long: mode bmc
+route_fill_long: depth 410
 
 [engines]
 bank_prio: abc pdr
@@ -93,6 +111,12 @@ route_done: abc bmc3
 route_idle: abc bmc3
 route_fail: abc bmc3
 route_cover: smtbmc yices
+route_stream_long: abc bmc3
+route_script_long: abc bmc3
+route_cover_moves_long: btor btormc
+route_cover_fill_long: btor btormc
+route_moves_long: abc bmc3
+route_fill_long: abc bmc3
 
 [script]
 # The row storage sits behind clock gates, which the proof turns into enables.
@@ -121,12 +145,29 @@ writer_full: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL
 # and lets any CHECK fail.
 route_fast: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_FAST_WRITER -F rtl/sol_tcam_src.f sol_fv_route.sv --top sol_fv_route
 route_failing: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_CHECK_FAIL -F rtl/sol_tcam_src.f sol_fv_route.sv --top sol_fv_route
+# The deep route tasks narrow the commands to a stream of nine prefixes or to
+# a fixed script. The script proof keeps the writer's free pace. The cover
+# tasks start the registers that have no reset, and the RAMs, at zero, and
+# leave the assertions to the proof tasks, so that the solver reaches the
+# end of the script.
+route_stream: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_FAST_WRITER -D SOL_FV_ROUTE_STREAM -F rtl/sol_tcam_src.f sol_fv_route.sv --top sol_fv_route
+route_script: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_SCRIPT -F rtl/sol_tcam_src.f sol_fv_route.sv --top sol_fv_route
+route_script_cover: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_FAST_WRITER -D SOL_FV_ROUTE_SCRIPT -F rtl/sol_tcam_src.f sol_fv_route.sv --top sol_fv_route
+route_script_fast: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_FAST_WRITER -D SOL_FV_ROUTE_SCRIPT -F rtl/sol_tcam_src.f sol_fv_route.sv --top sol_fv_route
+route_fill_fast: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_FAST_WRITER -D SOL_FV_ROUTE_SCRIPT -D SOL_FV_ROUTE_SCRIPT_FILL -F rtl/sol_tcam_src.f sol_fv_route.sv --top sol_fv_route
+route_fill_cover: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_FAST_WRITER -D SOL_FV_ROUTE_SCRIPT -D SOL_FV_ROUTE_SCRIPT_FILL -F rtl/sol_tcam_src.f sol_fv_route.sv --top sol_fv_route
 prep -flatten
 bank_prio: formalff -declockgate
 bank_prio_cover: formalff -declockgate
 lookup: formalff -declockgate
 lookup_cover: formalff -declockgate
 opt_clean
+route_script_cover: chformal -assert -remove
+route_fill_cover: chformal -assert -remove
+route_script_cover: memory_map
+route_fill_cover: memory_map
+route_script_cover: zinit -all
+route_fill_cover: zinit -all
 writer_progress: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_ad_write_delay c:writer_hit_op_delay c:writer_response_order c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_clears c:u_writer.u_commit.u_shadow.shadow_access_ok
 writer_order: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_ad_write_delay c:writer_init_clears c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet
 writer_bank: chformal -assert -remove c:writer_bank_equals_model c:writer_ad_write_delay c:writer_hit_op_delay c:writer_response_order c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet
@@ -140,6 +181,9 @@ route_move_cap: chformal -assert -remove c:route_chain_order c:route_no_loss c:r
 route_done: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_pool_run c:route_distance
 route_idle: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_done_bound
 route_fail: chformal -assert -remove c:route_done_bound c:route_distance
+route_cover: chformal -cover -remove c:cover_case_one_moves c:cover_case_two_move c:cover_delete_ripple c:cover_restore_hop c:cover_table_full c:cover_rewrite
+route_cover_moves_long: chformal -cover -remove c:cover_missing_done c:cover_table_full
+route_cover_fill_long: chformal -cover -remove c:cover_missing_done c:cover_case_one_moves c:cover_case_two_move c:cover_delete_ripple c:cover_restore_hop c:cover_rewrite
 check: chformal -cover -remove
 
 [files]
@@ -169,3 +213,9 @@ sol_fv_writer.sv
 sol_fv_route.sv
 route_fast: ../../rtl
 route_failing: ../../rtl
+route_stream: ../../rtl
+route_script: ../../rtl
+route_script_cover: ../../rtl
+route_fill_cover: ../../rtl
+route_script_fast: ../../rtl
+route_fill_fast: ../../rtl
