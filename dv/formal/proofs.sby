@@ -83,7 +83,7 @@ route_cover_moves_long: depth 530
 route_cover_fill_long: mode cover
 route_cover_fill_long: depth 420
 route_moves_long: mode bmc
-route_moves_long: depth 490
+route_moves_long: depth 520
 route_fill_long: mode bmc
 route_fill_long: depth 410
 
@@ -115,8 +115,8 @@ route_stream_long: abc bmc3
 route_script_long: abc bmc3
 route_cover_moves_long: btor btormc
 route_cover_fill_long: btor btormc
-route_moves_long: abc bmc3
-route_fill_long: abc bmc3
+route_moves_long: btor btormc
+route_fill_long: btor btormc
 
 [script]
 # The row storage sits behind clock gates, which the proof turns into enables.
@@ -166,8 +166,12 @@ route_script_cover: chformal -assert -remove
 route_fill_cover: chformal -assert -remove
 route_script_cover: memory_map
 route_fill_cover: memory_map
+route_script_fast: memory_map
+route_fill_fast: memory_map
 route_script_cover: zinit -all
 route_fill_cover: zinit -all
+route_script_fast: zinit -all
+route_fill_fast: zinit -all
 writer_progress: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_ad_write_delay c:writer_hit_op_delay c:writer_response_order c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_clears c:u_writer.u_commit.u_shadow.shadow_access_ok
 writer_order: chformal -assert -remove c:writer_bank_write_of_op c:writer_move_copies_source c:writer_bank_equals_model c:writer_valid_count_of_model c:writer_ad_write_delay c:writer_init_clears c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet
 writer_bank: chformal -assert -remove c:writer_bank_equals_model c:writer_ad_write_delay c:writer_hit_op_delay c:writer_response_order c:writer_stamp_count c:writer_stamp_order c:writer_effect_bound c:writer_init_bound c:writer_answer_bound c:writer_engine_wait c:writer_repair_wait_ops c:writer_repair_wait_quiet
