@@ -12,7 +12,11 @@ route_script_long route_script check
 route_cover_moves_long route_script_cover
 route_cover_fill_long route_fill_cover
 route_moves_long route_script_fast check
+route_moves_table_long route_script_fast check
+route_moves_distance_long route_script_fast check
 route_fill_long route_fill_fast check
+route_fill_table_long route_fill_fast check
+route_fill_distance_long route_fill_fast check
 writer_progress writer_zero check
 writer_order writer_zero check
 writer_bank writer_keys check
@@ -84,8 +88,16 @@ route_cover_fill_long: mode cover
 route_cover_fill_long: depth 420
 route_moves_long: mode bmc
 route_moves_long: depth 520
+route_moves_table_long: mode bmc
+route_moves_table_long: depth 520
+route_moves_distance_long: mode bmc
+route_moves_distance_long: depth 520
 route_fill_long: mode bmc
 route_fill_long: depth 410
+route_fill_table_long: mode bmc
+route_fill_table_long: depth 410
+route_fill_distance_long: mode bmc
+route_fill_distance_long: depth 410
 
 [engines]
 bank_prio: abc pdr
@@ -116,7 +128,11 @@ route_script_long: abc bmc3
 route_cover_moves_long: btor btormc
 route_cover_fill_long: btor btormc
 route_moves_long: btor btormc
+route_moves_table_long: btor btormc
+route_moves_distance_long: btor btormc
 route_fill_long: btor btormc
+route_fill_table_long: btor btormc
+route_fill_distance_long: btor btormc
 
 [script]
 # The row storage sits behind clock gates, which the proof turns into enables.
@@ -146,10 +162,10 @@ writer_full: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL
 route_fast: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_FAST_WRITER -F rtl/sol_tcam_src.f sol_fv_route.sv --top sol_fv_route
 route_failing: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_CHECK_FAIL -F rtl/sol_tcam_src.f sol_fv_route.sv --top sol_fv_route
 # The deep route tasks narrow the commands to a stream of nine prefixes or to
-# a fixed script. The script proof keeps the writer's free pace. The cover
-# tasks start the registers that have no reset, and the RAMs, at zero, and
-# leave the assertions to the proof tasks, so that the solver reaches the
-# end of the script.
+# a fixed script. route_script keeps the writer's free pace. The fast script
+# tasks start the registers that have no reset, and the RAMs, at zero,
+# because from a free start the solver gets only a few dozen cycles into a
+# script. The cover tasks leave the assertions to the proof tasks.
 route_stream: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_FAST_WRITER -D SOL_FV_ROUTE_STREAM -F rtl/sol_tcam_src.f sol_fv_route.sv --top sol_fv_route
 route_script: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_SCRIPT -F rtl/sol_tcam_src.f sol_fv_route.sv --top sol_fv_route
 route_script_cover: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_FAST_WRITER -D SOL_FV_ROUTE_SCRIPT -F rtl/sol_tcam_src.f sol_fv_route.sv --top sol_fv_route
@@ -186,6 +202,12 @@ route_done: chformal -assert -remove c:route_chain_order c:route_no_loss c:route
 route_idle: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_done_bound
 route_fail: chformal -assert -remove c:route_done_bound c:route_distance
 route_cover: chformal -cover -remove c:cover_case_one_moves c:cover_case_two_move c:cover_delete_ripple c:cover_restore_hop c:cover_table_full c:cover_rewrite
+route_moves_long: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_pool_run c:route_distance
+route_moves_table_long: chformal -assert -remove c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_done_bound c:route_distance
+route_moves_distance_long: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_done_bound c:route_pool_run
+route_fill_long: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_pool_run c:route_distance
+route_fill_table_long: chformal -assert -remove c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_done_bound c:route_distance
+route_fill_distance_long: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_done_bound c:route_pool_run
 route_cover_moves_long: chformal -cover -remove c:cover_missing_done c:cover_table_full
 route_cover_fill_long: chformal -cover -remove c:cover_missing_done c:cover_case_one_moves c:cover_case_two_move c:cover_delete_ripple c:cover_restore_hop c:cover_rewrite
 check: chformal -cover -remove
