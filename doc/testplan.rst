@@ -434,6 +434,44 @@ task checks against the RTL. The ``writer_squash`` tasks let any shadow
 word turn uncorrectable, so they reach the squash after a failed MOVE and
 check its rules.
 
+The route proofs (``route_*`` tasks) run ``sol_cao`` on one bank of eight
+R4 slots against a writer model and a record of the live routes. Each
+property is one assertion of the harness ``dv/formal/sol_fv_route.sv``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - assertion
+     - checked
+   * - ``route_chain_order``
+     - no valid slot covers a different route held in a later slot
+   * - ``route_no_loss``, ``route_no_ghost``, ``route_one_copy``
+     - every live route is stored, nothing else is, and only the source of
+       the last MOVE is held twice
+   * - ``route_op_form``
+     - every operation names R4 slots of the one bank
+   * - ``route_commit_once``, ``route_status``
+     - a successful command commits once, at its ``commit_seq``, a failed
+       one changes no entry, and the status follows from the routes live at
+       acceptance
+   * - ``route_move_cap``, ``route_move_count``
+     - moves within the longest chain before or after the command, and the
+       reported count equal to the MOVEs issued
+   * - ``route_done_bound``
+     - every accepted command completes within the bound of the placement
+       note (Proof size)
+   * - ``route_pool_run``, ``route_distance``
+     - when quiet, the free slots form one run and every route meets the
+       distance invariant
+
+The CI tasks take any command stream from any power-up state but stop at
+22 to 30 cycles, about one command. The ``_long`` tasks of ``make regress``
+narrow the commands to a stream of nine prefixes or to two scripts, and
+their cover tasks give the trace length of each move, ripple, hop, rewrite
+and full-table point. The placement note (Proof size) lists the constraints,
+depths and what is left unproved.
+
 The model and generator have their own unit tests (``dv/model/test_*.py``
 and ``dv/gen/test_gen.py``), run with pytest.
 
