@@ -9,7 +9,8 @@ from pathlib import Path
 
 
 def options(folder):
-    """Mode, depth and engine of a task from the config that sby wrote."""
+    """Mode, depth and engine of a task from the config that sby wrote, and
+    whether its registers without reset start at zero."""
     text = (folder / "config.sby").read_text()
     sections = {}
     name = None
@@ -22,7 +23,8 @@ def options(folder):
             sections[name].append(line.strip())
     settings = dict(line.split(None, 1) for line in sections.get("options", []) if " " in line)
     engine = sections.get("engines", ["?"])[0]
-    return settings.get("mode", "bmc"), int(settings.get("depth", "20")), engine
+    zero_start = any(line.startswith("zinit") for line in sections.get("script", []))
+    return settings.get("mode", "bmc"), int(settings.get("depth", "20")), engine, zero_start
 
 
 def properties(folder):
@@ -84,7 +86,7 @@ def report(folder):
         print(f"{task}: FAIL, did not run to the end (see {folder}/logfile.txt)")
         return False
     status = status_file.read_text().split()[0]
-    mode, depth, engine = options(folder)
+    mode, depth, engine, zero_start = options(folder)
     seconds = elapsed(folder)
     table = statuses(folder)
     if mode == "cover":
@@ -115,6 +117,8 @@ def report(folder):
             line = f"proved (unbounded, k-induction at depth {depth})"
         else:
             line = f"bounded, no failure in {depth} cycles from reset"
+            if zero_start:
+                line += ", unreset registers and RAMs started at zero"
         print(f"{task} {name}: {line}")
     tail = f" in {seconds} s" if seconds is not None else ""
     print(f"{task}: {status}{tail}")
