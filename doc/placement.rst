@@ -316,24 +316,63 @@ restore hop, ``3R``, one walk and 10                   70
 
 An insert completes when its commit is answered, within 92 cycles. A delete
 completes after its walks and its hop, within 94 + 96 + 43 + 70 = 303 cycles.
-The proofs hold every accepted route command to the larger figure
-(``route_done_bound``).
+Every accepted route command is held to the larger figure
+(``route_done_bound``). No task proves this bound for every command stream.
+The CI tasks stop at 22 to 30 cycles, so they cannot see it broken, and the
+script tasks check it only for the commands of the two scripts, whose longest
+runs 90 cycles.
 
 The deep proofs narrow the command stream, and every bounded task states its
 depth in the proof report. The constraints are:
 
 - Commands go to R4 in VRF 0, back to back, with one reset at the start.
-- The stream tasks issue inserts and deletes of the nine prefixes /0, 0/1,
+- The stream task issues inserts and deletes of the nine prefixes /0, 0/1,
   1/1, 00/2, 01/2, 000/3, 001/3, 0000/4 and 0001/4, with no HIT_QUERY.
 - The move script inserts /0, 0/1, 00/2, 000/3, 000/3 again (a rewrite) and
   0000/4, deletes /0 and 0/1, and inserts /0. It contains Case I inserts with
   two moves, a ripple, a restore hop and a Case II insert.
 - The fill script inserts the eight /3 routes and then /0, which finds the
   table full.
+- Every script task except ``route_script_long`` uses the fast writer, which
+  takes each operation at once and answers it in the next cycle.
 
-The cover tasks start every register without a reset value, and every RAM
-word, at zero. That is one of the power-up states, so each trace they find
-can also be reached from reset.
+The cover tasks and the fast script proofs start every register without a
+reset value, and every RAM word, at zero. That is one of the power-up states,
+so each trace the cover tasks find can also be reached from reset. For the
+proofs it narrows the start. A fault that needs another power-up value in an
+unreset register is left to the CI tasks and to simulation with random start
+values. We start at zero because from a free start the solver gets only a few
+dozen cycles into a script. With the fast writer and the zero start a script
+is a single trace, so these proofs check the properties along that trace,
+with the values that the RTL leaves undefined still free.
+
+The covers of the move and fill scripts are reached at these trace lengths
+(``route_cover_moves_long`` and ``route_cover_fill_long`` of
+``make regress``):
+
+==========================  ==========  ============
+cover                       script      trace length
+==========================  ==========  ============
+``cover_insert_done``       both        20
+``cover_case_one_moves``    move        147
+``cover_rewrite``           move        199
+``cover_delete_ripple``     move        358
+``cover_restore_hop``       move        419
+``cover_case_two_move``     move        476
+``cover_script_end``        move        518
+``cover_table_full``        fill        401
+``cover_script_end``        fill        402
+==========================  ==========  ============
+
+The script proofs run to 520 cycles (move script) and 410 cycles (fill
+script), past the last cover of their script. Each script has three tasks,
+so that each solver sees only its own checker: operations and completion
+(``route_op_form``, ``route_commit_once``, ``route_status``,
+``route_move_cap``, ``route_move_count``, ``route_done_bound``), table
+contents (``route_chain_order``, ``route_no_loss``, ``route_no_ghost``,
+``route_one_copy``, ``route_pool_run``) and the distance invariant
+(``route_distance``). The stream task runs to 56 cycles and the free-pace
+script task to 64, both from a free start, which is one or two commands.
 
 ACL classes
 -----------
