@@ -7,6 +7,8 @@ route_done route_fast check
 route_idle route_fast check
 route_fail route_failing check
 route_cover route_fast
+route_form route_fast check
+route_count_long route_fast check
 route_stream_long route_stream check
 route_script_long route_script check
 route_cover_moves_long route_script_cover
@@ -78,6 +80,8 @@ route_fail: mode bmc
 route_fail: depth 22
 route_cover: mode cover
 route_cover: depth 20
+route_form: mode prove
+route_count_long: mode prove
 route_stream_long: mode bmc
 route_stream_long: depth 56
 route_script_long: mode bmc
@@ -123,6 +127,8 @@ route_done: abc bmc3
 route_idle: abc bmc3
 route_fail: abc bmc3
 route_cover: smtbmc yices
+route_form: abc pdr
+route_count_long: abc pdr
 route_stream_long: abc bmc3
 route_script_long: abc bmc3
 route_cover_moves_long: btor btormc
@@ -200,6 +206,8 @@ route_commit: chformal -assert -remove c:route_chain_order c:route_no_loss c:rou
 route_move_cap: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_op_form c:route_commit_once c:route_status c:route_move_count c:route_done_bound c:route_pool_run c:route_distance
 route_done: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_pool_run c:route_distance
 route_idle: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_done_bound
+route_form: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_commit_once c:route_status c:route_move_cap c:route_move_count c:route_done_bound c:route_pool_run c:route_distance
+route_count_long: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_op_form c:route_commit_once c:route_status c:route_move_cap c:route_done_bound c:route_pool_run c:route_distance
 route_fail: chformal -assert -remove c:route_done_bound c:route_distance
 route_cover: chformal -cover -remove c:cover_case_one_moves c:cover_case_two_move c:cover_delete_ripple c:cover_restore_hop c:cover_table_full c:cover_rewrite
 route_moves_long: chformal -assert -remove c:route_chain_order c:route_no_loss c:route_no_ghost c:route_one_copy c:route_pool_run c:route_distance
