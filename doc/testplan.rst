@@ -465,7 +465,8 @@ property is one assertion of the harness ``dv/formal/sol_fv_route.sv``:
      - when quiet, the free slots form one run and every route meets the
        distance invariant
 
-The CI tasks take any command stream from any power-up state but stop at
+The CI tasks take any command stream from any power-up state.
+``route_form`` proves the operation form unbounded, and the others stop at
 22 to 30 cycles, about one command. The ``_long`` tasks of ``make regress``
 narrow the commands to a stream of nine prefixes or to two scripts, and
 their cover tasks give the trace length of each move, ripple, hop, rewrite
