@@ -374,13 +374,10 @@ contents (``route_chain_order``, ``route_no_loss``, ``route_no_ghost``,
 (``route_distance``). The stream task runs to 56 cycles and the free-pace
 script task to 64, both from a free start, which is one or two commands.
 
-The operation and completion tasks of both scripts, the table-contents task
-of the fill script, the stream task and the free-pace script task pass at
-their full depth. The table-contents task of the move script and the
-distance tasks of both scripts have not been run to their depth, so chain
-order, nothing lost or duplicated and the pool run are checked through moves,
-ripples and hops, and the distance invariant past one or two commands, only
-in simulation. Two properties are
+The operation, completion and table-contents tasks of both scripts, the
+stream task and the free-pace script task pass at their full depth. The
+distance tasks of both scripts have not been run to their depth, so the
+distance invariant is checked past one or two commands only in simulation. Two properties are
 proved unbounded by PDR from any command stream and any start:
 ``route_op_form`` (``route_form``, in ``make formal``) and
 ``route_move_count`` (``route_count_long``, about nine minutes). A PDR run on
