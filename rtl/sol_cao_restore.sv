@@ -35,11 +35,12 @@ module sol_cao_restore
   reach_t above_count_q;
   reach_t below_count_q;
   reach_t below_least_q;
+  reach_t below_base_q;  // 2 * (below members + 1) + index
   reach_t below_value;
 
   assign member_above = cao_restore_pos < cao_restore_pool_first;
   assign reach = index_q + reach_t'(cao_restore_wt);
-  assign below_value = ((below_count_q + 1'b1) << 1) + reach;
+  assign below_value = below_base_q + reach_t'(cao_restore_wt);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -47,6 +48,7 @@ module sol_cao_restore
       above_count_q <= '0;
       below_count_q <= '0;
       below_least_q <= '1;
+      below_base_q <= reach_t'(2);
       restore_cao_above_violator <= 1'b0;
       restore_cao_first_above_valid <= 1'b0;
       restore_cao_last_below_valid <= 1'b0;
@@ -55,6 +57,7 @@ module sol_cao_restore
       above_count_q <= '0;
       below_count_q <= '0;
       below_least_q <= '1;
+      below_base_q <= reach_t'(2);
       restore_cao_above_violator <= 1'b0;
       restore_cao_first_above_valid <= 1'b0;
       restore_cao_last_below_valid <= 1'b0;
@@ -62,12 +65,14 @@ module sol_cao_restore
       index_q <= index_q + 1'b1;
       if (member_above) begin
         above_count_q <= above_count_q + 1'b1;
+        below_base_q <= below_base_q + reach_t'(1);
         if ((above_count_q << 1) > reach) begin
           restore_cao_above_violator <= 1'b1;
         end
         restore_cao_first_above_valid <= 1'b1;
       end else begin
         below_count_q <= below_count_q + 1'b1;
+        below_base_q <= below_base_q + reach_t'(3);
         if (!restore_cao_above_violator && below_value < below_least_q) begin
           below_least_q <= below_value;
         end
