@@ -426,11 +426,20 @@ module sol_csr
       for (int t = 0; t < NUM_TABLES; t++) begin
         for (int c = 0; c < 3; c++) begin
           if (table_clr[t][c] || table_inc[t][c]) begin
-            table_cnt_q[t][c] <= (table_clr[t][c] ? 32'd0 : table_cnt_q[t][c]) +
-                                 32'(table_inc[t][c]);
+            table_cnt_q[t][c] <= table_clr[t][c] ? 32'(table_inc[t][c]) :
+                                 table_cnt_q[t][c] + 32'(table_inc[t][c]);
           end
         end
       end
+    end
+  end
+
+  logic [NUM_EVENT_CNT-1:0][31:0] event_step;
+
+  always_comb begin
+    for (int e = 0; e < NUM_EVENT_CNT; e++) begin
+      event_step[e] = (e == CNT_AD_CORR) ? 32'(ad_corr_count) :
+                      (e == CNT_AD_UNCORR) ? 32'(ad_uncorr_count) : 32'(event_inc[e]);
     end
   end
 
@@ -440,9 +449,7 @@ module sol_csr
     end else begin
       for (int e = 0; e < NUM_EVENT_CNT; e++) begin
         if (event_clr[e] || event_inc[e]) begin
-          event_cnt_q[e] <= (event_clr[e] ? 32'd0 : event_cnt_q[e]) +
-                            ((e == CNT_AD_CORR) ? 32'(ad_corr_count) :
-                             (e == CNT_AD_UNCORR) ? 32'(ad_uncorr_count) : 32'(event_inc[e]));
+          event_cnt_q[e] <= event_clr[e] ? event_step[e] : event_cnt_q[e] + event_step[e];
         end
       end
     end
