@@ -124,11 +124,11 @@ versions are in tools/README.rst.
 | renumber scans at the release size | ACL engine 6,017 cycles with 1,920 A4 rules (one cycle per rule id, one more per live id); route engine two cycles per trie node ever handed out, so at most 16,384 (1,188 the longest seen) | `make test` (plo, cao) |
 | TABLE_MODE raw of a frozen table, last beat to completion | A4 about 4,110 cycles (the rule-id scan), R6 holding 318 routes about 1,170, R4 holding a few routes 28 | `make test` (top_frozen_recovery, top_frozen_recovery_nodes) |
 | bank parity sweep | about 1,016 cycles per pass at the release size (limit 20,000) | `make test` (top_scrub) |
-| synthesis, release, RTL with bank moves in managed tables | about 1.61 million cells, 500,105 um2, +1 ps estimated slack at 400 MHz (+26.3 ps by the ideal clock) | `make synth` |
-| synthesis, layout build, RTL with bank moves in managed tables | 213,895 cells, 46,133 um2, +34 ps estimated slack at 400 MHz | `make synth` |
-| layout, layout build by unit (five units on commit 32c1d35, the nine with unchanged RTL on 470646b, syn/README.rst, Layout results) | 271,674 cells, 51,427 um2 in 14 units, the bank counted twice; worst setup slack +528.3 ps at WC (sol_csr), worst hold slack +9.7 ps at BC (sol_slot_writer); every net routed, no router DRC violation | `make pnr` |
+| synthesis, release, commit d944563 | 1,612,885 cells, 499,839 um2, +0.5 ps estimated slack at 400 MHz (+45.8 ps by the ideal clock), under the 50 ps margin | `make synth` |
+| synthesis, layout build, commit d944563 | 214,470 cells, 46,374 um2, +18 ps estimated slack at 400 MHz | `make synth` |
+| layout, layout build by unit (the bank, route engine and registers on commit d944563, the command unit, ACL engine and slot writer on 32c1d35 with the same logic, the rest on 470646b with the same RTL; syn/README.rst, Layout results) | 273,679 cells, 51,645 um2 in 14 units, the bank counted twice, the top's own logic laid out as two units; worst setup slack +516.9 ps at WC (sol_csr), worst hold slack +9.7 ps at BC (sol_slot_writer); every net routed, no router DRC violation | `make pnr` |
 | routed netlists against the RTL | every unit proved equal; in sol_cmd and sol_cao one x of the RTL, a multiplexer default that is never selected, is taken as any value | `make pnr` |
-| synthesized netlist of the layout build, commit 32c1d35 | `layout_smoke` passes; every control output known from reset on, started from X | `make pnr` |
+| synthesized netlist of the layout build, commit bcd2524 | `layout_smoke` passes; every control output known from reset on, started from X | `make pnr` |
 | line and branch coverage of rtl/ | 99.9% lines, 98.8% branches, every cover point hit | `make coverage` |
 | mutants | 40 killed, 2 waived of 42: 37 drawn and 5 directed at the trie scan and drop and the writer squash (three drawn rows left the table when the redundant lines they hit were removed) | `make mutants` |
 | formal proofs, every unit but the route engine | bank and merge, result latency and writer progress proved unbounded; writer ordering, bank contents, associated data and the squash after an uncorrectable move source bounded at 14 to 30 cycles with the shadow write stage in; lookup path and shadow store bounded at 10 to 32 cycles | `make formal` |
@@ -192,7 +192,16 @@ effect on traffic and the reason it stays.
   slot writer to bank write decode to bank path whole. In sol_cmd and
   sol_cao the equivalence proof of the routed netlist lets one x of the RTL,
   a multiplexer default that is never selected, take any value.
-{TIMING_ISSUES}
+- The release build misses its 50 ps margin on the synthesis estimate
+  (`make synth-sol_tcam` fails, syn/README.rst). Every path under it ends in
+  the slot writer's shadow write stage: the stage holds the encoded word,
+  so the row select and the SECDED encoder share the cycle before it (+0.5
+  ps on commit d944563, best +41.6 ps on e726935 with the same writer RTL).
+  Holding the rows instead and encoding behind the stage reached +55 ps, but
+  put the encoder and the fan-out to the shadow macros back in one cycle, so
+  it was not kept. The fix is a second stage, which adds a cycle of
+  read-after-write wait. The clock is met, so traffic is unaffected at 400
+  MHz in this estimate; the margin for layout is missing.
 {CI_ISSUE}
 - The coverage runs left out of `make ci` were judged on the coverage data
   of commit 32c1d35. The slot writer's stage, the route engine's move list
