@@ -40,17 +40,17 @@ ci:
 	$(PYTHON) dv/check_results.py --total test $(addprefix $(TEST_OUT)/,$(TESTS) pymodel) || status=1; \
 	exit $$status
 
-# Ordered only where it is needed, to keep the parse of every job's own make short
-.PHONY: ci-jobs
-ifneq ($(filter ci-jobs,$(MAKECMDGOALS)),)
-ci-jobs: $(addprefix ci-job-,$(shell $(PYTHON) dv/ci_jobs.py order $(CI_NEEDS) $(CI_TABLE) $(CI_JOBS)))
-endif
-
 # A coverage run needs its model, built once by its own job. The order places
 # the run after the build, and the run waits for the build's time file, so
 # that make never puts the run off to the end of its list.
 CI_NEEDS = $(foreach name,$(COV_TESTS),--needs coverage-run-$(name)=coverage-build-$(COV_MODEL_$(name)))
 $(foreach name,$(COV_TESTS),$(eval CI_AFTER_coverage-run-$(name) := --after coverage-build-$(COV_MODEL_$(name))))
+
+# Ordered only where it is needed, to keep the parse of every job's own make short
+.PHONY: ci-jobs
+ifneq ($(filter ci-jobs,$(MAKECMDGOALS)),)
+ci-jobs: $(addprefix ci-job-,$(shell $(PYTHON) dv/ci_jobs.py order $(CI_NEEDS) $(CI_TABLE) $(CI_JOBS)))
+endif
 
 ci-job-%:
 	@$(PYTHON) dv/ci_jobs.py run $(CI_AFTER_$*) $* $(CI_DIR) $(MAKE) $* COV_NO_BUILD=1
