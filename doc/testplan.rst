@@ -550,11 +550,16 @@ and ``dv/gen/test_gen.py``), run with pytest.
 CI and regress runs
 -------------------
 
-``make ci`` runs every test set, the coverage run of every set, every proof
-task and every mutant row as the jobs of one make, started longest first.
-The expected seconds of each job are kept in ``dv/ci_seconds.txt``, which
-``dv/ci_jobs.py table build/ci`` writes again from the times of a run. A job
-never stops make. Its output and wall time are kept in ``build/ci``, and the
+``make ci`` runs every test set, the coverage runs that the drop list below
+keeps, every proof task and every mutant row as the jobs of one make. The
+expected seconds of each job are kept in ``dv/ci_seconds.txt``, which
+``dv/ci_jobs.py table build/ci`` writes again from the times of a run.
+``dv/ci_jobs.py order`` turns them into a start order by a list schedule over
+the cores that make is given: every ready job starts longest first, and a
+coverage run is placed where its model is expected to be built. The order has
+to carry this, because make puts off a job whose prerequisite is still
+running to the end of its list. A coverage run that is reached early waits
+for the time file of its build. A job never stops make. Its output and wall time are kept in ``build/ci``, and the
 checks at the end decide the result. The log closes with the lint and
 elaboration results, the proof report, the coverage report, the mutant
 outcomes, the ten slowest jobs and, as its last line, the test count.
