@@ -230,6 +230,7 @@ class Shadow(Harness):
 
     def after_reset(self):
         self.to_clear = list(range(0, BANK_ROWS, MAX_GROUP))
+        self.wrote = False
 
     def drive(self):
         dut = self.dut
@@ -240,10 +241,12 @@ class Shadow(Harness):
         dut.code_data.value = rng.getrandbits(row_bits)
         dut.read_en.value = 0
         dut.write_en.value = 0
+        wrote, self.wrote = self.wrote, False
         if self.to_clear:
             dut.write_en.value = 1
             dut.write_row.value = self.to_clear.pop()
             dut.write_width_log2.value = 2
+            self.wrote = True
             return
         choice = rng.random()
         width_log2 = rng.randrange(3)
@@ -251,7 +254,9 @@ class Shadow(Harness):
             dut.write_en.value = 1
             dut.write_row.value = aligned(rng, width_log2)
             dut.write_width_log2.value = width_log2
-        elif choice < 0.8:
+            self.wrote = True
+        # The write stage holds the RAM port in the cycle after a write, as the writer's read hold does
+        elif choice < 0.8 and not wrote:
             dut.read_en.value = 1
             dut.read_row.value = aligned(rng, width_log2)
             dut.read_width_log2.value = width_log2
