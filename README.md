@@ -83,7 +83,9 @@ other sets miss (doc/testplan.rst, CI and regress runs).
 
 | run | cores | commit | wall time | target |
 |---|---|---|---|---|
-{CI_ROWS}
+| `.ci/run` on a clean clone with an empty HOME | 8 | 48f7567 | 44 minutes; it failed one set, fv_shadow, whose random driver read in the cycle after a write, fixed in the next commit and run again alone | 30 minutes |
+| the same under `taskset -c 0,1` (make -j2) | 2 | 32c1d35, before the last coverage drops and the list schedule | stopped after 166 minutes, with the release route engine set under coverage still running | 90 minutes |
+| expected by the list schedule from the job times of the two-core run (`dv/ci_jobs.py order`, not a run) | 2 | this release | about 145 minutes | 90 minutes |
 
 `make regress`, which is run before each release, holds the long runs that
 CI keeps in a shorter form:
@@ -95,7 +97,12 @@ CI keeps in a shorter form:
 | `top_router_sizes` | update latency of R4 over 8 banks, R6 over 4, A4 and A6 over 2 each, 95% full | `top_route_latency` and `top_acl` on tables of one or two banks |
 | proof tasks ending in `_long` | the route engine along the move and fill scripts, the command stream and the free-pace script, and the move count proved unbounded | the route tasks bounded at 22 to 30 cycles, and the operation form proved unbounded |
 
-{REGRESS_NOTE}
+`make regress` has not been run as a whole on this release. Its parts were
+run one at a time during the round: `top_router_sizes` passed all three
+cases with `SOL_REGRESS=1` (the figures below), and the `_long` proof tasks
+gave the results in the proof rows below, except the two distance tasks,
+which did not end (Known issues). The long forms of `cao` and
+`top_bankmove` were not run on this release.
 
 Other targets: `make synth`, `make pnr` (layout, proofs and netlist runs of
 the layout build, see syn/README.rst), `make model` (the Murphi ordering
@@ -129,8 +136,8 @@ versions are in tools/README.rst.
 | layout, layout build by unit (the bank, route engine and registers on commit d944563, the command unit, ACL engine and slot writer on 32c1d35 with the same logic, the rest on 470646b with the same RTL; syn/README.rst, Layout results) | 273,679 cells, 51,645 um2 in 14 units, the bank counted twice, the top's own logic laid out as two units; worst setup slack +516.9 ps at WC (sol_csr), worst hold slack +9.7 ps at BC (sol_slot_writer); every net routed, no router DRC violation | `make pnr` |
 | routed netlists against the RTL | every unit proved equal; in sol_cmd and sol_cao one x of the RTL, a multiplexer default that is never selected, is taken as any value | `make pnr` |
 | synthesized netlist of the layout build, commit bcd2524 | `layout_smoke` passes; every control output known from reset on, started from X | `make pnr` |
-| line and branch coverage of rtl/ | 99.9% lines, 98.8% branches, every cover point hit | `make coverage` |
-| mutants | 40 killed, 2 waived of 42: 37 drawn and 5 directed at the trie scan and drop and the writer squash (three drawn rows left the table when the redundant lines they hit were removed) | `make mutants` |
+| line and branch coverage of rtl/, commit 48f7567 | 99.9% lines (3,315 of 3,317), 98.8% branches (1,294 of 1,310), every cover point hit | `make coverage` (in `make ci`) |
+| mutants, commit 48f7567 | 46 killed, 2 waived of 48 rows: drawn rows and directed rows at the trie scan and drop, the writer squash, the shadow write stage and the move list | `make mutants` (in `make ci`) |
 | formal proofs, every unit but the route engine | bank and merge, result latency and writer progress proved unbounded; writer ordering, bank contents, associated data and the squash after an uncorrectable move source bounded at 14 to 30 cycles with the shadow write stage in; lookup path and shadow store bounded at 10 to 32 cycles | `make formal` |
 | formal proofs, route engine | operation form proved unbounded (route_form); every route property bounded at 22 to 30 cycles from any start and command stream | `make formal` |
 | formal proofs, route engine, long tasks | move count proved unbounded (route_count_long); every route property bounded at 56 cycles on a nine-prefix command stream and 64 on a free-pace script; along the move and fill scripts from the zero start, the operation, commit, status, move cap, move count, completion, chain order, no loss, one copy and pool checks hold to 520 and 410 cycles; covers reached: Case I with two moves at 147 cycles, rewrite 199, ripple 358, restore hop 419, Case II 476, table full 401 | `make regress` |
@@ -202,7 +209,13 @@ effect on traffic and the reason it stays.
   it was not kept. The fix is a second stage, which adds a cycle of
   read-after-write wait. The clock is met, so traffic is unaffected at 400
   MHz in this estimate; the margin for layout is missing.
-{CI_ISSUE}
+- `make ci` misses both run-time aims (table under Use). The longest jobs
+  are the release-size top-level sets and their coverage runs
+  (top_frozen_recovery_nodes 882 s and 1,342 s under coverage, top_route
+  683 s and 1,153 s, top_bankmove 624 s and 1,045 s), the release route
+  engine set under coverage (over 893 s) and the Verilator build of the
+  block top (921 s), timed on two cores. A CI machine with two cores would
+  pass the 120-minute limit of a CI run. Traffic is not affected.
 - The coverage runs left out of `make ci` were judged on the coverage data
   of commit 32c1d35. The slot writer's stage, the route engine's move list
   and the bank's write parity changed after it, and the data was not taken
