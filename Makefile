@@ -63,7 +63,7 @@ mutant-%:
 # release-size route engine cases that CI leaves to the layout build.
 REGRESS_DIR := $(BUILD_DIR)/regress
 REGRESS_TIMEOUT ?= 7200
-REGRESS_TESTS += cao top_bankmove
+# The release forms of the compact sets come from dv/tests.mk
 
 regress: FORMAL_BUILD = $(REGRESS_DIR)/formal
 regress:

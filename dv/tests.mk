@@ -12,6 +12,20 @@
 
 TESTS :=
 
+# Sixteen-bank sets run in make ci on the compact build (dv/top/tb_compact.f,
+# or +define+SOL_CFG_COMPACT for a unit), sixteen banks of 32 rows. Each
+# of them has a release form, NAME_release, with the same test module on the
+# release file list, which make regress runs.
+define release_form
+REGRESS_TESTS += $(1)_release
+$(1)_release_TOP = $$($(1)_TOP)
+$(1)_release_F = $$(subst tb_compact.f,tb.f,$$($(1)_F))
+$(1)_release_MOD = $$($(1)_MOD)
+$(1)_release_PYDIR = $$($(1)_PYDIR)
+$(1)_release_DEFS = $$(filter-out +define+SOL_CFG_COMPACT,$$($(1)_DEFS))
+$(1)_release_SIM_ARGS = $$($(1)_SIM_ARGS)
+endef
+
 TESTS += keybld
 keybld_TOP = sol_keybld
 keybld_F = dv/keybld/tb.f
@@ -149,25 +163,25 @@ top_tables_PYDIR = dv/top
 
 TESTS += top_errors
 top_errors_TOP = sol_tcam_top
-top_errors_F = dv/top/tb.f
+top_errors_F = dv/top/tb_compact.f
 top_errors_MOD = test_top_errors
 top_errors_PYDIR = dv/top
 
 TESTS += top_regs
 top_regs_TOP = sol_tcam_top
-top_regs_F = dv/top/tb.f
+top_regs_F = dv/top/tb_compact.f
 top_regs_MOD = test_top_regs
 top_regs_PYDIR = dv/top
 
 TESTS += top_reset
 top_reset_TOP = sol_tcam_top
-top_reset_F = dv/top/tb.f
+top_reset_F = dv/top/tb_compact.f
 top_reset_MOD = test_top_reset
 top_reset_PYDIR = dv/top
 
 TESTS += top_random
 top_random_TOP = sol_tcam_top
-top_random_F = dv/top/tb.f
+top_random_F = dv/top/tb_compact.f
 top_random_MOD = test_top_random
 top_random_PYDIR = dv/top
 
@@ -179,7 +193,7 @@ top_layout_PYDIR = dv/top
 
 TESTS += top_random_init
 top_random_init_TOP = sol_tcam_top
-top_random_init_F = dv/top/tb.f
+top_random_init_F = dv/top/tb_compact.f
 top_random_init_MOD = test_top_random_init
 top_random_init_PYDIR = dv/top
 top_random_init_SIM_ARGS = $(SIM_RANDOM_INIT)
@@ -212,7 +226,7 @@ csr_layout_DEFS = +define+SOL_CFG_LAYOUT
 
 TESTS += top_scrub
 top_scrub_TOP = sol_tcam_top
-top_scrub_F = dv/top/tb.f
+top_scrub_F = dv/top/tb_compact.f
 top_scrub_MOD = test_top_scrub
 top_scrub_PYDIR = dv/top
 
@@ -224,13 +238,13 @@ top_scrub_layout_PYDIR = dv/top
 
 TESTS += top_scrub_shadow
 top_scrub_shadow_TOP = sol_tcam_top
-top_scrub_shadow_F = dv/top/tb.f
+top_scrub_shadow_F = dv/top/tb_compact.f
 top_scrub_shadow_MOD = test_top_scrub_shadow
 top_scrub_shadow_PYDIR = dv/top
 
 TESTS += top_acl
 top_acl_TOP = sol_tcam_top
-top_acl_F = dv/top/tb.f
+top_acl_F = dv/top/tb_compact.f
 top_acl_MOD = test_top_acl
 top_acl_PYDIR = dv/top
 
@@ -251,6 +265,7 @@ plo_TOP = sol_plo
 plo_F = dv/plo/tb.f
 plo_MOD = test_plo
 plo_PYDIR = dv/plo
+plo_DEFS = +define+SOL_CFG_COMPACT
 
 TESTS += plo_layout
 plo_layout_TOP = sol_plo
@@ -264,6 +279,7 @@ cao_TOP = sol_cao
 cao_F = dv/cao/tb.f
 cao_MOD = test_cao_release
 cao_PYDIR = dv/cao
+cao_DEFS = +define+SOL_CFG_COMPACT
 
 TESTS += cao_layout
 cao_layout_TOP = sol_cao
@@ -337,7 +353,7 @@ fv_route_fail_DEFS = +define+SOL_CFG_PROOF +define+SOL_FV_ROUTE_CHECK_FAIL
 # ROUTE ENGINE AT THE TOP
 TESTS += top_route
 top_route_TOP = sol_tcam_top
-top_route_F = dv/top/tb.f
+top_route_F = dv/top/tb_compact.f
 top_route_MOD = test_top_route
 top_route_PYDIR = dv/top
 
@@ -349,7 +365,7 @@ top_route_fill_PYDIR = dv/top
 
 TESTS += top_route_latency
 top_route_latency_TOP = sol_tcam_top
-top_route_latency_F = dv/top/tb.f
+top_route_latency_F = dv/top/tb_compact.f
 top_route_latency_MOD = test_top_route_latency
 top_route_latency_PYDIR = dv/top
 
@@ -369,26 +385,26 @@ top_route_repair_DEFS = +define+SOL_CFG_LAYOUT
 # BANK MOVES IN MANAGED TABLES
 TESTS += top_bankmove
 top_bankmove_TOP = sol_tcam_top
-top_bankmove_F = dv/top/tb.f
+top_bankmove_F = dv/top/tb_compact.f
 top_bankmove_MOD = test_top_bankmove
 top_bankmove_PYDIR = dv/top
 
 TESTS += top_bankmove_errors
 top_bankmove_errors_TOP = sol_tcam_top
-top_bankmove_errors_F = dv/top/tb.f
+top_bankmove_errors_F = dv/top/tb_compact.f
 top_bankmove_errors_MOD = test_top_bankmove_errors
 top_bankmove_errors_PYDIR = dv/top
 
 # LEAVING THE FROZEN STATE
 TESTS += top_frozen_recovery
 top_frozen_recovery_TOP = sol_tcam_top
-top_frozen_recovery_F = dv/top/tb.f
+top_frozen_recovery_F = dv/top/tb_compact.f
 top_frozen_recovery_MOD = test_top_frozen_recovery
 top_frozen_recovery_PYDIR = dv/top
 
 TESTS += top_frozen_recovery_nodes
 top_frozen_recovery_nodes_TOP = sol_tcam_top
-top_frozen_recovery_nodes_F = dv/top/tb.f
+top_frozen_recovery_nodes_F = dv/top/tb_compact.f
 top_frozen_recovery_nodes_MOD = test_top_frozen_recovery_nodes
 top_frozen_recovery_nodes_PYDIR = dv/top
 
@@ -420,3 +436,9 @@ top_router_sizes_F = dv/top/tb.f
 top_router_sizes_MOD = test_top_router_sizes
 top_router_sizes_PYDIR = dv/top
 REGRESS_TESTS += top_router_sizes
+
+# RELEASE FORMS
+# The release build itself keeps top_smoke, top_latency, top_tables,
+# top_acl_fill and top_wide_last_quad_release in make ci.
+COMPACT_TESTS := top_errors top_regs top_reset top_random top_random_init top_scrub top_scrub_shadow top_acl top_route top_route_latency top_bankmove top_bankmove_errors top_frozen_recovery top_frozen_recovery_nodes cao plo
+$(foreach name,$(COMPACT_TESTS),$(eval $(call release_form,$(name))))

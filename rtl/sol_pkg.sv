@@ -2,7 +2,8 @@
 package sol_pkg;
 
   // CONFIGURATION
-  // One build define picks the array size: SOL_CFG_LAYOUT (2 x 64) or
+  // One build define picks the array size: SOL_CFG_LAYOUT (2 x 64),
+  // SOL_CFG_COMPACT (16 x 32, a simulation build of the testbench only) or
   // SOL_CFG_PROOF (1 x 8 rows of 4 bits); the release size is the default.
 `ifdef SOL_CFG_PROOF
   localparam int NUM_BANKS = 1;
@@ -15,6 +16,10 @@ package sol_pkg;
 `elsif SOL_CFG_LAYOUT
   localparam int NUM_BANKS = 2;
   localparam int BANK_ROWS = 64;
+  localparam int ROW_W = 80;
+`elsif SOL_CFG_COMPACT
+  localparam int NUM_BANKS = 16;
+  localparam int BANK_ROWS = 32;
   localparam int ROW_W = 80;
 `else
   localparam int NUM_BANKS = 16;

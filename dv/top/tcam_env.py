@@ -27,7 +27,6 @@ for package_dir in ("model", "gen"):
 
 from solmodel import (  # noqa: E402
     LOOKUP_LATENCY,
-    RELEASE,
     Completion,
     ModelError,
     Opcode,
@@ -42,7 +41,7 @@ from solmodel.routes import ChainForest, decode_route  # noqa: E402
 from solmodel.spec import ACL_TABLES, DEST_NONE, NUM_CLASSES, ROUTE_TABLES, ROWS_PER_ENTRY, ROW_BITS, ones  # noqa: E402
 from solgen import RawTables, standard_profiles, standard_ranges  # noqa: E402
 from solmodel.model import OKAY  # noqa: E402
-from solmodel.spec import Reg  # noqa: E402
+from solmodel.spec import BUILDS, Reg  # noqa: E402
 
 import tcam_coverage as coverage  # noqa: E402
 
@@ -159,13 +158,26 @@ def register_name(model, addr):
     return Reg(name).name
 
 
+# Bits of the writer's bank-write bus besides the slot number
+BANK_WRITE_FIXED_BITS = 1 + 2 + 4 + 2 * 4 * ROW_BITS + 1
+
+
+def build_config(dut):
+    """The array size of the simulated build, from the slot width of the writer's bank-write bus."""
+    slot_bits = len(dut.writer_bank_write) - BANK_WRITE_FIXED_BITS
+    for config in BUILDS:
+        if config.bank_index_bits + config.row_index_bits == slot_bits:
+            return config
+    raise ValueError(f"no build has a {slot_bits}-bit slot number")
+
+
 class TcamEnv:
     """Drivers, monitors and scoreboard around sol_tcam_top."""
 
-    def __init__(self, dut, seed=1, config=RELEASE):
+    def __init__(self, dut, seed=1, config=None):
         self.dut = dut
         self.log = logging.getLogger("cocotb.tb")
-        self.config = config
+        self.config = config or build_config(dut)
         self.rng = random.Random(seed)
         self.model = TcamModel(self.config)
         self.cycle = 0

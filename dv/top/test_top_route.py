@@ -1,10 +1,8 @@
 import cocotb
 
-from tcam_env import INIT_BOUND, TcamEnv, random_pause
+from tcam_env import INIT_BOUND, TcamEnv, build_config, random_pause
 from solgen import AclRules, RouteTable, route_query, standard_profiles, standard_ranges
 from solmodel import (
-    LAYOUT,
-    RELEASE,
     Opcode,
     Reg,
     Status,
@@ -20,13 +18,7 @@ from solmodel.spec import DEST_NONE, ID_VALUE
 ROUTE_COMMIT_BOUND = {Table.R4: 256, Table.R6: 640}
 UPDATES = (Opcode.ROUTE_INSERT, Opcode.ROUTE_DELETE)
 CPL_PAUSE = 0.4
-BUS_WIDTH_LAYOUT = 655
 ROUTE_ONLY_PROFILE = 2
-
-
-def build_config(dut):
-    """The array size of the simulated build, from the width of the writer's bank-write bus."""
-    return LAYOUT if len(dut.writer_bank_write) == BUS_WIDTH_LAYOUT else RELEASE
 
 
 class RouteBench:

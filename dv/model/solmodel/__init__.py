@@ -38,6 +38,8 @@ from .routes import (
     route_value,
 )
 from .spec import (
+    BUILDS,
+    COMPACT,
     LAYOUT,
     LOOKUP_LATENCY,
     RELEASE,

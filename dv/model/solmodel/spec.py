@@ -181,6 +181,10 @@ class Config:
     def row_index_bits(self):
         return (self.bank_rows - 1).bit_length()
 
+    @property
+    def bank_index_bits(self):
+        return max(1, (self.num_banks - 1).bit_length())
+
     def entries_per_bank(self, table):
         return self.bank_rows // ROWS_PER_ENTRY[Table(table)]
 
@@ -196,6 +200,9 @@ class Config:
 
 RELEASE = Config(num_banks=16, bank_rows=256)
 LAYOUT = Config(num_banks=2, bank_rows=64)
+# Simulation build of the testbench only: sixteen banks of few rows
+COMPACT = Config(num_banks=16, bank_rows=32)
+BUILDS = (RELEASE, COMPACT, LAYOUT)
 
 
 def field(value, high, low):

@@ -1,0 +1,3 @@
++define+SOL_CFG_COMPACT
+-F ../../rtl/sol_tcam_src.f
+-F ../../rtl/sol_tcam_chk.f
