@@ -52,6 +52,13 @@ ifneq ($(filter ci-jobs,$(MAKECMDGOALS)),)
 ci-jobs: $(addprefix ci-job-,$(shell $(PYTHON) dv/ci_jobs.py order $(CI_NEEDS) $(CI_TABLE) $(CI_JOBS)))
 endif
 
+# Expected wall time of make ci on two and on eight cores, from the same schedule
+.PHONY: ci-expect
+ci-expect:
+	@for cores in 2 8; do \
+	  $(PYTHON) dv/ci_jobs.py order --cores $$cores $(CI_NEEDS) $(CI_TABLE) $(CI_JOBS) > /dev/null; \
+	done
+
 ci-job-%:
 	@$(PYTHON) dv/ci_jobs.py run $(CI_AFTER_$*) $* $(CI_DIR) $(MAKE) $* COV_NO_BUILD=1
 
@@ -59,11 +66,13 @@ mutant-%:
 	@$(PYTHON) dv/mutants/run.py --rows-only $*
 
 # REGRESSION
-# The long forms of the soak tests (SOL_REGRESS=1), the long proofs and the
-# release-size route engine cases that CI leaves to the layout build.
+# The long forms of the soak tests (SOL_REGRESS=1), the release forms of the
+# compact sets, the long proofs, and the coverage runs of the release-size
+# model. make coverage-release merges these coverage runs with those of make ci.
 REGRESS_DIR := $(BUILD_DIR)/regress
 REGRESS_TIMEOUT ?= 7200
-# The release forms of the compact sets come from dv/tests.mk
+REGRESS_COV_JOBS = $(addprefix coverage-build-,$(COV_REGRESS_MODELS)) \
+  $(addprefix coverage-run-,$(COV_REGRESS_TESTS))
 
 regress: FORMAL_BUILD = $(REGRESS_DIR)/formal
 regress:
@@ -72,16 +81,22 @@ regress:
 	@status=0; \
 	if [ -n "$(FORMAL_LONG_TASKS)" ]; then $(call formal_report,$(FORMAL_LONG_TASKS)) || status=1; fi; \
 	$(PYTHON) dv/ci_jobs.py slowest $(REGRESS_DIR)/times || status=1; \
+	$(PYTHON) dv/check_results.py $(addprefix $(COV_REGRESS_DIR)/,$(COV_REGRESS_TESTS)) || status=1; \
 	$(PYTHON) dv/check_results.py --total regress $(addprefix $(REGRESS_DIR)/,$(REGRESS_TESTS)) || status=1; \
 	exit $$status
 
 .PHONY: regress-jobs
 regress-jobs: $(addprefix regress-job-,$(addprefix formal-task-,$(FORMAL_LONG_TASKS)) \
-  $(addprefix test-run-,$(REGRESS_TESTS)))
+  $(REGRESS_COV_JOBS) $(addprefix test-run-,$(REGRESS_TESTS)))
+
+# A coverage run starts once its model is built
+$(foreach name,$(COV_REGRESS_TESTS),\
+  $(eval regress-job-coverage-run-$(name): regress-job-coverage-build-$(COV_MODEL_$(name))))
 
 regress-job-%:
 	@SOL_REGRESS=1 $(PYTHON) dv/ci_jobs.py run $* $(REGRESS_DIR)/times \
 	  $(MAKE) $* TEST_OUT=$(REGRESS_DIR) SIM_TIMEOUT=$(REGRESS_TIMEOUT) \
+	  COV_DIR=$(COV_REGRESS_DIR) COV_NO_BUILD=1 \
 	  FORMAL_BUILD=$(REGRESS_DIR)/formal FORMAL_TIMEOUT=$(REGRESS_TIMEOUT)
 
 # LINT

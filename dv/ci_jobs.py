@@ -64,7 +64,7 @@ def order(args):
         job, needed = pair.split("=", 1)
         if job in seconds and needed in seconds:
             needs.setdefault(job, set()).add(needed)
-    slots = max(1, len(os.sched_getaffinity(0)))
+    slots = args.cores or max(1, len(os.sched_getaffinity(0)))
 
     waiting = set(seconds)
     ended = {}
@@ -141,6 +141,7 @@ def main():
 
     sub = commands.add_parser("order")
     sub.add_argument("--needs", action="append", default=[], help="JOB=NEEDED, a job that starts after another")
+    sub.add_argument("--cores", type=int, default=0, help="cores to plan for instead of those of this process")
     sub.add_argument("table")
     sub.add_argument("names", nargs="*")
     sub.set_defaults(action=order)

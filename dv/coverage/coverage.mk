@@ -1,29 +1,25 @@
 # SETTINGS
-COV_DIR        ?= $(BUILD_DIR)/coverage
-COV_MIN        ?= 90
-COV_POINTS_MIN ?= 100
-COV_BUILD_JOBS ?= 2
-COV_BIG_JOBS   ?= 4
-COV_TIMEOUT    ?= $(SIM_TIMEOUT)
+COV_DIR         ?= $(BUILD_DIR)/coverage
+COV_REGRESS_DIR ?= $(BUILD_DIR)/regress/coverage
+COV_MIN         ?= 90
+COV_POINTS_MIN  ?= 100
+COV_BUILD_JOBS  ?= 2
+COV_BIG_JOBS    ?= 4
+COV_TIMEOUT     ?= $(SIM_TIMEOUT)
 
 # Unoptimized C++ builds about three times faster, which outweighs the
-# slower runs of the unit tests. The block top runs long tests at the
-# release size, so its model is optimized and its runs are started first.
+# slower runs of the unit tests. The block top models carry the long runs,
+# so they are optimized and their runs are started first.
 COV_OPT      ?= -O0
 COV_BIG_TOPS ?= sol_tcam_top
 COV_BIG_OPT  ?= -O1
-
-# COV_TOP_LAYOUT=1 builds the block top at the layout size instead. Every
-# top-level test must then take its size from the plusarg.
-COV_TOP_LAYOUT  ?=
-COV_LAYOUT_ARGS ?= +define+SOL_CFG_LAYOUT +sol_cfg=layout
 
 # Verilator's own random start state for a test that asks the simulator for one
 COV_RANDOM_INIT ?= +verilator+rand+reset+2 +verilator+seed+7
 
 COV_FLAGS := --cc --exe --build --vpi --public-flat-rw --prefix Vtop -o Vtop \
   --timescale 1ns/1ps --coverage-line --coverage-user --assert \
-  -Wno-fatal -Wno-lint -Wno-style
+  -Wno-fatal -Wno-lint -Wno-style --output-split 10000 --output-split-cfuncs 1000
 
 # Defines go to Verilator, every other plusarg to the run.
 COV_COMPILE_PATTERNS := +define+% +incdir+% -D%
@@ -70,15 +66,25 @@ COV_DROPPED += top_latency         # top_random_init 3550 of 3571 points, top_ro
 # Sets whose unit changed after the coverage files above were taken
 COV_UNJUDGED :=
 
+# RELEASE SIZE
+# The block top at the release size is built for make regress only, because
+# its model alone took 882 s to build. The release-size sets of make ci run
+# under coverage there, beside the release forms.
+COV_RELEASE_LISTS := dv/top/tb.f
+COV_RELEASE_SETS := $(foreach name,$(TESTS),$(if $(filter $(COV_RELEASE_LISTS),$($(name)_F)),$(name)))
+COV_REGRESS_TESTS := $(filter-out fv_%,$(REGRESS_TESTS)) $(COV_RELEASE_SETS)
+coverage-run-top_router_sizes: COV_TIMEOUT = $(ROUTER_SIZES_TIMEOUT)
+
 # The proof harnesses' simulations (fv_*) stay out: Verilator rejects the
 # variable selects inside their cover statements, and every unit they hold is
 # covered by its own test sets.
-COV_ALL_TESTS := $(filter-out fv_%,$(TESTS))
+COV_ALL_TESTS := $(filter-out fv_% $(COV_RELEASE_SETS),$(TESTS))
 COV_TESTS := $(filter-out $(COV_DROPPED),$(COV_ALL_TESTS))
 
 # Defines that a file list already sets. A second model with the same define
 # on its command line would only repeat the same build.
 COV_FILE_DEFINES_dv/top/tb_layout.f := +define+SOL_CFG_LAYOUT
+COV_FILE_DEFINES_dv/top/tb_compact.f := +define+SOL_CFG_COMPACT
 
 # MODELS
 # Test sets with the same toplevel, file list and defines share one model,
@@ -88,9 +94,7 @@ cov_big = $(filter $($(1)_TOP),$(COV_BIG_TOPS))
 cov_random = $(and $(SIM_RANDOM_INIT),$(findstring $(SIM_RANDOM_INIT),$($(1)_SIM_ARGS)))
 
 define cov_test
-COV_ARGS_$(1) := $$(strip $$($(1)_DEFS) \
-  $$(if $$(and $$(COV_TOP_LAYOUT),$$(call cov_big,$(1))),$$(COV_LAYOUT_ARGS)) \
-  $$(if $$(call cov_random,$(1)),$$(COV_RANDOM_INIT)))
+COV_ARGS_$(1) := $$(strip $$($(1)_DEFS) $$(if $$(call cov_random,$(1)),$$(COV_RANDOM_INIT)))
 COV_COMPILE_$(1) := $$(sort $$(filter-out $$(COV_FILE_DEFINES_$$($(1)_F)),\
   $$(filter $$(COV_COMPILE_PATTERNS),$$(COV_ARGS_$(1)))))
 COV_PLUSARGS_$(1) := $$(sort $$(filter-out $$(COV_COMPILE_PATTERNS),$$(COV_ARGS_$(1))))
@@ -101,13 +105,15 @@ COV_DEFINES_$$(COV_MODEL_$(1)) := $$(COV_COMPILE_$(1))
 COV_OPT_$$(COV_MODEL_$(1)) := $$(if $$(call cov_big,$(1)),$$(COV_BIG_OPT),$$(COV_OPT))
 COV_JOBS_$$(COV_MODEL_$(1)) := $$(if $$(call cov_big,$(1)),$$(COV_BIG_JOBS),$$(COV_BUILD_JOBS))
 endef
-$(foreach name,$(COV_ALL_TESTS),$(eval $(call cov_test,$(name))))
+COV_EVERY_TEST := $(sort $(COV_ALL_TESTS) $(COV_REGRESS_TESTS))
+$(foreach name,$(COV_EVERY_TEST),$(eval $(call cov_test,$(name))))
 COV_MODELS := $(sort $(foreach name,$(COV_TESTS),$(COV_MODEL_$(name))))
+COV_REGRESS_MODELS := $(sort $(foreach name,$(COV_REGRESS_TESTS),$(COV_MODEL_$(name))))
 
 # A failed build removes its model, so that no run picks up an old one.
 define cov_build
 coverage-build-$(1):
-	@mkdir -p $(COV_DIR)/obj
+	@mkdir -p $$(COV_DIR)/obj
 	@libs=$$$$($$(PYTHON) -m cocotb_tools.config --lib-dir); \
 	  share=$$$$($$(PYTHON) -m cocotb_tools.config --share); \
 	  verilator $$(COV_FLAGS) --build-jobs $$(COV_JOBS_$(1)) \
@@ -119,7 +125,7 @@ coverage-build-$(1):
 	  { rm -f $$(COV_DIR)/obj/$(1)/Vtop; \
 	    echo "FAIL: coverage: Verilator build, see $$(COV_DIR)/obj/$(1).log"; }
 endef
-$(foreach model,$(COV_MODELS),$(eval $(call cov_build,$(model))))
+$(foreach model,$(sort $(COV_MODELS) $(COV_REGRESS_MODELS)),$(eval $(call cov_build,$(model))))
 
 # RUNS
 # A failed run still ends its target, so that the report lists every failure.
@@ -142,12 +148,14 @@ coverage-run-$(1): $$(if $$(COV_NO_BUILD),,coverage-build-$$(COV_MODEL_$(1)))
 	    echo "no Verilator model, see $$(COV_DIR)/obj/$$(COV_MODEL_$(1)).log" > sim.log; \
 	  fi
 endef
-$(foreach name,$(COV_TESTS),$(eval $(call cov_run,$(name))))
+$(foreach name,$(sort $(COV_TESTS) $(COV_REGRESS_TESTS)),$(eval $(call cov_run,$(name))))
 
 # REPORT
 COV_FIRST := $(foreach name,$(COV_TESTS),$(if $(call cov_big,$(name)),$(name)))
 
-.PHONY: coverage coverage-report coverage-redundant $(addprefix coverage-build-,$(COV_MODELS)) $(addprefix coverage-run-,$(COV_TESTS))
+.PHONY: coverage coverage-report coverage-release coverage-redundant \
+  $(addprefix coverage-build-,$(COV_MODELS) $(COV_REGRESS_MODELS)) \
+  $(addprefix coverage-run-,$(COV_TESTS) $(COV_REGRESS_TESTS))
 COV_REPORT = $(PYTHON) dv/coverage/report.py --out $(COV_DIR)/report --min $(COV_MIN) \
   --points-min $(COV_POINTS_MIN) --exclusions dv/coverage/exclusions.txt \
   $(addprefix $(COV_DIR)/,$(COV_TESTS))
@@ -158,6 +166,13 @@ coverage: $(addprefix coverage-run-,$(COV_FIRST) $(filter-out $(COV_FIRST),$(COV
 # The report alone, over the runs already in COV_DIR
 coverage-report:
 	@$(COV_REPORT) $(COV_REPORT_ARGS)
+
+# The release figure merges the coverage runs of make ci and make regress,
+# so both must have run in this tree first.
+coverage-release:
+	@$(PYTHON) dv/coverage/report.py --out $(COV_REGRESS_DIR)/release-report --min $(COV_MIN) \
+	  --points-min $(COV_POINTS_MIN) --exclusions dv/coverage/exclusions.txt \
+	  $(addprefix $(COV_DIR)/,$(COV_TESTS)) $(addprefix $(COV_REGRESS_DIR)/,$(COV_REGRESS_TESTS))
 
 # REDUNDANT RUNS
 # Lists the points that only one set reaches and checks COV_DROPPED, over the
