@@ -2,6 +2,7 @@
 import argparse
 import heapq
 import os
+import shlex
 import subprocess
 import sys
 import time
@@ -33,6 +34,12 @@ def run(args):
     """Run one job with its output in NAME.log and its wall time in NAME.time.
     The exit status is recorded rather than returned, so that make goes on with every
     other job and the closing checks decide."""
+    # make -n still runs a line that names $(MAKE), so a dry run only lists the job
+    flags = os.environ.get("MAKEFLAGS", "").split()
+    if flags and not flags[0].startswith("-") and "n" in flags[0]:
+        print(shlex.join(args.command))
+        return 0
+
     folder = Path(args.folder)
     folder.mkdir(parents=True, exist_ok=True)
 
