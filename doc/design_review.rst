@@ -5,11 +5,22 @@ The plan was reviewed three times by reviewers who had no part in it and
 got only the requirements and the plan. The first review covered the
 original architecture (R1 to R11) and a second one the same plan again (S1
 to S5). The third covered the changes made while the specification was
-written (D1 to D10). The ordering model (ordering_model.rst) found the cases
-M1 to M5. Every finding below was checked against the plan, and the plan now
-carries its fix or the reason for none.
+written (D1 to D10). The ordering model found the cases M1 to M5. Every
+finding below was checked against the plan, and the plan now carries its fix
+or the reason for none.
 
-Tests are named as ``test set: test`` from ``dv/tests.mk``.
+Tests are named as ``set: test``, with the set as declared in
+``dv/tests.mk``. Notes on the naming:
+
+- A sixteen-bank top-level set runs on the compact build (16 banks of 32
+  rows) in ``make ci``, and its release form ``set_release`` runs the same
+  tests at the release size in ``make regress``.
+- ``cao`` runs only its four release cases in ``make ci``. The other route
+  engine cases are named by ``cao_layout``, which runs all 24 of them in
+  ``make ci``.
+- The placement model checks are pytest cases of the ``pymodel`` set.
+- A ``make formal`` entry names the proof task of ``dv/formal/proofs.sby``
+  and, in parentheses, the property.
 
 Architecture
 ------------
@@ -39,8 +50,8 @@ Architecture
        bound still names it, or joins outside the stored bounds.
      - BANK_MOVE recomputes pool and class bounds through the new map.
      - ``top_acl: acl_commands`` (empty managed tables take and lose banks,
-       then fill); bank moves of managed tables that hold entries are
-       refused (reason 16), a listed known issue
+       then fill), ``top_bankmove: bankmove_across`` (tables that hold
+       entries take and lose banks)
    * - R3
      - serious
      - A move chain stops halfway on an uncorrectable shadow source and
@@ -48,7 +59,7 @@ Architecture
      - Every move source is checked before the first write (CHECK), and a
        corrected source is written back (M5).
      - ``writer: injected_shadow_errors``, ``make model`` (M5),
-       ``cao: test_shadow_errors``, ``top_route: route_shadow_error``
+       ``cao_layout: test_shadow_errors``, ``top_route: route_shadow_error``
    * - R4
      - serious
      - A reset with live ACL rules leaves the rule map valid, so a later
@@ -71,26 +82,26 @@ Architecture
      - The last beat is accepted only when the previous command is done, so
        acceptance starts execution.
      - ``cmd: test_busy_holds_last_beat``, ``top_route_latency: route_latency``,
-       ``top_acl: acl_fill_a4``
+       ``top_acl_fill: acl_fill_a4``
    * - R7
      - moderate
      - The old copy of a moved entry keeps winning, so a hit bit copied at
        the move misses those hits.
      - The retiring write carries the copy's slot and merges the retired
        bit into it.
-     - ``csr`` unit test, ``make model`` (M3)
+     - ``csr: hit_ordering``, ``make model`` (M3)
    * - R8
      - serious
      - Deleting P8 then P16 leaves P28 over the distance bound.
      - The engine restores the bound after the ripple with one hop across
-       the pool (placement.rst, Restore).
-     - ``top_route: route_r8``, ``cao: test_r8_hop``
+       the pool (Placement, Restore).
+     - ``top_route: route_r8``, ``cao_layout: test_r8_hop``
    * - R9
      - moderate
      - An update of a present route in a full table fails TABLE_FULL.
      - Presence is decided before free space.
-     - ``top_route: route_full_table``, ``cao: test_full_table``,
-       ``top_acl: acl_fill_a4``
+     - ``top_route: route_full_table``, ``cao_layout: test_full_table``,
+       ``top_acl_fill: acl_fill_a4``
    * - R10
      - moderate
      - Sixteen profiles as a RAM would need a second read port.
@@ -130,8 +141,9 @@ Second review
      - The move cap is the chain length ``L``, and the distance invariant is
        restored by at most one hop per delete. The invariant lapses in this
        case, which never changes an answer, and the README lists it.
-     - ``top_route: route_s2`` (lapse reported), ``dv/placement`` expected
-       failure and hardware-mode count
+     - ``top_route: route_s2`` (lapse reported),
+       ``pymodel: test_s2_delete_within_bound`` (expected failure),
+       ``pymodel: test_hardware_s2_counts_one_hop``
    * - S3
      - moderate
      - Software cannot tell which route or rule a hit bit belongs to, and a
@@ -198,7 +210,7 @@ Specification changes
      - moderate
      - The HIT register clear was defined in internal cycles.
      - Stated by acceptance edge against the W and B transfers.
-     - ``csr`` unit test
+     - ``csr: hit_ordering``
    * - D7
      - minor
      - The result timing read as 17 edges.
@@ -208,7 +220,7 @@ Specification changes
      - minor
      - Command TREADY depended on TLAST through logic, a port-to-port path.
      - TREADY is a register, high only while idle.
-     - ``cmd`` acceptance check in every cycle
+     - every ``cmd`` test (the testbench checks TREADY in every cycle)
    * - D9
      - minor
      - "RC" read as clear on read.
@@ -244,12 +256,12 @@ Ordering model
      - A lookup set applied before the writer's merge in the same cycle
        moves the new entry's hit onto the old one.
      - The writer's hit operation applies first.
-     - ``make model``, ``csr`` unit test
+     - ``make model``, ``csr: hit_ordering``
    * - M3
      - moderate
      - A hit bit copied at the move loses hits of the old copy.
      - Merge at retirement (R7).
-     - ``make model``, ``csr`` unit test
+     - ``make model``, ``csr: hit_ordering``
    * - M4
      - serious
      - The scrub's own write-back (S1).
@@ -260,7 +272,7 @@ Ordering model
      - A CHECK passes a word with one flipped bit, a second upset follows
        before the move, and the chain stops halfway.
      - A CHECK writes a corrected word back.
-     - ``make model``, ``writer`` CHECK tests
+     - ``make model``, ``writer: check_writes_back_corrected_source``
 
 ACL engine
 ----------
@@ -280,7 +292,7 @@ ACL engine
        the old first position of class 32 and overwrote a live rule.
      - The new rule goes to the old end of its class plus one (upper half)
        or the old start minus one (lower half), kept as class boundaries.
-     - ``plo`` unit tests (classes 31 and 32)
+     - ``plo: test_edge_classes``
    * - E2
      - serious
      - With a refresh after every writer operation the worst insert commits
@@ -288,7 +300,7 @@ ACL engine
      - While an engine command runs the writer grants at most one repair per
        eight engine operations.
      - ``plo_writer: test_latency_with_writer``,
-       ``writer: arbiter_bound_under_stream``, ``top_acl_fill``
+       ``writer: arbiter_bound_under_stream``, ``top_acl_fill: acl_fill_a4``
    * - E3
      - serious
      - A full managed ACL table cannot gain a bank without deleting its
@@ -296,7 +308,7 @@ ACL engine
      - The bank is spliced next to the pool, with a slide of at most
        ``E / 2`` entries when the pool lies inside one bank (Bank move
        review).
-     - ``top_bankmove: bankmove_grow_a4``, ``bankmove_grow_a6``
+     - ``top_bankmove: bankmove_grow_a4``, ``top_bankmove: bankmove_grow_a6``
    * - E4
      - serious
      - BANK_MOVE of an empty bank within a managed table re-ranks the table
@@ -321,18 +333,21 @@ ACL engine
        rule.
      - The interface states that a replace rewrites value, mask and action
        at one commit and clears the hit bit.
-     - ``plo`` unit tests, managed ACL top-level test
+     - ``plo: test_full_table``, ``plo: test_hit_query``,
+       ``top_acl: acl_fill_a6`` (replaces in a full table)
    * - E7
      - minor
      - A delete with no moves issued a second INVALIDATE.
      - The final INVALIDATE is issued only when there were moves.
-     - ``plo`` unit tests
+     - ``plo: test_delete_positions`` (the testbench counts the operations
+       of every command)
 
 Placement model
 ---------------
 
-The placement model (placement.rst) found these cases in the plan for the
-route engine. Each is an expected failure in ``dv/placement``.
+The placement model (Placement, Model runs) found these cases in the plan
+for the route engine. P1 to P3 are strict expected failures of its default
+mode.
 
 .. list-table::
    :header-rows: 1
@@ -348,25 +363,28 @@ route engine. Each is an expected failure in ``dv/placement``.
      - S2 at small scale: after 14 inserts over a 5-bit space, deleting /0
        and then 0/1 needs 4 restore hops and 6 moves against a bound of 3.
      - None. The requirements' two bounds conflict.
-     - ``dv/placement`` expected failure
+     - ``pymodel: test_s2_restore_cost``,
+       ``pymodel: test_s2_delete_within_bound`` (expected failure)
    * - P2
      - serious
      - A new root inserted over several chains leaves it 3 members from the
        pool on a chain of 5, and an insert has no restore step.
      - None yet.
-     - ``dv/placement`` expected failure
+     - ``pymodel: test_root_over_many_chains_measured``,
+       ``pymodel: test_root_over_many_chains_keeps_distance`` (expected
+       failure)
    * - P3
      - moderate
      - A restore hop that starts away from the pool needs its own ripple, 4
        moves against a bound of 3.
      - None yet.
-     - ``dv/placement`` expected failure
+     - ``pymodel: test_random_invariants`` (expected failure, seed 0)
    * - P4
      - minor
      - An ACL delete can move 32 entries, one more than an insert.
      - The CHECK set of a delete covers 32 sources, and the bound is stated
        per command type.
-     - ``plo`` unit tests
+     - ``plo: test_worst_case_latency``
 
 Route engine review
 -------------------
@@ -395,8 +413,8 @@ edge) were then reviewed the same way (U1 to U6).
        store while slots are free.
      - A delete also splices out a branch node left with one child, so the
        store holds at most 2n - 1 nodes. The checker asserts the bound.
-     - ``cao: test_route_flap``, ``cao: test_node_store_fill``,
-       ``top_route_fill: route_flap``, node bound in ``sol_trie_chk``
+     - ``cao_layout: test_route_flap``, ``cao_layout: test_node_store_fill``,
+       ``top_route_fill: route_flap``, ``sol_cao_chk`` (a_node_bound)
    * - T2
      - serious
      - 5-bit keys, 8 slots. Insert 00000/5 to 0/1, delete the /5 and then
@@ -405,8 +423,8 @@ edge) were then reviewed the same way (U1 to U6).
        copy inside the pool that answers after 000/3 is deleted.
      - A ripple whose hole still holds a copy ends with an INVALIDATE of it,
        on both sides of the pool.
-     - ``cao: test_t2_no_stale_copy``, ``top_route: route_t2``,
-       ``dv/placement`` (hardware T2)
+     - ``cao_layout: test_t2_no_stale_copy``, ``top_route: route_t2``,
+       ``pymodel: test_hardware_t2_hop_leaves_no_stale_copy``
    * - T3
      - serious
      - An insert fills the last free slot and leaves a prefix over the
@@ -414,7 +432,7 @@ edge) were then reviewed the same way (U1 to U6).
        entry or copies an entry onto itself.
      - No restore hop while the pool is empty, and no insert restores.
      - ``top_route_fill: route_fill_short_prefix_last``,
-       ``cao: test_fill_orders``
+       ``cao_layout: test_fill_orders``
    * - T4
      - serious
      - Checking every move source of a delete before its commit puts the
@@ -423,7 +441,7 @@ edge) were then reviewed the same way (U1 to U6).
      - Only the descent, the edge owner and the ripple's sources are read
        before the commit. The restore hop follows, checked just before it
        runs and skipped on a shadow error.
-     - ``cao: test_shadow_errors``,
+     - ``cao_layout: test_shadow_errors``,
        ``top_route_repair: shadow_error_on_restore_hop``,
        ``top_route_repair: deep_trie_delete_latency_r4``
    * - T5
@@ -433,8 +451,8 @@ edge) were then reviewed the same way (U1 to U6).
        rows free.
      - In a managed table a rank change is a leave followed by a splice at
        the pool.
-     - ``top_bankmove`` rank change followed by a fill to every slot,
-       ``cmd: test_move_rank_clamp``
+     - ``top_bankmove: bankmove_across`` (a rank change within A6, then a
+       fill to every entry), ``cmd: test_move_rank_clamp``
    * - U1
      - serious
      - In a path-compressed trie no node may stand at ``q``. Insert 01/2
@@ -443,7 +461,7 @@ edge) were then reviewed the same way (U1 to U6).
      - When ``q`` lies on the edge above node ``n``, Case II and the side
        choice start from ``n`` (``n`` itself when it is a prefix). The result
        is MOVE(3, 2), then WRITE(3, /0).
-     - ``cao: test_insert_cases`` (Case II over 0/1)
+     - ``cao_layout: test_insert_cases`` (Case II over 0/1)
    * - U2
      - moderate
      - A delete whose hole is below the pool descends to ``q`` and then to
@@ -458,7 +476,8 @@ edge) were then reviewed the same way (U1 to U6).
        with /0 over the distance bound where counting ``LC(x)`` keeps it.
      - None. ``LC(x)`` with ``q`` added needs a walk of a trie that does not
        exist yet. The lapse never changes an answer, and the tests count it.
-     - ``dv/placement`` hardware-mode lapse counts
+     - ``pymodel: test_hardware_side_choice_counts_lc_of_new_key``, lapse
+       counts of the ``pymodel`` hardware-mode runs
    * - U4
      - moderate
      - With the shadow word of the pool-edge route uncorrectable, every
@@ -466,7 +485,7 @@ edge) were then reviewed the same way (U1 to U6).
        that route itself.
      - When the deleted route is the edge, the engine skips the edge check,
        and a delete never fails on its own entry's word.
-     - ``cao: test_shadow_errors`` (own word at the pool edge)
+     - ``cao_layout: test_shadow_errors`` (own word at the pool edge)
    * - U5
      - moderate
      - A managed route table that holds one route cannot give away a bank
@@ -474,7 +493,8 @@ edge) were then reviewed the same way (U1 to U6).
        gain a bank.
      - Bank moves of managed tables that hold entries are built (Bank move
        review).
-     - ``top_bankmove``
+     - ``top_bankmove: bankmove_grow_r4``, ``top_bankmove: bankmove_grow_r6``,
+       ``top_bankmove: bankmove_across``
    * - U6
      - minor
      - After a delete ripples 01/2 into the slot of 00/2, HIT_QUERY of 01/2
@@ -527,27 +547,30 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
        engine's or the switch's), written or skipped. Detail[16] marks the
        freeze, and the interface states that a delete or BANK_MOVE with it
        has committed.
-     - ``top_bankmove_errors: upset_route_delete``, ``upset_acl_delete``
+     - ``top_bankmove_errors: upset_route_delete``,
+       ``top_bankmove_errors: upset_acl_delete``
    * - B4
      - moderate
      - Only a reset, which empties all four tables, leaves the frozen state.
      - TABLE_MODE raw of a frozen table ends the freeze. The engine forgets
        the table and its rows stay as a raw table.
-     - ``top_frozen_recovery``
+     - ``top_frozen_recovery: acl_insert_frozen_recovery``,
+       ``top_frozen_recovery: route_delete_frozen_recovery``
    * - B5
      - minor
      - A table freezes even when the failed MOVE was the first write of an
        insert, so nothing was written.
      - None. The engines have already issued the rest of the chain and its
        bookkeeping when the answer arrives.
-     - README known issues
+     - ``cmd: test_engine_squash`` (a command whose first MOVE fails
+       freezes its table with no moves), listed in the README known issues
    * - B6
      - minor
      - The order of the frozen refusal against the MALFORMED reasons was not
        defined.
      - Every MALFORMED reason wins. TABLE_MODES shows a freeze from the
        cycle its completion is queued.
-     - ``top_bankmove_errors`` (a class over 63 on a frozen table)
+     - ``top_bankmove_errors: upset_acl_insert`` (class 64 on frozen A4)
    * - B7
      - minor
      - The duplicate left by a freeze is not always next to its source in
@@ -555,7 +578,8 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
        lie between the two copies.
      - The interface says only that the two copies carry the same value and
        data, which keeps every answer right.
-     - ``top_bankmove_errors`` upset tests (copies counted)
+     - ``top_bankmove_errors: upset_acl_insert`` and the other upset tests
+       (copies counted)
    * - B8
      - minor
      - A failed slide must not stop the renumber of the table the bank
@@ -577,7 +601,8 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
        even when the other side could slide.
      - None. The command fails with SHADOW_ERROR and changes nothing, and
        software can retry after a scrub or move another bank.
-     - README known issues
+     - ``top_bankmove_errors: bank_move_bad_source``, listed in the README
+       known issues
    * - C1
      - serious
      - If a freed trie node kept its prefix flag or its second child, the
@@ -586,7 +611,7 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
      - A free writes the node with no prefix and no children except its
        list link, so the forget tells live and free nodes apart exactly. The
        trie checker asserts it.
-     - ``cao: test_drop``, ``top_frozen_recovery``
+     - ``cao: test_drop``, ``top_frozen_recovery: route_delete_frozen_recovery``
    * - C2
      - moderate
      - After TABLE_MODE raw the host does not know where the engine placed
@@ -594,14 +619,16 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
      - None in the design. The interface gives an invalidation order (from
        the last entry back to the first) that keeps every answer right or a
        miss while the table is emptied.
-     - ``top_frozen_recovery``
+     - ``top_frozen_recovery: acl_insert_frozen_recovery``,
+       ``top_frozen_recovery: route_delete_frozen_recovery``
    * - C3
      - moderate
      - The way back to a managed table passes through an empty table, so
        its lookups miss until the entries are inserted again.
      - None. A freeze needs two upsets of one word within one command, and
        the outage is limited to the frozen table. Listed in the README.
-     - README known issues
+     - ``top_frozen_recovery`` (both tests return through an empty table),
+       listed in the README known issues
    * - C4
      - minor
      - The engines' renumber port allowed a pulse only after a map switch.
@@ -638,20 +665,21 @@ arbiter, both fixed in the RTL.
      - With the engine streaming and every repair port asking again after
        each grant, the shadow fix waited more than 24 engine operations.
      - The repair ports go round robin among themselves.
-     - ``make formal`` (writer_repair_wait_ops)
+     - ``make formal``, task ``writer_progress`` (writer_repair_wait_ops)
    * - F2
      - serious
      - With the engine idle, a scrub refresh that asks again after every
        grant starved the shadow fix forever.
      - Round robin among the repair ports, and a repair and an engine
        operation take turns outside a command.
-     - ``make formal`` (writer_repair_wait_quiet), ``fv_writer``
+     - ``make formal``, task ``writer_progress``
+       (writer_repair_wait_quiet), ``fv_writer``
 
 Writer stage review
 -------------------
 
 The shadow write stage of the slot writer was reviewed from its plan
-(architecture.rst, Shadow write stage) before the RTL was written.
+(Solstice-TCAM architecture, Shadow write stage) before the RTL was written.
 
 .. list-table::
    :header-rows: 1
@@ -674,7 +702,7 @@ The shadow write stage of the slot writer was reviewed from its plan
        copy against the request of the cycle before.
      - ``writer: stage_first_read_after_init``,
        ``sol_slot_writer_commit_chk`` (shadow_one_port,
-       shadow_busy_of_request), mutant M050
+       shadow_busy_of_request), mutant M050 (``writer_layout``)
    * - W2
      - minor
      - ERR_INJECT is armed and the next commit writes no shadow word (a
@@ -702,7 +730,8 @@ The shadow write stage of the slot writer was reviewed from its plan
        port cycles per MOVE as the reason for the pace. The proof bound from
        capture to the data write grows from 12 to 13 cycles with it.
      - ``writer: stage_read_wait_bound``, ``writer: move_chain_throughput``,
-       ``fv_writer`` and ``make formal`` (writer_effect_bound)
+       ``fv_writer``, ``make formal``, task ``writer_order``
+       (writer_effect_bound)
 
 The failing case of W1 cannot occur in the RTL as built. The first
 operation is taken in the cycle after the last quad's request, while the
