@@ -6,12 +6,16 @@ a route and an ACL result 16 cycles after each request. Lookups flow through
 a fixed pipe that never stalls. Every change to the array goes through one
 slot writer, which executes slot operations in order and stamps each with
 the sequence number of the first lookup that sees it. The port-level rules
-are in the interface specification (interface.rst). This note covers the
+are in the Solstice-TCAM interface specification. This note covers the
 units, the pipe and the interfaces between units.
 
-Sizes come from the package ``sol_pkg``. A build define picks the size: the
-release build is 16 x 256 x 80, ``SOL_CFG_LAYOUT`` gives 2 x 64 x 80 for the
-layout, and ``SOL_CFG_PROOF`` gives 1 x 8 x 4 for the proofs.
+Sizes come from the package ``sol_pkg``. A build define picks the size:
+
+- the release build is 16 x 256 x 80;
+- ``SOL_CFG_LAYOUT`` gives 2 x 64 x 80 for the layout;
+- ``SOL_CFG_COMPACT`` gives 16 x 32 x 80, a simulation build that keeps
+  the sixteen banks for the tests of ``make ci``;
+- ``SOL_CFG_PROOF`` gives 1 x 8 x 4 for the proofs.
 
 Block diagram
 -------------
@@ -79,13 +83,66 @@ Units
    * - ``sol_bank_wdec``
      - the writer's bank write port fanned out to the banks, enable by bank
    * - ``sol_tcam_top``
-     - structural top, reset synchronizer and bank write decode
+     - structural top and reset synchronizer
+
+The larger units are split into modules, each instantiated by the unit
+named first:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - unit
+     - module
+     - content
+   * - ``sol_keybld``
+     - ``sol_keybld_range``
+     - the L4 port range comparators
+   * -
+     - ``sol_keybld_xbar``
+     - the byte-select crossbar of the route and ACL keys
+   * - ``sol_prio``
+     - ``sol_prio_bank``
+     - first matching entry of one bank, pair and quad combining
+   * - ``sol_cmd``
+     - ``sol_cmd_intake``
+     - command beats, decode and the format checks
+   * -
+     - ``sol_cmd_move``
+     - the BANK_MOVE sequence (see Bank moves in managed tables)
+   * - ``sol_slot_writer``
+     - ``sol_slot_writer_issue``
+     - arbiter, operation capture and shadow read stage
+   * -
+     - ``sol_slot_writer_commit``
+     - initialization, commit, squash, delayed writes, stamps and answers
+   * - ``sol_slot_writer_commit``
+     - ``sol_shadow``
+     - the shadow store RAMs with their SECDED decoders
+   * - ``sol_shadow``
+     - ``sol_writer_stage``
+     - the shadow write stage and the SECDED encoder in front of it
+   * - ``sol_plo``
+     - ``sol_plo_bounds``, ``sol_plo_map``, ``sol_plo_scan``,
+       ``sol_plo_walk``, ``sol_plo_ops``
+     - see ACL engine
+   * - ``sol_cao``
+     - ``sol_cao_ctrl``, ``sol_cao_pool``, ``sol_cao_seq``,
+       ``sol_cao_list``, ``sol_cao_ops``
+     - see Route engine
+   * - ``sol_cao_seq``
+     - ``sol_trie``, ``sol_cao_restore``
+     - see Route engine
+   * - ``sol_trie``
+     - ``sol_trie_walk``
+     - the split point and the bottom-up rewrite of the path
 
 Shared pieces are the RAM wrappers (``sol_ram_1p``, ``sol_ram_1r1w``), the
-clock-gate wrapper, the reset synchronizer, the SECDED encoder and decoder and
-a FIFO. Each RAM wrapper has a behavioral model for simulation and maps to
-the PDK's macros for synthesis under ``SOL_MACROS``. Assertions sit in bound
-checker modules named after their unit with a ``_chk`` suffix.
+clock-gate wrapper (``sol_clock_gate``), the reset synchronizer
+(``sol_reset_sync``), the SECDED encoder and decoder and a FIFO
+(``sol_fifo``). Each RAM wrapper has a behavioral model for simulation and
+maps to the PDK's macros for synthesis under ``SOL_MACROS``. Assertions sit
+in bound checker modules named after their module with a ``_chk`` suffix.
 
 
 Lookup pipe
@@ -184,12 +241,14 @@ Slot operations
    * - REFRESH
      - group rewritten from the shadow store when it executes
    * - CHECK
-     - shadow source read and checked; a corrected word is written back, nothing else is written
+     - shadow source read and checked, a corrected word written back and
+       nothing else written
    * - HIT_QUERY
      - hit bit read and optionally cleared at the operation's boundary
    * - SHADOW_FIX
-     - the shadow words of an aligned quad read and checked, the quad written back when a
-       word was corrected, nothing written when a word is uncorrectable
+     - the shadow words of an aligned quad read and checked, the quad
+       written back when a word was corrected, nothing written when a word
+       is uncorrectable
 
 An operation that retires the old copy of a moved entry carries the copy's
 slot, and its hit-bit operation ORs the retired bit into the copy.
@@ -416,18 +475,20 @@ Route engine
 ------------
 
 ``sol_cao`` places the routes of R4 and R6 when they are managed. It runs
-CAO_OPT as placement.rst gives it, as a sequence of slot operations through
-``sol_cmd`` to the writer, with the same engine interface as ``sol_plo``. Like
-the ACL engine it works in entry positions of its table and turns a position
-into a slot through the committed bank map when it issues an operation. Each
-route table keeps ``pool_first`` and ``pool_end`` in registers, reset to the
-whole table whenever the map of the table changes.
+CAO_OPT as the Placement note gives it, as a sequence of slot operations
+through ``sol_cmd`` to the writer, with the same engine interface as
+``sol_plo``. Like the ACL engine it works in entry positions of its table
+and turns a position into a slot through the committed bank map when it
+issues an operation. Each route table keeps ``pool_first`` and ``pool_end``
+in registers, reset to the whole table whenever the map of the table
+changes.
 
 The trie. ``sol_trie`` holds one path-compressed binary trie per route table
 in one node store, a one-port RAM of ``2 * NUM_ROWS`` nodes (8,192 at the
-release size, 256 in the layout build) behind ``sol_ram_1p``. The trie key of
-a route is its VRF followed by its address, left aligned in 140 bits, with a
-length of 12 plus the prefix length. A node record holds:
+release size, 1,024 in the compact build and 256 in the layout build) behind
+``sol_ram_1p``. The trie key of a route is its VRF followed by its address,
+left aligned in 140 bits, with a length of 12 plus the prefix length. A node
+record holds:
 
 .. list-table::
    :header-rows: 1
@@ -442,7 +503,7 @@ length of 12 plus the prefix length. A node record holds:
    * - ``child[0]``, ``child[1]``
      - per child a summary: the child node, its ``wt``, ``wt_ptr``,
        ``hcld_ptr`` and ``hcld_pos``, as the child exports them
-       (placement.rst, Route trie)
+       (Placement, Route trie)
 
 A node's own ``wt``, ``wt_ptr``, ``hcld_ptr`` and ``hcld_pos`` are computed
 from its record when it is read, so a change below a node rewrites only the
@@ -451,8 +512,8 @@ linked through their first child field, and allocation takes the head of that
 list or, while it is empty, the next never-used node, so the store needs no
 clear. A delete frees the route's node when it has no children and splices it
 out when it has one, and a branch node left with one child is spliced out
-too, so the store holds at most ``2n - 1`` nodes for ``n`` routes. The
-checker asserts that bound for each table.
+too, so the store holds at most ``2n - 1`` nodes for ``n`` routes.
+``sol_cao_chk`` asserts that bound for each table between commands.
 
 The trie answers three requests from the engine. A descent reads one node per
 step into a register path stack, reporting every prefix ancestor with its
@@ -480,7 +541,7 @@ the hole's side, and reads the ripple chain: ``hcld_ptr`` from the edge owner
 above the pool, or a second descent to the edge owner for its ancestors below
 it. It CHECKs the ripple's sources, invalidates ``q`` (the commit), issues the
 ripple and the closing INVALIDATE of a stale copy, and walks the trie. The
-restore chain is then read and at most one restore hop is made (placement.rst,
+restore chain is then read and at most one restore hop is made (Placement,
 Restore). A delete whose route sits at the pool edge skips the edge check,
 so it never fails on its own shadow word.
 
@@ -513,6 +574,16 @@ restore hop, because the hop is decided from the rewritten trie and its move
 is counted in the completion. Either way the engine's idle output stays low
 until the last walk has finished, and ``sol_cmd`` holds the next command's
 last beat until then.
+
+Modules. ``sol_cao`` takes the command, decides the case, the side and the
+hop, and returns the result. ``sol_cao_ctrl`` holds the controller state,
+and ``sol_cao_pool`` the pool bounds and route counts of both tables.
+``sol_cao_seq`` issues the trie commands and returns their visits and reads.
+It contains ``sol_trie`` and ``sol_cao_restore``, which searches one chain for
+the violator of the restore hop. ``sol_cao_list`` keeps the move list, its
+issue order and its trie edits. ``sol_cao_ops`` turns positions into slots,
+issues the slot operations and tracks their answers. ``sol_trie_walk`` finds
+the split point and rewrites the path bottom up after a walk.
 
 Bank moves in managed tables
 ----------------------------
@@ -566,8 +637,9 @@ then sends the engine a drop request on its renumber port: ``sol_plo``
 clears the live bits of the table's rule ids, and ``sol_trie`` pushes every
 live node of the table onto the free list (a live node holds a prefix or
 has two children, a free one neither), and both leave the table with no
-entries and no banks. The rows stay in the banks as a raw table. No entry is lost. At most one entry is present
-twice, next to itself in table order with the same value and data, so
-lookups answer as before an insert or after a delete. We freeze rather than
+entries and no banks. The rows stay in the banks as a raw table. No entry
+is lost. At most one entry is present twice, next to itself in table order
+with the same value and data, so lookups answer as before an insert or
+after a delete. We freeze rather than
 roll back because a delete has already committed before its ripple runs,
 and undoing the ripple would leave a free slot outside the pool.
