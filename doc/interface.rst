@@ -11,8 +11,9 @@ reference model from, and where two requests can meet on one resource it
 gives the outcome or says that the order is free.
 
 Sizes are given for the release build. The layout build has 2 banks of 64
+rows, and the compact build, which is simulated only, has 16 banks of 32
 rows. Everything below scales with the bank count (``NUM_BANKS``), the rows
-per bank (``BANK_ROWS``) and the row width (80 bits in both builds).
+per bank (``BANK_ROWS``) and the row width (80 bits in every build).
 
 Ports
 -----
@@ -209,8 +210,9 @@ Result
 in which ``m_axis_res_tvalid`` is high, which AXI4-Stream permits. A request
 transferred at clock edge ``t`` has its result transferred at edge ``t+16``
 (``m_axis_res_tvalid`` is high in the cycle that ends at that edge), whatever
-else the block is doing (commands, bank moves, refreshes). Results leave in request order with one cycle per result
-and no gaps other than the request gaps.
+else the block is doing (commands, bank moves, refreshes). Results leave in
+request order with one cycle per result and no gaps other than the request
+gaps.
 
 .. list-table::
    :header-rows: 1
@@ -534,14 +536,14 @@ tables).
 HIT_QUERY
 ~~~~~~~~~
 
-Returns the hit bit of one entry in the completion and, when ``clear`` is
-set, clears it. A query of an invalid raw entry is OK and returns its bit.
-In a managed ACL table the entry is named by its rule id, and a dead id or
-an id of the other table fails with KEY_MISSING. In a managed route table it
-is named by prefix length, VRF and address (beat 1), and an absent route
-fails with KEY_MISSING. The bit reports whether any lookup with a sequence number
-below ``commit_seq`` won this entry since the bit was last cleared. A lookup
-at ``commit_seq`` or later sets it again after the clear.
+Returns the hit bit of one entry in the completion and, when ``clear`` is set,
+clears it. A query of an invalid raw entry is OK and returns its bit. In a
+managed ACL table the entry is named by its rule id, and a dead id or an id of
+the other table fails with KEY_MISSING. In a managed route table it is named
+by prefix length, VRF and address (beat 1), and an absent route fails with
+KEY_MISSING. The bit reports whether any lookup with a sequence number below
+``commit_seq`` won this entry since the bit was last cleared. A lookup at
+``commit_seq`` or later sets it again after the clear.
 
 ACL_INSERT and ACL_DELETE
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -596,10 +598,10 @@ routes that cover it in table order (chain-ancestor order).
   or a delete before its commit, with SHADOW_ERROR before any write, with
   the first failing slot in the detail. A delete never fails on the shadow
   word of the route it removes, and a delete that has committed completes
-  OK unless a source turns uncorrectable after its check (Frozen tables). When the source of its restore hop (below) is uncorrectable,
-  the hop is skipped, the slot is reported in the detail, and the
-  shadow-error counter and interrupt cause 2 record it as for any failed
-  check.
+  OK unless a source turns uncorrectable after its check (Frozen tables).
+  When the source of its restore hop (below) is uncorrectable, the hop is
+  skipped, the slot is reported in the detail, and the shadow-error counter
+  and interrupt cause 2 record it as for any failed check.
 
 Moves. Let ``L`` be the number of routes on the longest chain of the
 table before or after the command, where a chain is a sequence of routes of
@@ -670,15 +672,15 @@ Hit bits
 
 Every row has a hit bit, and an entry's hit bit is the bit of its first row.
 The bits of the other rows of a wide entry stay 0. A lookup sets the bit of
-each winning entry, also when its associated data is uncorrectable. The bits are read through the
-HIT registers and cleared by writing ones to them, or read and cleared in
-order with commands by HIT_QUERY. In a managed table entries move, so only
-HIT_QUERY names an entry reliably, and a HIT register clear clears whichever
-entry holds that row at the time. A lookup accepted eight or more edges
-before the W transfer of a HIT register clear has its set cleared, a lookup
-accepted after the B transfer keeps it, and a lookup accepted in between may
-do either. When a managed table moves an entry, the hit bit
-follows the entry at the retirement of its old slot.
+each winning entry, also when its associated data is uncorrectable. The bits
+are read through the HIT registers and cleared by writing ones to them, or
+read and cleared in order with commands by HIT_QUERY. In a managed table
+entries move, so only HIT_QUERY names an entry reliably, and a HIT register
+clear clears whichever entry holds that row at the time. A lookup accepted
+eight or more edges before the W transfer of a HIT register clear has its set
+cleared, a lookup accepted after the B transfer keeps it, and a lookup
+accepted in between may do either. When a managed table moves an entry, the
+hit bit follows the entry at the retirement of its old slot.
 
 Registers
 ---------
@@ -862,10 +864,10 @@ Profile words:
 Profile and range registers take effect at once and are not aligned to
 sequence numbers. A lookup reads its profile once, in the cycle after its
 acceptance, and the comparators once, in the cycle after that, so it never
-sees a mix of old and new fields of one register. A lookup accepted before
-the edge of a write's W transfer sees the old value, one accepted after the
-edge of its B transfer sees the new value, and one accepted at or between
-those edges can see either. Software changes a profile in use by writing a spare one
+sees a mix of old and new fields of one register. A lookup accepted before the
+edge of a write's W transfer sees the old value, one accepted after the edge
+of its B transfer sees the new value, and one accepted at or between those
+edges can see either. Software changes a profile in use by writing a spare one
 and switching the parser to it.
 
 Interrupt causes (bit of IRQ_STATUS, IRQ_ENABLE and IRQ_TEST):
