@@ -21,6 +21,12 @@
 #define SOL_VERSION_MAJOR_SHIFT 8
 #define SOL_VERSION_MAJOR_MASK  (0xFFu << 8)
 #define SOL_VERSION_VALUE       0x00000100u
+#define SOL_SCRUB_CTRL          0x0030u
+#define SOL_SCRUB_BANK_EN       (1u << 0)
+#define SOL_SCRUB_SHADOW_EN     (1u << 1)
+#define SOL_SCRUB_PASSES        0x0034u
+#define SOL_PARITY_ERR_CNT      0x0038u
+#define SOL_PARITY_ERR_SLOT     0x003Cu
 #define SOL_BANK_MAP(k)         (0x0040u + 4u * (k))
 #define SOL_VALID_COUNT(b)      (0x0080u + 4u * (b))
 #define SOL_LOOKUP_CNT(t)       (0x0100u + 16u * (t))
