@@ -4,11 +4,12 @@ Ordering model
 The slot writer is the only unit that writes the banks, the associated-data
 RAMs, the shadow store and the hit bits. It takes slot operations from the
 active engine and from the scrub, runs them in issue order, each reading the
-shadow store only after every older write to the same words, and stamps each bank write with the sequence number of the first lookup that
-searches after it. The lookup pipe reads the same state at three points (the
-bank in the search stage, the associated-data word and the hit bit three
-cycles later), so the writer delays its associated-data write and its hit
-operation by ``AD_WRITE_DELAY`` (4) cycles behind the bank write.
+shadow store only after every older write to the same words, and stamps each
+bank write with the sequence number of the first lookup that searches after
+it. The lookup pipe reads the same state at three points (the bank in the
+search stage, the associated-data word and the hit bit three cycles later), so
+the writer delays its associated-data write and its hit operation by
+``AD_WRITE_DELAY`` (4) cycles behind the bank write.
 
 We checked these rules with two Murphi models in ``dv/murphi/`` before the
 writer RTL was written. Both run under rumur at the smallest size at which
@@ -104,7 +105,8 @@ Running the models
 ``make model`` builds each model with rumur, compiles the generated C with
 ``cc -O2 -mcx16`` and runs it. It then runs each naive variant (its constant
 set to true in a copy under ``build/``) and requires a counterexample. The
-target runs outside CI. We ran rumur 2025.02.02 on an eight-core machine.
+target runs outside CI. The figures below are from ``make model`` on commit
+ef366c8 with rumur 2025.02.02, pinned to two cores.
 
 .. list-table::
    :header-rows: 1
@@ -114,25 +116,25 @@ target runs outside CI. We ran rumur 2025.02.02 on an eight-core machine.
      - as printed by rumur
    * - ``writer_msgs.m``
      - no error
-     - 69940 states, 276209 rules fired in 2s
+     - 69940 states, 276209 rules fired in 3s
    * - ``lookup_pipe.m``
      - no error
-     - 1852668 states, 18878568 rules fired in 63s
+     - 1852668 states, 18878568 rules fired in 88s
    * - ``writer_msgs.m`` with ``NAIVE_CHECK``
      - counterexample
-     - 7644 states, 22757 rules fired in 0s
+     - 2150 states, 5092 rules fired in 0s
    * - ``lookup_pipe.m`` with ``NAIVE_AD_DELAY``
      - counterexample
-     - 1096 states, 1681 rules fired in 0s
+     - 36498 states, 80646 rules fired in 0s
    * - ``lookup_pipe.m`` with ``NAIVE_HIT_ORDER``
      - counterexample
-     - 45682 states, 175876 rules fired in 0s
+     - 52268 states, 123072 rules fired in 1s
    * - ``lookup_pipe.m`` with ``NAIVE_HIT_COPY``
      - counterexample
-     - 142037 states, 635043 rules fired in 1s
+     - 59109 states, 164423 rules fired in 1s
    * - ``lookup_pipe.m`` with ``NAIVE_SCRUB_FIX``
      - counterexample
-     - 17938 states, 32383 rules fired in 1s
+     - 15537 states, 27580 rules fired in 0s
 
 The verifier is multithreaded, so the counts of a failing run and the
 printed trace can differ from run to run. The passing counts do not change.
@@ -166,11 +168,12 @@ takes them over:
 Counterexamples
 ---------------
 
-Each case below uses the table and script of ``lookup_pipe.m``. In a top-level
-test, a is a /16, b the /8 that holds it and q a /24 inside a, with the entries
-at the rows given. Key 0 is an address inside q, key 1 one inside a but
-outside q, and key 2 one inside b only. Cycle T1 is the bank-write cycle of step 1 and T2 that of
-step 2. Each case passes with the rules above and fails with the naive rule.
+Each case below uses the table and script of ``lookup_pipe.m``. As routes,
+a is a /16, b the /8 that holds it and q a /24 inside a. Key 0 is an address
+inside q, key 1 one inside a but outside q, and key 2 one inside b only.
+Cycle T1 is the bank-write cycle of step 1 and T2 that of step 2. Each case
+passes with the rules above and fails with the naive rule. The last column
+names the test that runs the case on the RTL, as ``set: test``.
 
 .. list-table::
    :header-rows: 1
@@ -180,23 +183,28 @@ step 2. Each case passes with the rules above and fails with the naive rule.
      - lookup
      - expected
      - seen with the naive rule
+     - test
    * - AD and hit writes delayed by 3
      - step 0 in T1-2, step 1 in T1
      - key 2 searches in T1
      - b's next hop
      - a's next hop, because a's word lands at T1+3 and the bypass returns it
+     - ``top_latency: commit_alignment``,
+       ``writer: stamp_against_search_collisions``
    * - lookup hit set before the writer's hit operation
      - steps 0, 1, 2 in consecutive cycles
      - key 0 searches in T2+1
      - q's hit bit set after T2+4
      - q's row has no hit bit, because the MERGE at T2+4 moved the fresh bit
        to a's row
+     - ``csr: hit_ordering``
    * - hit bit copied at the MOVE
      - step 0 in T1-1, step 1 in T1
      - key 2 searches in T1
      - b's hit bit set on row 2
      - row 2 clear, because the hit set on row 1 at T1+3 comes after b's bit
        was copied to row 2 in that cycle, and a's bit overwrites row 1 at T1+4
+     - ``csr: hit_ordering``
    * - scrub writes back a corrected shadow word itself
      - steps 0, 1, then a single-bit error in the shadow word of row 0, then
        step 2 in T2, then a refresh of row 0 in T2+1
@@ -204,11 +212,11 @@ step 2. Each case passes with the rules above and fails with the naive rule.
      - q's next hop
      - a's next hop, because the scrub read row 0 before T2 and wrote corrected
        a back after q, and the refresh copied it into the bank
+     - ``writer: shadow_fix_racing_move``
 
-For the last case the top-level test injects the shadow error, and then a
-parity error in row 0, which makes the scrub request the refresh. The model
-with ``NAIVE_SCRUB_FIX`` stops earlier, at the write-back, on the shadow
-check. With that check removed it reaches the wrong next hop above.
+The model with ``NAIVE_SCRUB_FIX`` stops earlier than the last case, at the
+write-back, on the shadow check. With that check removed it reaches the
+wrong next hop above.
 
 ``writer_msgs.m`` with ``NAIVE_CHECK`` gives this sequence:
 
@@ -222,10 +230,14 @@ check. With that check removed it reaches the wrong next hop above.
    this source belongs to the second move of a chain, the first move has
    already been written, which leaves one entry duplicated and untracked.
 
-A top-level test injects a single-bit error into a move source's shadow word,
-inserts, and injects a second bit into the same word after the CHECK. The
-insert must complete with status OK and the table must answer as after the
-insert.
+The writer testbench runs this sequence with the rule in place
+(``writer: check_writes_back_corrected_source``). A source with one flipped
+bit is checked, a second single-bit upset lands before its MOVE, and the
+MOVE succeeds because the CHECK wrote the corrected word back. Two upsets of
+one word between its CHECK and its MOVE are outside the single-upset model.
+The design freezes the table in that case (Solstice-TCAM interface
+specification, Frozen tables), and the ``top_bankmove_errors`` tests cover
+it.
 
 What the models leave out
 -------------------------
@@ -247,7 +259,7 @@ What the models leave out
 - the stages before the search and after the associated-data read
 - SECDED on associated data and the refresh that a corrected lookup read
   requests
-- hit QUERY and the software clear
+- HIT_QUERY and the HIT register clear
 - bank parity errors, wide entries, more than one bank and the bank-map
   switch
 
