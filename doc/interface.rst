@@ -936,8 +936,8 @@ Meeting points
      - the state after some prefix of the completed commands, never a state
        inside a command
    * - a refresh from the shadow store and a command's writes to the same
-     entry
-     - executed in order by the single writer; the refresh writes the
+       entry
+     - executed in order by the single writer, and the refresh writes the
        entry's contents at the time it executes
    * - a refresh request and a long command
      - the writer takes one repair after every eight command operations, so
