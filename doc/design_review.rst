@@ -111,7 +111,7 @@ Architecture
      - moderate
      - A load mux on every stored bit adds about 655,000 cells.
      - Rows are written through per-row clock gates.
-     - ``tcam_bank`` tests, ``make synth``
+     - every ``tcam_bank`` test, ``make synth``
 
 Second review
 -------------
@@ -467,8 +467,9 @@ edge) were then reviewed the same way (U1 to U6).
      - A delete whose hole is below the pool descends to ``q`` and then to
        the edge owner ``p`` before its commit. Both 45 levels deep at 3
        cycles a level give 288 cycles against 256.
-     - None in this release. The generated tables stay far below that depth,
-       and the tests report the trie depth with the latency.
+     - The descent was cut to two cycles a level, which keeps the deepest
+       IPv4 delete inside 256 cycles. The tests report the trie depth with
+       the latency.
      - ``top_route_repair: deep_trie_delete_latency_r4``
    * - U3
      - moderate
