@@ -612,7 +612,8 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
      - A free writes the node with no prefix and no children except its
        list link, so the forget tells live and free nodes apart exactly. The
        trie checker asserts it.
-     - ``cao: test_drop``, ``top_frozen_recovery: route_delete_frozen_recovery``
+     - ``cao: test_drop``, ``top_frozen_recovery: route_delete_frozen_recovery``,
+       ``top_frozen_recovery_nodes: slide_frozen_recovery``
    * - C2
      - moderate
      - After TABLE_MODE raw the host does not know where the engine placed
