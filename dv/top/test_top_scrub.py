@@ -1,6 +1,6 @@
 import cocotb
 
-from tcam_env import SCRUB_REGISTERS, TcamEnv, TestbenchError, random_pause
+from tcam_env import SCRUB_REGISTERS, TcamEnv, TestbenchError, build_config, random_pause
 from solmodel import RELEASE, ROWS_PER_ENTRY, Cause, Reg, Table
 from solmodel.scrub import REPAIR_MARGIN
 
@@ -266,14 +266,17 @@ async def run_repair_in_traffic(dut, config, seed=74):
 
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def scrub_parity(dut):
-    await run_parity(dut, RELEASE)
+    config = build_config(dut)
+    await run_parity(dut, config, recheck=config != RELEASE)
 
 
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def scrub_control(dut):
-    await run_control(dut, RELEASE, shadow=False)
+    # The stopped shadow sweep needs a whole sweep more, which at 256 rows a bank is left to the other builds
+    config = build_config(dut)
+    await run_control(dut, config, shadow=config != RELEASE)
 
 
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def scrub_repair_in_traffic(dut):
-    await run_repair_in_traffic(dut, RELEASE)
+    await run_repair_in_traffic(dut, build_config(dut))

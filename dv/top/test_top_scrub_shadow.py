@@ -1,10 +1,15 @@
 import cocotb
 
 import test_top_scrub
+from tcam_env import build_config
 from solmodel import RELEASE
 
 
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def scrub_shadow(dut):
-    """One shadow pass at the release size takes long, so only the first row of a quad is planted here."""
-    await test_top_scrub.run_shadow(dut, RELEASE, offsets=[0], recheck=False)
+    """Every row of a shadow quad, or at the release size only the first one, since each pass takes long there."""
+    config = build_config(dut)
+    if config == RELEASE:
+        await test_top_scrub.run_shadow(dut, config, offsets=[0], recheck=False)
+    else:
+        await test_top_scrub.run_shadow(dut, config)
