@@ -1,10 +1,10 @@
 import cocotb
 
 from tcam_env import TcamEnv, random_pause
-from solmodel import RELEASE, Reg, Table
+from solmodel import Reg, Table
 
 
-async def random_run(dut, seed, lookups, config=RELEASE):
+async def random_run(dut, seed, lookups, config=None):
     """Random SLOT_WRITE, BANK_MOVE and HIT_QUERY streams under a lookup every cycle."""
     env = TcamEnv(dut, seed=seed, config=config)
     await env.reset()
