@@ -1,6 +1,6 @@
 import cocotb
 
-from tcam_env import TcamEnv, random_pause
+from tcam_env import TcamEnv, build_config, random_pause
 from solgen import AclRules, standard_profiles, standard_ranges
 from solmodel import (
     RELEASE,
@@ -175,7 +175,7 @@ async def move_bank(bench, monitor, beats):
 @cocotb.test(timeout_time=1500, timeout_unit="us")
 async def acl_commands(dut):
     """TABLE_MODE, bank moves of managed tables, rule ids, classes, hit bits and every managed status."""
-    bench = await AclBench.start(dut, RELEASE, seed=81)
+    bench = await AclBench.start(dut, build_config(dut), seed=81)
     env = bench.env
     rules = bench.rules
     tag = rules.next_tag
@@ -203,8 +203,9 @@ async def acl_commands(dut):
     await expect(env, slot_write(tag(), Table.A4, 2, 0, 0, 0, 1), Status.MALFORMED, Reason.TABLE_MODE)
 
     # RULES
+    # A6 takes 12 rules in its one bank, or half the bank where that is smaller, so its pool stays inside it
     env.start_traffic(bench.request)
-    for _ in range(12):
+    for _ in range(min(12, env.config.entries_per_bank(Table.A6) // 2)):
         for table in ACL_TABLES:
             await env.command(rules.insert(table))
     a4 = rules.rules_of(Table.A4)
@@ -358,5 +359,10 @@ async def run_fill(dut, config, seed, table, banks, fill, commands, classes=None
 
 @cocotb.test(timeout_time=1500, timeout_unit="us")
 async def acl_fill_a6(dut):
-    """A6 in one bank (64 rules) to 95%, then to full."""
-    await run_fill(dut, RELEASE, seed=82, table=Table.A6, banks=[9], fill=0.95, commands=40)
+    """A6 with room for 64 rules (one release bank) to 95%, then to full."""
+    # Smaller builds take as many banks as hold the rules of one release bank, so that the class
+    # crossings and move counts behind the latency figure stay those of the release size
+    config = build_config(dut)
+    count = -(-RELEASE.entries_per_bank(Table.A6) // config.entries_per_bank(Table.A6))
+    banks = [(9 + rank) % config.num_banks for rank in range(count)]
+    await run_fill(dut, config, seed=82, table=Table.A6, banks=banks, fill=0.95, commands=40)
