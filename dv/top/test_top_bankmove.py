@@ -18,8 +18,8 @@ UPPER_CLASSES = (0, 5, 17, 31)
 LOWER_CLASSES = (32, 40, 58, 63)
 KINDS = ("up", "down", "boundary")
 
-# CI fills a grown table to every entry for A6 only. bankmove_across fills A6 and R6
-# after their moves, and the release-size fills of A4 and R4 run with SOL_REGRESS=1.
+# At 256 rows a bank, filling a grown A4 or R4 to every entry is left to SOL_REGRESS=1 because
+# of its run time. bankmove_across fills A6 and R6 after their moves. Smaller builds fill all four.
 REGRESS = os.environ.get("SOL_REGRESS") == "1"
 FULL_AFTER_GROWTH = {Table.A6} if not REGRESS else {Table.A4, Table.A6, Table.R4, Table.R6}
 
@@ -51,7 +51,7 @@ class BankBench:
 
     @classmethod
     async def start(cls, dut, seed):
-        env = TcamEnv(dut, seed=seed, config=RELEASE)
+        env = TcamEnv(dut, seed=seed)
         await env.reset()
         await env.wait_init()
         profiles = standard_profiles()
@@ -375,7 +375,7 @@ class BankBench:
         missing = [kind for kind in KINDS if kind not in met]
         if missing:
             self.env.error(f"{table.name}: no join of kind {', '.join(missing)}")
-        if table in FULL_AFTER_GROWTH:
+        if table in FULL_AFTER_GROWTH or self.env.config.bank_rows < RELEASE.bank_rows:
             await self.fill_full(table)
 
     async def empty_bank(self, table):
