@@ -12,7 +12,6 @@ from placement.ops import MOVE
 from solgen import HeaderBuilder, prefix_mask, prefix_value, standard_profile
 from solmodel import (
     ADDRESS_BITS,
-    RELEASE,
     ROWS_PER_ENTRY,
     Cause,
     Completion,
@@ -236,7 +235,7 @@ class Bench(TcamEnv):
     def __init__(self, dut, seed):
         self.mirror = None
         self.levels = {}
-        super().__init__(dut, seed=seed, config=RELEASE)
+        super().__init__(dut, seed=seed)
         self.mirror = ArrayMirror(self)
         self.builder = HeaderBuilder(self.rng)
         self.profiles = {}
@@ -771,7 +770,8 @@ async def a6_rules(bench, inject):
         rules[rule_id] = await bench.acl_add(Table.A6, rule_id, 63, 0x030000 | rule_id, moves=0)
     await bench.acl_add(Table.A4, 0x401, 7, 0x040001, moves=0)
     await bench.acl_add(Table.A4, 0x402, 50, 0x040002, moves=0)
-    for rule_id, row in ((0x300, 0), (0x301, 4), (0x302, 252), (0x303, 248), (0x304, 244)):
+    last = bench.config.bank_rows - 4
+    for rule_id, row in ((0x300, 0), (0x301, 4), (0x302, last), (0x303, last - 4), (0x304, last - 8)):
         bench.expect_at(Table.A6, 3, row, rules[rule_id], f"rule 0x{rule_id:03x}")
     return rules
 
@@ -822,12 +822,13 @@ async def upset_bank_move_down_slide(dut):
     await bench.route_add(Table.R6, 0x20010DB8 << 96, 32, 0x61, moves=0)
     await bench.route_add(Table.R6, 0x20010DB8ABCD << 80, 48, 0x62)
 
-    # Five routes before the pool and three after it, so bank 5 goes last and rows 255 to 253 slide down
-    await upset(bench, bank_move(bench.next_tag(), 5, Table.R4, 0), (3, 254), 1, "BANK_MOVE")
+    # Five routes before the pool and three after it, so bank 5 goes last and the top three rows slide down
+    top = bench.config.bank_rows - 1
+    await upset(bench, bank_move(bench.next_tag(), 5, Table.R4, 0), (3, top - 1), 1, "BANK_MOVE")
     bench.map[5] = (Table.R4, 1)
     places = bench.expect_places(Table.R4, [3, 5], items["parent", 0], 1, "parent route 0")
-    if places and places[0] != (5, 255):
-        bench.error(f"parent route 0 held at {places[0]} after its slide, expected bank 5 row 255")
+    if places and places[0] != (5, top):
+        bench.error(f"parent route 0 held at {places[0]} after its slide, expected bank 5 row {top}")
     for name, index in items:
         bench.expect_places(Table.R4, [3, 5], items[name, index], 1, f"{name} route {index}")
     await frozen_route_checks(bench, "the BANK_MOVE", (0x14000000, 16))
@@ -871,8 +872,9 @@ async def bank_move_bad_source(dut):
     await bench.expect_bank_map("after the second BANK_MOVE ")
     bench.expect_places(Table.A6, [3, 5], rules[0x303], 1, "rule 0x303")
     place = bench.mirror.places([3, 5], Table.A6, rules[0x303])
-    if place and place[0] != (5, 252):
-        bench.error(f"rule 0x303 held at {place[0]}, expected bank 5 row 252 after its slide and the delete")
+    row = bench.config.bank_rows - 4
+    if place and place[0] != (5, row):
+        bench.error(f"rule 0x303 held at {place[0]}, expected bank 5 row {row} after its slide and the delete")
     await bench.expect_register(Reg.TABLE_MODES, 1 << Table.A4 | 1 << Table.A6, "after the second BANK_MOVE ")
     bench.log.info("BANK_MOVE with two slides completed with commit %d", record.seen.commit_seq)
     await bench.close()
@@ -909,8 +911,11 @@ async def build_pairs(bench, count, plant=None, placer=None):
 async def repairs_meet_slides(dut):
     """Parity repairs and associated-data refreshes of R4 entries that slides are copying, under traffic."""
     bench = await Bench.start(dut, seed=86, scrub=SHADOW_SWEEP)
-    count = 100
-    refreshed = (31, 51, 71, 91)
+
+    # 100 pairs at 256 rows a bank, fewer on smaller builds, with the refreshed children (all odd)
+    # spread over the slides as at the release size
+    count = min(100, bench.config.bank_rows // 2 - 2)
+    refreshed = tuple(row * count // 100 | 1 for row in (31, 51, 71, 91))
     plant = {("child", index): INJECT_PARITY for index in range(0, count, 2)}
     plant.update({("child", index): INJECT_AD_CORRECTABLE for index in refreshed})
     await bench.manage(Table.R4, [3])
@@ -922,7 +927,7 @@ async def repairs_meet_slides(dut):
 
     # Aim at a refreshed child from a few slides before its own until it has slid. The leads
     # differ so that the refreshes land before, during and after the copies of their rows.
-    leads = dict(zip(refreshed, (24, 12, 6, 2)))
+    leads = dict(zip(refreshed, (24, 12, 6, 2) if count == 100 else (4, 3, 2, 1)))
 
     def steer(write):
         if write.bank != 5:
@@ -940,7 +945,7 @@ async def repairs_meet_slides(dut):
     start = len(bench.mirror.writes)
     await bench.write(Reg.SCRUB_CTRL, BOTH_SWEEPS)
     record = await bench.expect(bank_move(bench.next_tag(), 5, Table.R4, 0), moves=count,
-                                what="BANK_MOVE sliding 100 routes up")
+                                what=f"BANK_MOVE sliding {count} routes up")
     bench.map[5] = (Table.R4, 0)
     bench.map[3] = (Table.R4, 1)
     await bench.cycles(200)
@@ -1070,7 +1075,7 @@ async def first_accesses_after_reset(bench, phase, **options):
 async def reset_inside_bank_move(dut):
     """Reset during the checks, the slides and the renumber of a BANK_MOVE, then the first access on each port."""
     bench = await Bench.start(dut, seed=87, scrub=BOTH_SWEEPS)
-    count = 40
+    count = min(40, bench.config.bank_rows // 2 - 4)
     await bench.expect(table_mode(bench.next_tag(), Table.R4, True), what="TABLE_MODE R4")
     for phase, delay in (("checks", 0.7), ("slides", 1.9), ("renumber", 0.1)):
         await bench.manage(Table.R4, [3], mode=False)
@@ -1095,7 +1100,7 @@ async def reset_inside_bank_move(dut):
             await bench.wait_until(lambda: record.accept_cycle is not None, 2000, "BANK_MOVE accepted")
             await bench.cycles(8)
             if slides() or risen("bankmap_cmd_move_done"):
-                bench.error("the map switched within 8 cycles of the BANK_MOVE, before its 40 checks")
+                bench.error(f"the map switched within 8 cycles of the BANK_MOVE, before its {count} checks")
             ended("the reset in its checks")
         elif phase == "slides":
             await bench.wait_until(lambda: len(slides()) >= count // 2 or record.done.is_set(), 4000,
