@@ -27,6 +27,12 @@ async def fill(bench, table, classes):
     return [await bench.execute(bench.insert(table, acl_class)) for acl_class in classes]
 
 
+def enough_banks(bench, table, rules, first=0):
+    """Banks from the first one on, in rank order, that hold the given number of rules."""
+    count = max(1, -(-rules // bench.per_bank(table)))
+    return {first + rank: (table, rank) for rank in range(count)}
+
+
 # Classes the renumber test fills; the others stay empty
 SHAPE_UPPER = (0, 4, 5, 17, 31)
 SHAPE_LOWER = (32, 40, 41, 63)
@@ -47,6 +53,12 @@ async def shape(bench, table, upper, lower):
         for _ in range(missing):
             expect(await bench.execute(bench.insert(table, rng.choice(classes))), pm.ST_OK)
     assert bench.pool_of(table)[0] == upper
+
+
+def top_heavy(entries):
+    """Upper and lower rule counts that leave more entries above the pool than below it, and a pool."""
+    lower = max(1, entries // 2 - 7)
+    return min(entries // 2 + 3, entries - lower - 1), lower
 
 
 async def exercise(bench, table):
@@ -130,8 +142,8 @@ async def test_full_table(dut):
 async def test_delete_positions(dut):
     """Deletes at the first, middle, last and only entry of a class and next to the pool"""
     bench = await new_bench(dut, 3)
-    await bench.assign_banks({0: (A4, 0)})
     layout = [3, 3, 3, 3, 10, 20, 20, 20, 31, 31, 32, 32, 40, 40, 40, 50, 63, 63]
+    await bench.assign_banks(enough_banks(bench, A4, len(layout)))
     await fill(bench, A4, layout)
 
     for acl_class, pick in ((3, 0), (3, 1), (3, -1), (10, 0), (40, -1), (40, 0), (50, 0)):
@@ -177,7 +189,9 @@ async def test_hit_query(dut):
     """HIT_QUERY of live, dead and foreign ids, with hits carried by moves"""
     bench = await new_bench(dut, 5)
     bench.hit_rate = 0.0
-    await bench.assign_banks({0: (A4, 0), bench.layout.num_banks - 1: (A6, 0)})
+    assignment = enough_banks(bench, A4, 24)
+    assignment[bench.layout.num_banks - 1] = (A6, 0)
+    await bench.assign_banks(assignment)
     records = await fill(bench, A4, [2, 4, 6, 8, 40, 44, 48])
     ids = [record.command.rule_id for record in records]
 
@@ -340,7 +354,7 @@ async def test_two_tables(dut):
 async def test_reset_mid_command(dut):
     """A reset in a long ripple leaves every id dead"""
     bench = await new_bench(dut, 9)
-    await bench.assign_banks({0: (A4, 0)})
+    await bench.assign_banks(enough_banks(bench, A4, 20))
     records = await fill(bench, A4, list(range(1, 20)))
     ids = [record.command.rule_id for record in records]
 
@@ -364,8 +378,9 @@ async def test_worst_case_latency(dut):
     bench.ready_rate = 1.0
     bench.resp_delay = (OP_CYCLES, OP_CYCLES)
     bench.answer_checks = False
-    banks = min(2, bench.layout.num_banks)
-    await bench.assign_banks({bank: (A4, bank) for bank in range(banks)})
+    # Room for 64 rules at least, so that both ripples cross every class
+    assignment = enough_banks(bench, A4, max(2 * bench.per_bank(A4), pm.NUM_CLASSES))
+    await bench.assign_banks(assignment)
 
     for top, others in ((0, range(1, 32)), (63, range(32, 63))):
         await fill(bench, A4, list(others))
@@ -464,7 +479,7 @@ async def test_renumber(dut):
     await bench.assign_banks({0: (A4, 0)})
 
     # Pool inside the only bank with more entries above it: the lower end slides down
-    await shape(bench, A4, a4_entries // 2 + 3, a4_entries // 2 - 7)
+    await shape(bench, A4, *top_heavy(a4_entries))
     await move(free_bank(), A4, 0, "slide down")
     await exercise(bench, A4)
 
@@ -487,7 +502,7 @@ async def test_renumber(dut):
     # A bank from A4 to A6: one pulse shrinks A4 and grows A6
     await shape(bench, A4, 0, a4_entries // 2)
     await move(bank_of(A4, 0), A6, 0, "clamp")
-    await shape(bench, A6, a6_entries // 2 + 3, a6_entries // 2 - 7)
+    await shape(bench, A6, *top_heavy(a6_entries))
     await shape(bench, A4, 0, 0)
     await move(bank_of(A4, 0), A6, 0, "slide down")
     await exercise(bench, A6)
