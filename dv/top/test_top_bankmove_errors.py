@@ -12,7 +12,6 @@ from placement.ops import MOVE
 from solgen import HeaderBuilder, prefix_mask, prefix_value, standard_profile
 from solmodel import (
     ADDRESS_BITS,
-    RELEASE,
     ROWS_PER_ENTRY,
     Cause,
     Completion,
@@ -236,7 +235,7 @@ class Bench(TcamEnv):
     def __init__(self, dut, seed):
         self.mirror = None
         self.levels = {}
-        super().__init__(dut, seed=seed, config=RELEASE)
+        super().__init__(dut, seed=seed)
         self.mirror = ArrayMirror(self)
         self.builder = HeaderBuilder(self.rng)
         self.profiles = {}

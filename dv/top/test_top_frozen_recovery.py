@@ -452,7 +452,10 @@ async def acl_insert_frozen_recovery(dut):
         raise TestbenchError(f"rule 0x101 held at {places} before its rewrite")
     await bench.rewrite(Table.A4, *places[0], 0x101, bench.acl_item(Table.A4, 0x101, 5, 0x717171),
                         "SLOT_WRITE of a new action for rule 0x101")
-    await bench.rewrite(Table.A4, 4, 100, "host", bench.acl_item(Table.A4, 0x1AB, 30, 0xABABAB),
+    rows = bench.config.bank_rows
+    free_row = next(row for row in range(rows // 2, rows, ROWS_PER_ENTRY[Table.A4])
+                    if not bench.mirror.group(4, row, ROWS_PER_ENTRY[Table.A4])[0])
+    await bench.rewrite(Table.A4, 4, free_row, "host", bench.acl_item(Table.A4, 0x1AB, 30, 0xABABAB),
                         "SLOT_WRITE of a new entry into raw A4")
     await bench.cycles(40)
     bench.stop_traffic()
