@@ -16,7 +16,6 @@ from solmodel import Reg, Status, Table, bank_move, route_delete, route_insert
 
 R6_BANKS = [8, 9, 10]
 R6_JOINING = 11
-R6_PAIRS = 60
 R4_FILL_BANKS = [1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14]
 R6_REFILL_BANK = 15
 
@@ -34,19 +33,21 @@ def r6_single(index):
 
 @cocotb.test(timeout_time=30000, timeout_unit="us")
 async def slide_frozen_recovery(dut):
-    """R6 frozen by a slide while holding 318 routes is forgotten, so that R4 can fill fifteen banks."""
+    """R6 frozen by a slide while holding most of three banks is forgotten, so that R4 can fill fifteen banks."""
     bench = await RecoveryBench.start(dut, seed=95)
     await bench.manage(Table.R4, [0])
     await bench.manage(Table.R6, R6_BANKS)
     for index in range(3):
         await bench.route_add(Table.R4, 0x0A010000 + (index << 16), 16, 0x400 | index, moves=0)
 
-    # Children before the pool and parents after it, then singles up to the second entry of the third bank
+    # Children before the pool and parents after it, then singles up to the second entry of the third bank.
+    # The pairs take 60 of 128 entries in a release bank, and the same share of a smaller one.
     per_bank = bench.config.entries_per_bank(Table.R6)
-    singles = 2 * per_bank + 2 - R6_PAIRS
+    pairs = 15 * per_bank // 32
+    singles = 2 * per_bank + 2 - pairs
     placer = Placer(Table.R6, R6_BANKS, bench.config)
     routes = []
-    for index in range(R6_PAIRS):
+    for index in range(pairs):
         routes.append((r6_child(index), 64, 0x10000 | index))
         routes.append((r6_parent(index), 48, 0x20000 | index))
     routes += [(r6_single(index), 48, 0x30000 | index) for index in range(singles)]
@@ -99,8 +100,10 @@ async def slide_frozen_recovery(dut):
     await bench.quiet()
     await empty_and_manage(bench, Table.R6, (Table.R4, Table.R6))
 
-    # R4 takes fifteen banks and fills every entry. The trie needs the nodes of the forgotten R6 routes for it:
-    # 3,840 R4 routes and 128 R6 routes take up to 7,934 nodes, which leaves fewer free than R6 held.
+    # R4 takes fifteen banks and fills every entry. The trie needs the nodes of the forgotten R6 routes for it,
+    # because the R4 routes and one bank of R6 routes take up to two nodes each, which leaves fewer free than
+    # R6 held (3,840 and 128 routes in 7,934 of 8,192 nodes at the release size, 480 and 16 in 990 of 1,024
+    # in the compact build).
     bench.traffic()
     for bank in R4_FILL_BANKS:
         await bench.join(Table.R4, bank, len(bench.banks_of(Table.R4)))
