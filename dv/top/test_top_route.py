@@ -13,7 +13,7 @@ from solmodel import (
     table_mode,
 )
 from solmodel.commands import Command
-from solmodel.spec import DEST_NONE, ID_VALUE
+from solmodel.spec import DEST_NONE, ID_VALUE, RELEASE
 
 ROUTE_COMMIT_BOUND = {Table.R4: 256, Table.R6: 640}
 UPDATES = (Opcode.ROUTE_INSERT, Opcode.ROUTE_DELETE)
@@ -56,6 +56,10 @@ class RouteBench:
 
     def tag(self):
         return self.rng.getrandbits(16)
+
+    def scaled(self, count):
+        """A route count chosen for release-size banks, in proportion on banks of fewer rows."""
+        return max(1, count * self.env.config.bank_rows // RELEASE.bank_rows)
 
     async def manage(self, table, banks, **options):
         """Set a route table managed, give it banks and return its host view."""
@@ -332,10 +336,11 @@ async def route_delete_next_to_pool(dut):
     view = await bench.manage(Table.R4, [2])
     bench.sparse()
     bench.traffic()
-    keys = view.build(150)
+    keys = view.build(bench.scaled(150))
     longest = chain(view, 7, 0x0A0B0C0D, (8, 12, 16, 20, 24, 28))
     view.vrfs.append(7)
-    order = keys[:60] + longest[::2] + keys[60:] + longest[1::2]
+    split = len(keys) * 2 // 5
+    order = keys[:split] + longest[::2] + keys[split:] + longest[1::2]
     await bench.fill(Table.R4, order)
     await bench.dense()
     for side in ("above", "below", "above", "below"):
@@ -377,7 +382,7 @@ async def route_corner_lengths(dut):
     v6 = await bench.manage(Table.R6, [4, 5], defaults=True)
     bench.traffic()
     for view in (v4, v6):
-        await bench.fill(view.table, view.build(40))
+        await bench.fill(view.table, view.build(bench.scaled(40)))
         host = view.key(2, bench.rng.getrandbits(view.bits), view.bits)
         await bench.expect(view.insert(host), Status.OK)
         for vrf in view.vrfs:
@@ -401,7 +406,7 @@ async def route_r8(dut):
     bench = await RouteBench.start(dut, seed=304)
     view = await bench.manage(Table.R4, [1])
     bench.traffic()
-    await bench.fill(Table.R4, view.build(30))
+    await bench.fill(Table.R4, view.build(bench.scaled(30)))
     keys = chain(view, 9, 0xC0A80101, (8, 16, 20, 24, 28))
     view.vrfs.append(9)
     for key in keys:
@@ -454,7 +459,7 @@ async def route_same_key_back_to_back(dut):
     bench = await RouteBench.start(dut, seed=306)
     view = await bench.manage(Table.R4, [7])
     bench.traffic()
-    await bench.fill(Table.R4, view.build(120))
+    await bench.fill(Table.R4, view.build(bench.scaled(120)))
     for _ in range(12):
         key = view.new_key() if bench.rng.random() < 0.5 else bench.rng.choice(view.keys())
         if key in view.live:
@@ -475,7 +480,7 @@ async def route_hit_query_after_move(dut):
     bench = await RouteBench.start(dut, seed=307)
     env = bench.env
     view = await bench.manage(Table.R4, [8])
-    await bench.fill(Table.R4, view.build(60))
+    await bench.fill(Table.R4, view.build(bench.scaled(60)))
     target = view.key(13, 0x0A140000, 16)
     view.vrfs.append(13)
     await bench.expect(view.insert(target), Status.OK)
@@ -507,7 +512,7 @@ async def route_t2(dut):
     """A chain of five, the two longest deleted, then the next: no stale copy may answer."""
     bench = await RouteBench.start(dut, seed=308)
     view = await bench.manage(Table.R4, [9])
-    await bench.fill(Table.R4, view.build(40))
+    await bench.fill(Table.R4, view.build(bench.scaled(40)))
     keys = chain(view, 5, 0xAC100101, (8, 12, 16, 20, 24))
     view.vrfs = [5]
     bench.traffic()
@@ -554,7 +559,7 @@ async def route_reset_mid_command(dut):
     view = await bench.manage(Table.R4, [0])
     bench.sparse()
     bench.traffic()
-    await bench.fill(Table.R4, view.build(100))
+    await bench.fill(Table.R4, view.build(bench.scaled(100)))
     await bench.dense()
     for hold, delay in ((2, 0.4), (5, 1.3)):
         for _ in range(4):
@@ -588,7 +593,7 @@ async def route_reset_mid_command(dut):
         env.cpl_sink.set_pause_generator(random_pause(rng, CPL_PAUSE))
         bench.sparse()
         bench.traffic()
-        await bench.fill(Table.R4, view.build(60))
+        await bench.fill(Table.R4, view.build(bench.scaled(60)))
         await bench.dense()
     await bench.finish()
 
