@@ -9,6 +9,7 @@ from cao_bench import CaoBench
 R4 = cm.TBL_R4
 R6 = cm.TBL_R6
 A4 = 2  # an ACL table, to share the bank map
+RELEASE_BANK_ROWS = 256
 
 R8_CHAIN = ["0/1", "00/2", "000/3", "0000/4", "00000/5"]
 T2_INSERTS = ["0/1", "000/3", "0000/4", "00000/5", "00/2"]
@@ -20,6 +21,19 @@ def route(table, text, vrf=0):
 
 def bench_banks(dut):
     return cm.Layout(len(dut.bankmap_cao_map), len(dut.cao_cmd_op)).num_banks
+
+
+def paired_banks(bench, first, second):
+    """Banks for two tables from both ends of the array, each as many as hold the rows of a release bank.
+
+    On banks of fewer rows the tables span several banks, so that tries and chains grow as deep as
+    in one release bank.
+    """
+    num_banks = bench.layout.num_banks
+    span = max(1, min(num_banks // 2, -(-RELEASE_BANK_ROWS // bench.layout.bank_rows)))
+    assignment = {bank: (first, bank) for bank in range(span)}
+    assignment.update({num_banks - span + rank: (second, rank) for rank in range(span)})
+    return assignment
 
 
 async def new_bench(dut, seed, assignment=None):
@@ -836,8 +850,7 @@ def deep_route(bench, table, vrfs):
 async def test_latency_full(dut):
     """Commit latency at 95% full with chains up to six, writer answering in four cycles"""
     bench = await new_bench(dut, 35)
-    last = bench.layout.num_banks - 1
-    await bench.assign_banks({0: (R4, 0), last: (R6, 0)})
+    await bench.assign_banks(paired_banks(bench, R4, R6))
     bench.ready_rate = 1.0
     bench.resp_delay = (4, 4)
     rng = bench.rng
@@ -907,8 +920,7 @@ async def test_node_store_fill(dut):
 async def test_deep_trie(dut):
     """One chain of nested routes and a comb of leaves down to the longest prefix"""
     bench = await new_bench(dut, 37)
-    last = bench.layout.num_banks - 1
-    await bench.assign_banks({0: (R6, 0), last: (R4, 0)})
+    await bench.assign_banks(paired_banks(bench, R6, R4))
     rng = bench.rng
     for table in (R6, R4):
         width = cm.ADDR_W[table]
