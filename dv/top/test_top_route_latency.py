@@ -3,7 +3,7 @@ import cocotb
 from test_top_route import RouteBench, build_config
 from solgen import MAX_CHAIN
 from solmodel import ChainForest, Status, Table, bank_move
-from solmodel.spec import DEST_NONE
+from solmodel.spec import COMPACT, DEST_NONE
 
 FILL = 0.95
 
@@ -60,7 +60,7 @@ async def empty(bench, table, banks, acl_table, acl_bank):
 
 @cocotb.test(timeout_time=6000, timeout_unit="us")
 async def route_latency(dut):
-    """Commit latency of every route update on generated tables at 95% (layout build: both tables in turn)."""
+    """Commit latency of every route update on generated tables at 95%, one table at a time."""
     config = build_config(dut)
     bench = await RouteBench.start(dut, seed=501, config=config)
     lines = []
@@ -68,6 +68,13 @@ async def route_latency(dut):
         lines.append(await latency_phase(bench, Table.R4, [0], Table.A4, 1, 300, "latency R4, layout, 1 bank"))
         await empty(bench, Table.R4, [0], Table.A4, 1)
         lines.append(await latency_phase(bench, Table.R6, [1], Table.A6, 0, 200, "latency R6, layout, 1 bank"))
+    elif config == COMPACT:
+        # Eight banks of 32 rows hold the entries of one release bank. R6 takes other banks, so R4 is not emptied
+        # first, to save run time.
+        lines.append(await latency_phase(bench, Table.R4, list(range(8)), Table.A4, 8, 250,
+                                         "latency R4, compact, 8 banks"))
+        lines.append(await latency_phase(bench, Table.R6, list(range(9, 15)), Table.A6, 15, 250,
+                                         "latency R6, compact, 6 banks"))
     else:
         lines.append(await latency_phase(bench, Table.R4, [3], Table.A4, 7, 250, "latency R4, release, 1 bank"))
         await empty(bench, Table.R4, [3], Table.A4, 7)
