@@ -550,18 +550,51 @@ and ``dv/gen/test_gen.py``), run with pytest.
 CI and regress runs
 -------------------
 
+The top-level sets run on three simulation builds of ``sol_tcam_top``, all
+from the same RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 34 30
+
+   * - build
+     - array
+     - file list
+     - runs
+   * - release
+     - 16 banks of 256 rows
+     - ``dv/top/tb.f``
+     - five sets in ``make ci``, the release forms in ``make regress``
+   * - compact
+     - 16 banks of 32 rows
+     - ``dv/top/tb_compact.f`` (define ``SOL_CFG_COMPACT``)
+     - the sixteen-bank sets of ``make ci``
+   * - layout
+     - 2 banks of 64 rows
+     - ``dv/top/tb_layout.f``
+     - the layout sets of ``make ci``
+
+The compact build is a test build only. The release and layout builds are
+the shipped ones, and ``make ci`` keeps their lint and elaboration. The
+``cao`` and ``plo`` unit sets take the compact size by the same define.
+
 ``make ci`` runs every test set, the coverage runs that the drop list below
 keeps, every proof task and every mutant row as the jobs of one make. The
 expected seconds of each job are kept in ``dv/ci_seconds.txt``, which
 ``dv/ci_jobs.py table build/ci`` writes again from the times of a run.
 ``dv/ci_jobs.py order`` turns them into a start order by a list schedule over
 the cores that make is given: every ready job starts longest first, and a
-coverage run is placed where its model is expected to be built. The order has
-to carry this, because make puts off a job whose prerequisite is still
+coverage run is placed where its model is expected to be built. The order
+has to carry this, because make puts off a job whose prerequisite is still
 running to the end of its list. A coverage run that is reached early waits
-for the time file of its build. A job never stops make. Its output and wall time are kept in ``build/ci``, and the
-checks at the end decide the result. The log closes with the lint and
-elaboration results, the proof report, the coverage report, the mutant
+for the time file of its build. ``make ci-expect`` prints the time that the
+schedule expects on two and on eight cores. On commit f69fb35 it expects
+about 63 minutes on two cores and 15 on eight. These are expectations from
+the table, not measured runs.
+
+A job never stops make. Its output and wall time are kept in ``build/ci``,
+and the checks at the end decide the result. The log closes with the lint
+and elaboration results, the proof report, the coverage report, the mutant
 outcomes, the ten slowest jobs and, as its last line, the test count.
 
 A mutant's test run stops at its first failed case, which is already a kill.
@@ -569,69 +602,129 @@ Kills count only when the same set passes on the unchanged RTL, and in
 ``make ci`` that clean run is the test job of the set itself, with the same
 seed.
 
-``make regress`` runs the long forms of the sets below with
-``SOL_REGRESS=1``, and the proof tasks whose names end in ``_long``, which
-``make ci`` and ``make formal`` leave out. It fails on any failed case or
-proof. Every other set has one form only and runs in ``make ci`` alone.
-
-The coverage runs of ``cao`` and ``top_bankmove`` take their CI form. Every
-set keeps its test run, but 26 sets have no coverage run. They are listed in
-``COV_DROPPED`` in ``dv/coverage/coverage.mk``, each with the sets that reach
-its points. ``make coverage-redundant`` was run on commit 32c1d35 over the
-coverage files of 44 of the 53 sets and found that each dropped set reaches no
-line, branch or cover point bin under ``rtl/`` that the sets still run do not
-also reach. We dropped them one at a time, the most expensive first, and
-counted again after each drop. Of the 44 coverage files, 9 came from a ``make
-ci`` run of that commit and 35 from ``make coverage-run-<set>`` in a second
-tree of the same commit.
-
-The coverage runs of ``top_errors``, ``top_random``, ``top_scrub_layout``,
-``top_acl_layout``, ``cao``, ``top_route_latency_layout``, ``top_bankmove``,
-``top_bankmove_errors`` and ``top_frozen_recovery_nodes`` had not finished
-when the judgement was made. They were not judged and stay, and their points
-were not counted as reached by anyone. Adding their files cannot give a
-dropped set a point of its own, but it may let more sets go.
-
-Over the same 44 coverage files, ``make coverage-report`` gives the same
-merged line (99.8%) and branch (98.8%) figures and the same cover point bins
-with and without the dropped sets. Those figures cover the 44 sets only and
-are not the figures of a full run. That report also fails on this commit
-without any drop, because ``rtl/sol_slot_writer.sv`` and
-``rtl/sol_tcam_top.sv`` have no coverage point, the exclusion entry for
-``rtl/sol_slot_writer.sv`` no longer matches its file, and five top-level
-cover points are below 100% in those 44 files.
+``make regress`` runs the release forms below, with ``SOL_REGRESS=1``, and
+the proof tasks whose names end in ``_long``, which ``make ci`` and ``make
+formal`` leave out. A release form (``NAME_release`` in ``dv/tests.mk``)
+runs the test module of its compact set on the release build. It fails on
+any failed case, proof or coverage run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 42 40
+   :widths: 30 35 35
 
    * - set
      - ``make ci``
      - ``make regress``
+   * - ``top_errors``, ``top_regs``, ``top_reset``, ``top_random``,
+       ``top_random_init``, ``top_scrub``, ``top_scrub_shadow``,
+       ``top_acl``, ``top_route``, ``top_route_latency``,
+       ``top_bankmove``, ``top_bankmove_errors``, ``top_frozen_recovery``,
+       ``top_frozen_recovery_nodes``
+     - compact build
+     - the same tests on the release build
    * - ``cao``
-     - release size, four cases: ``test_renumber`` (spare banks join a table
-       while the other holds routes, which needs more than two banks),
-       ``test_drop`` (a bank of the dropped table joins R6 at the same
-       pulse, release build only), ``test_latency_full`` (the commit latency
-       bound at 95% of a release-size bank) and ``test_deep_trie`` (an R6
-       chain nested at every other length, deeper than a layout bank holds)
-     - release size, all 24 cases
+     - the four cases that need sixteen banks (``test_renumber``,
+       ``test_drop``, ``test_latency_full``, ``test_deep_trie``), compact
+       size
+     - all 24 cases at the release size
+   * - ``plo``
+     - compact size
+     - release size
+   * - ``top_smoke``, ``top_latency``, ``top_tables``, ``top_acl_fill``,
+       ``top_wide_last_quad_release``
+     - release build
+     - coverage run only
+   * - ``top_router_sizes``
+     - one form only, not run (``top_route_latency`` and ``top_acl`` measure
+       the update latency on tables of one or two banks)
+     - release build
    * - ``cao_layout``
-     - layout size, all 24 cases
+     - all 24 cases at the layout size, one form only
      - not run
-   * - ``top_bankmove``
-     - every grow test joins three banks with an up slide, a down slide and a
-       boundary join, with updates between them and the state check. Only
-       A6 is then filled to every entry. The full table after moves is still
-       reached for A6 and R6 by ``bankmove_across``, for R4 by
-       ``top_frozen_recovery_nodes`` and for one A4 bank by ``top_acl_fill``
-     - A4, A6, R4 and R6 filled to every entry after growth
+   * - ``top_layout``, ``top_scrub_layout``, ``top_acl_layout``,
+       ``top_route_fill``, ``top_route_latency_layout``,
+       ``top_route_repair``, ``top_wide_last_quad``
+     - layout build, one form only
+     - not run
+   * - unit sets and proof harness simulations (``fv_*``)
+     - one form only
+     - not run
 
 The route engine cases left to ``cao_layout`` reach the same commands, pool
 moves and trie shapes in two banks of 64 rows. ``test_node_store_fill`` in
 particular fills every bank of the layout build, so the shared node store
 comes nearer to full there than in the four of sixteen banks it uses at the
 release size.
+
+Coverage runs
+-------------
+
+Each make builds the Verilator models its own coverage runs need, once per
+toplevel, file list and defines:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - make
+     - models
+     - coverage runs
+   * - ``make ci``
+     - compact and layout block tops, the unit testbenches
+     - every set of ``make ci`` on these models, less the proof harness
+       simulations and the sets in ``COV_DROPPED``
+   * - ``make regress``
+     - release block top, ``sol_cao`` and ``sol_plo`` at the release size
+     - every release form, ``top_router_sizes``, and the five release-size
+       sets of ``make ci``
+   * - ``make coverage-release``
+     - none
+     - reports the runs of the two above together
+
+``make ci`` never builds the release block top under Verilator, because
+that model alone took 882 s to build. Its five release-size sets therefore
+have no coverage run in CI, and they run under coverage in ``make regress``
+instead. The fills of ``top_acl_fill`` and the last-quad tests of
+``top_wide_last_quad_release`` also run, on smaller builds, in the kept
+coverage runs of ``top_acl_layout`` and ``top_wide_last_quad``.
+``top_smoke``, ``top_latency`` and ``top_tables`` have no such sibling, so
+their coverage comes from ``make regress`` alone. The CI figures below do
+not count any of the five.
+
+The release coverage figure is that of ``make coverage-release``. It merges
+the coverage files of ``make ci`` (``build/coverage``) and of ``make
+regress`` (``build/regress/coverage``) in the same tree, so both must have
+run there first, and it checks the same thresholds and exclusions.
+
+Every set keeps its test run in ``make ci``, but 29 sets have no coverage
+run there. They are listed in ``COV_DROPPED`` in ``dv/coverage/coverage.mk``,
+each with the sets that reach its points. ``make coverage-redundant`` was run
+on commit a41d781 over the coverage files of all 49 sets of the CI coverage
+stage, each from ``make coverage-run-<set> COV_DROPPED=`` on that commit, and
+every run passed. It found that each dropped set reaches no line, branch or
+cover point bin under ``rtl/`` that the 20 kept sets do not also reach. We
+dropped them one at a time, the most expensive first by the expected seconds
+in ``dv/ci_seconds.txt``, and counted again after each drop.
+
+Over those files, ``make coverage-report`` gives the same figures with and
+without the dropped sets:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - measure
+     - commit a41d781, 20 kept sets
+   * - lines
+     - 3,315 of 3,317 (99.9%)
+   * - branches
+     - 1,294 of 1,310 (98.8%)
+   * - cover points
+     - 32 points, 231 of 231 bins
+
+These are the figures of the coverage runs of ``make ci`` only. No release
+coverage figure (``make coverage-release``) has been taken on this commit,
+because ``make regress`` has not been run on it.
 
 Cover points
 ------------
