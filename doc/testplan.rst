@@ -249,9 +249,10 @@ Tests
    * - ``scrub_shadow``
      - ``test_top_scrub_shadow``
      - a correctable shadow word (cause 5) and an uncorrectable one (cause 2,
-       ``SHADOW_ERR_CNT``, ``SHADOW_ERR_SLOT``) on the first row of a shadow
-       quad, each found within one shadow pass of about 16,400 cycles; the
-       other rows are left to the layout build, where a pass is short
+       ``SHADOW_ERR_CNT``, ``SHADOW_ERR_SLOT``) on every row of a shadow
+       quad in the compact build, each found within one shadow pass. The
+       release form (``top_scrub_shadow_release``) takes the first row
+       only, because a pass there is about 16,400 cycles
    * - ``layout_scrub_*``
      - ``test_top_scrub_layout``
      - the four scrub tests on the 2 x 64 build, with shadow faults on every
