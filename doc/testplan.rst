@@ -589,7 +589,7 @@ coverage run is placed where its model is expected to be built. The order
 has to carry this, because make puts off a job whose prerequisite is still
 running to the end of its list. A coverage run that is reached early waits
 for the time file of its build. ``make ci-expect`` prints the time that the
-schedule expects on two and on eight cores. On commit f69fb35 it expects
+schedule expects on two and on eight cores. On commit edad2f3 it expects
 about 63 minutes on two cores and 15 on eight. These are expectations from
 the table, not measured runs.
 
