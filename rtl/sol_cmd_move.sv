@@ -271,6 +271,8 @@ module sol_cmd_move
   slot_t                   dest_slot;
   logic                    walk_start;
   logic                    walk_step;
+  logic  [ENTRY_IDX_W-1:0] index_first;
+  logic  [ENTRY_IDX_W-1:0] index_next;
 
   assign op_accept = move_writer_op_valid && writer_move_op_ready;
   assign resp_error = writer_move_resp_valid && writer_move_resp_status == SOP_SHADOW_ERR;
@@ -284,13 +286,14 @@ module sol_cmd_move
   assign walk_step = (state_q == MV_CHECK && op_accept)
       || (state_q == MV_SLIDE_CLEAR_WAIT && writer_move_resp_valid);
 
+  assign index_first = (state_q == MV_DECIDE) ? (slide_up ? '0 : entry_last) : slide_first_q;
+  assign index_next = slide_up_dir_q ? index_q + 1'b1 : index_q - 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       index_q <= '0;
-    end else if (walk_start) begin
-      index_q <= (state_q == MV_DECIDE) ? (slide_up ? '0 : entry_last) : slide_first_q;
-    end else if (walk_step) begin
-      index_q <= slide_up_dir_q ? index_q + 1'b1 : index_q - 1'b1;
+    end else if (walk_start || walk_step) begin
+      index_q <= walk_start ? index_first : index_next;
     end
   end
 

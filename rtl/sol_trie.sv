@@ -398,14 +398,10 @@ module sol_trie
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_nodes_q <= '0;
-    end else begin
+    end else if (alloc_take != list_push) begin
       for (int index = 0; index < 2; index++) begin
         if ((scan_push ? scan_table_q : table_sel) == 1'(index)) begin
-          if (alloc_take && !list_push) begin
-            live_nodes_q[index] <= live_nodes_q[index] + 1'b1;
-          end else if (list_push && !alloc_take) begin
-            live_nodes_q[index] <= live_nodes_q[index] - 1'b1;
-          end
+          live_nodes_q[index] <= alloc_take ? live_nodes_q[index] + 1'b1 : live_nodes_q[index] - 1'b1;
         end
       end
     end
