@@ -144,7 +144,16 @@ def drc_count(report_path, metrics_path):
 
 
 # EQUIVALENCE
+# golden_x is dont_care where the reference holds an x, which the proof then
+# lets take any value, so only free counts as a full proof.
+GOLDEN_X = re.compile(r"^golden_x:\s*(\S+)\s*$", re.MULTILINE)
+
+
 def equivalence(folder):
+    match = GOLDEN_X.search(read_text(folder / "job.yaml"))
+    if not match:
+        raise ReportError(f"{folder / 'job.yaml'}: no golden_x")
+    golden_x = match.group(1)
     log = read_text(folder / "eq.log")
     match = re.search(r"^eqcheck exit (\d+)$", log, re.MULTILINE)
     if not match:
@@ -159,7 +168,7 @@ def equivalence(folder):
             raise ReportError(f"{report}: {error}") from error
     elif status == 0:
         raise ReportError(f"missing report {report}")
-    return status, verdict
+    return status, verdict, golden_x
 
 
 # WALL TIME
@@ -225,13 +234,13 @@ def main():
         try:
             corner = corner_figures(reports / "6_corners.rpt")
             drc = drc_count(reports / "5_route_drc.rpt", logs / "5_2_route.json")
-            eq_status, verdict = equivalence(args.dir / unit / "eq")
+            eq_status, verdict, golden_x = equivalence(args.dir / unit / "eq")
             wall = wall_time(args.dir / unit / "wall.txt")
         except ReportError as error:
             errors.append(str(error))
             rows.append((unit, None))
             continue
-        rows.append((unit, (corner, drc, eq_status, verdict, wall)))
+        rows.append((unit, (corner, drc, eq_status, verdict, golden_x, wall)))
         if corner["setup"] < 0:
             failures.append(f"{unit}: setup slack {corner['setup']:.1f} ps at WC")
             late_paths += [(unit, *path) for path in corner["setup_paths"] if path[2] < 0]
@@ -244,6 +253,8 @@ def main():
             failures.append(f"{unit}: {corner['unrouted nets']:.0f} unrouted nets")
         if eq_status != 0:
             failures.append(f"{unit}: equivalence exit {eq_status} ({verdict})")
+        if golden_x != "free":
+            failures.append(f"{unit}: equivalence with golden_x {golden_x}, an x of the RTL takes any value")
 
     # UNIT TABLE
     print(f"{'unit':16} {'cells':>7} {'macros':>6} {'area um2':>9} {'setup WC':>9} "
@@ -254,12 +265,12 @@ def main():
         if row is None:
             print(f"{unit:16} no figures")
             continue
-        corner, drc, eq_status, verdict, wall = row
+        corner, drc, eq_status, verdict, golden_x, wall = row
         total_cells += int(corner["cells"])
         total_area += corner["area"]
         print(f"{unit:16} {corner['cells']:7.0f} {corner['macros']:6.0f} {corner['area']:9.1f} "
               f"{corner['setup']:9.1f} {corner['hold']:8.1f} {drc:4d} {corner['signal nets']:6.0f} "
-              f"{corner['unrouted nets']:8.0f} {wall:6d}  {verdict.lower()} (exit {eq_status})")
+              f"{corner['unrouted nets']:8.0f} {wall:6d}  {verdict.lower()} (exit {eq_status}, golden_x {golden_x})")
     print(f"{'units laid out':16} {total_cells:7d} {'':6} {total_area:9.1f}")
 
     for title, paths in (("failing setup paths at WC", late_paths), ("failing hold paths at BC", early_paths)):
