@@ -2,19 +2,20 @@
 module sol_shadow
   import sol_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        writer_shadow_read_en,
-    input  slot_t                       writer_shadow_read_slot,
-    input  logic        [          1:0] writer_shadow_read_width_log2,
-    input  logic                        writer_shadow_write_en,
-    input  slot_t                       writer_shadow_write_slot,
-    input  logic        [          1:0] writer_shadow_write_width_log2,
-    input  shadow_row_t [MAX_GROUP-1:0] writer_shadow_write_rows,
-    input  logic        [          1:0] writer_shadow_write_flips,
-    output shadow_row_t [MAX_GROUP-1:0] shadow_writer_rows_q,
-    output logic        [MAX_GROUP-1:0] shadow_writer_single_error_q,
-    output logic        [MAX_GROUP-1:0] shadow_writer_double_error_q
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       writer_shadow_read_en,
+    input  slot_t                                      writer_shadow_read_slot,
+    input  logic        [          1:0]                writer_shadow_read_width_log2,
+    input  logic                                       writer_shadow_write_en,
+    input  slot_t                                      writer_shadow_write_slot,
+    input  logic        [          1:0]                writer_shadow_write_width_log2,
+    input  logic        [MAX_GROUP-1:0][MAX_GROUP-1:0] writer_shadow_write_rotate,
+    input  shadow_row_t [MAX_GROUP-1:0]                writer_shadow_write_rows,
+    input  logic        [          1:0]                writer_shadow_write_flips,
+    output shadow_row_t [MAX_GROUP-1:0]                shadow_writer_rows_q,
+    output logic        [MAX_GROUP-1:0]                shadow_writer_single_error_q,
+    output logic        [MAX_GROUP-1:0]                shadow_writer_double_error_q
 );
 
   localparam int NUM_QUADS = NUM_ROWS / MAX_GROUP;
@@ -56,6 +57,7 @@ module sol_shadow
       .writer_stage_write_quad      (quad_of(writer_shadow_write_slot)),
       .writer_stage_write_lane_base (writer_shadow_write_slot.row[LANE_W-1:0]),
       .writer_stage_write_width_log2(writer_shadow_write_width_log2),
+      .writer_stage_write_rotate    (writer_shadow_write_rotate),
       .writer_stage_write_rows      (writer_shadow_write_rows),
       .writer_stage_write_flips     (writer_shadow_write_flips),
       .stage_ram_write_valid_q      (stage_write_valid),

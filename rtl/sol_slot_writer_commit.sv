@@ -103,6 +103,7 @@ module sol_slot_writer_commit
   // One aligned quad of every bank row and shadow word per cycle.
   logic init_active_q;
   logic [QUAD_W-1:0] init_quad_q;
+  logic init_last;
   slot_t init_slot;
 
   if (QUAD_W > QUAD_ROW_W) begin : g_init_bank
@@ -111,6 +112,7 @@ module sol_slot_writer_commit
     assign init_slot.bank = '0;
   end
   assign init_slot.row = {init_quad_q[QUAD_ROW_W-1:0], LANE_W'(0)};
+  assign init_last = init_quad_q == LAST_QUAD;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,10 +121,23 @@ module sol_slot_writer_commit
       writer_init_done <= 1'b0;
     end else if (init_active_q) begin
       init_quad_q <= init_quad_q + 1'b1;
-      if (init_quad_q == LAST_QUAD) begin
+      if (init_last) begin
         init_active_q <= 1'b0;
         writer_init_done <= 1'b1;
       end
+    end
+  end
+
+  // The shadow rows clear from a copy of the flag per group row, which keeps
+  // the flag's fan-out in front of the shadow encoders small. The copies are
+  // kept apart from the flag in synthesis.
+  (* keep *) logic [MAX_GROUP-1:0] init_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_row_q <= '1;
+    end else if (init_active_q && init_last) begin
+      init_row_q <= '0;
     end
   end
 
@@ -345,32 +360,59 @@ module sol_slot_writer_commit
       shadow_single != '0);
 
   // The row selects are decoded a stage early, so that their wide fan-out
-  // starts at flops on the way to the shadow encoders.
+  // starts at flops on the way to the shadow encoders. Group row 0 reads the
+  // registers below and rows 1 to 3 read kept copies of them, one per row.
   logic rows_from_op_q;
   logic rows_clear_q;
   logic ad_from_op_q;
+  (* keep *) logic [MAX_GROUP-1:1] rows_from_op_copy_q;
+  (* keep *) logic [MAX_GROUP-1:1] rows_clear_copy_q;
+  (* keep *) logic [MAX_GROUP-1:1] ad_from_op_copy_q;
+  logic [MAX_GROUP-1:0] row_from_op;
+  logic [MAX_GROUP-1:0] row_clear;
+  logic [MAX_GROUP-1:0] row_ad_from_op;
 
-  always_ff @(posedge clk) begin
-    if (decode_valid_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_from_op_q <= 1'b0;
+      rows_clear_q   <= 1'b0;
+      ad_from_op_q   <= 1'b0;
+    end else if (decode_valid_q) begin
       rows_from_op_q <= decode_q.op.op == SOP_WRITE;
       rows_clear_q   <= decode_q.op.op == SOP_INVALIDATE;
       ad_from_op_q   <= decode_q.op.op == SOP_AD_WRITE;
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_from_op_copy_q <= '0;
+      rows_clear_copy_q   <= '0;
+      ad_from_op_copy_q   <= '0;
+    end else if (decode_valid_q) begin
+      rows_from_op_copy_q <= {(MAX_GROUP - 1) {decode_q.op.op == SOP_WRITE}};
+      rows_clear_copy_q   <= {(MAX_GROUP - 1) {decode_q.op.op == SOP_INVALIDATE}};
+      ad_from_op_copy_q   <= {(MAX_GROUP - 1) {decode_q.op.op == SOP_AD_WRITE}};
+    end
+  end
+
+  assign row_from_op = {rows_from_op_copy_q, rows_from_op_q};
+  assign row_clear = {rows_clear_copy_q, rows_clear_q};
+  assign row_ad_from_op = {ad_from_op_copy_q, ad_from_op_q};
+
   always_comb begin
     for (int row = 0; row < MAX_GROUP; row++) begin
-      if (rows_from_op_q) begin
+      if (row_from_op[row]) begin
         write_rows[row].owner = commit_op.owner;
         write_rows[row].ad = commit_op.ad;
         write_rows[row].valid = commit_op.valid[row];
         write_rows[row].x = commit_op.x[row];
         write_rows[row].y = commit_op.y[row];
-      end else if (rows_clear_q) begin
+      end else if (row_clear[row]) begin
         write_rows[row] = '0;
       end else begin
         write_rows[row] = shadow_rows[row];
-        if (ad_from_op_q) write_rows[row].ad = commit_op.ad;
+        if (row_ad_from_op[row]) write_rows[row].ad = commit_op.ad;
       end
     end
   end
@@ -440,6 +482,26 @@ module sol_slot_writer_commit
   end
 
   // SHADOW STORE
+  // The lane base of the staged write is held one-hot, one copy per RAM
+  // lane, beside the commit register that it follows. It stays at lane 0
+  // through the initialization sweep, which takes no operation.
+  (* keep *) logic [MAX_GROUP-1:0][MAX_GROUP-1:0] shadow_rotate_q;
+  shadow_row_t [MAX_GROUP-1:0] shadow_write_rows;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_rotate_q <= {MAX_GROUP{MAX_GROUP'(1)}};
+    end else if (decode_valid_q) begin
+      shadow_rotate_q <= {MAX_GROUP{MAX_GROUP'(1) << decode_q.op.dst.row[LANE_W-1:0]}};
+    end
+  end
+
+  always_comb begin
+    for (int row = 0; row < MAX_GROUP; row++) begin
+      shadow_write_rows[row] = init_row_q[row] ? '0 : write_rows[row];
+    end
+  end
+
   assign shadow_write_request = init_active_q || do_shadow;
 
   sol_shadow u_shadow (
@@ -451,7 +513,8 @@ module sol_slot_writer_commit
       .writer_shadow_write_en        (shadow_write_request),
       .writer_shadow_write_slot      (init_active_q ? init_slot : dst_base),
       .writer_shadow_write_width_log2(init_active_q ? 2'd2 : commit_op.width_log2),
-      .writer_shadow_write_rows      (init_active_q ? '0 : write_rows),
+      .writer_shadow_write_rotate    (shadow_rotate_q),
+      .writer_shadow_write_rows      (shadow_write_rows),
       .writer_shadow_write_flips     (init_active_q ? 2'd0 : csr_writer_inject_shadow),
       .shadow_writer_rows_q          (shadow_rows),
       .shadow_writer_single_error_q  (shadow_single),

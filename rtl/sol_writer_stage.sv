@@ -9,6 +9,7 @@ module sol_writer_stage
     input  logic                                                   writer_stage_write_en,
     input  logic        [           QUAD_W-1:0]                    writer_stage_write_quad,
     input  logic        [$clog2(MAX_GROUP)-1:0]                    writer_stage_write_lane_base,
+    input  logic        [        MAX_GROUP-1:0][    MAX_GROUP-1:0] writer_stage_write_rotate,
     input  logic        [                  1:0]                    writer_stage_write_width_log2,
     input  shadow_row_t [        MAX_GROUP-1:0]                    writer_stage_write_rows,
     input  logic        [                  1:0]                    writer_stage_write_flips,
@@ -17,8 +18,6 @@ module sol_writer_stage
     output logic        [        MAX_GROUP-1:0]                    stage_ram_write_lanes_q,
     output logic        [        MAX_GROUP-1:0][SHADOW_CODE_W-1:0] stage_ram_write_code_q
 );
-
-  localparam int LANE_W = $clog2(MAX_GROUP);
 
   typedef logic [SHADOW_CODE_W-1:0] code_t;
 
@@ -31,7 +30,9 @@ module sol_writer_stage
   endfunction
 
   // LANE ORDER AND ENCODE
-  // Group row i of a group based at lane b sits in RAM lane b + i.
+  // Group row i of a group based at lane b sits in RAM lane b + i. Each lane
+  // reads its own copy of the one-hot base, so the row select needs no
+  // decode and no shared fan-out.
   shadow_row_t [MAX_GROUP-1:0] lane_rows;
   code_t [MAX_GROUP-1:0] lane_code;
   code_t flip_mask;
@@ -41,7 +42,12 @@ module sol_writer_stage
 
   always_comb begin
     for (int lane = 0; lane < MAX_GROUP; lane++) begin
-      lane_rows[lane] = writer_stage_write_rows[LANE_W'(lane)-writer_stage_write_lane_base];
+      lane_rows[lane] = '0;
+      for (int base = 0; base < MAX_GROUP; base++) begin
+        if (writer_stage_write_rotate[lane][base]) begin
+          lane_rows[lane] |= writer_stage_write_rows[(lane-base)&(MAX_GROUP-1)];
+        end
+      end
     end
   end
 
@@ -55,8 +61,7 @@ module sol_writer_stage
         .code(encoded)
     );
 
-    assign lane_code[lane] =
-        (LANE_W'(lane) == writer_stage_write_lane_base) ? encoded ^ flip_mask : encoded;
+    assign lane_code[lane] = writer_stage_write_rotate[lane][lane] ? encoded ^ flip_mask : encoded;
   end
 
   // WRITE STAGE

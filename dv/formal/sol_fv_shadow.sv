@@ -41,6 +41,7 @@ module sol_fv_shadow
       .writer_shadow_write_en        (write_en),
       .writer_shadow_write_slot      (write_slot),
       .writer_shadow_write_width_log2(write_width_log2),
+      .writer_shadow_write_rotate    ({MAX_GROUP{MAX_GROUP'(1) << write_slot.row[LANE_W-1:0]}}),
       .writer_shadow_write_rows      (write_rows),
       .writer_shadow_write_flips     (2'd0),
       .shadow_writer_rows_q          (shadow_writer_rows_q),

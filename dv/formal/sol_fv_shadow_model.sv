@@ -143,6 +143,9 @@ module sol_shadow
     input  logic                        writer_shadow_write_en,
     input  slot_t                       writer_shadow_write_slot,
     input  logic        [          1:0] writer_shadow_write_width_log2,
+    // Rows are placed by the write slot here, and the rotation is only
+    // checked against it.
+    input  logic        [MAX_GROUP-1:0][MAX_GROUP-1:0] writer_shadow_write_rotate,
     input  shadow_row_t [MAX_GROUP-1:0] writer_shadow_write_rows,
     input  logic        [          1:0] writer_shadow_write_flips,
     output shadow_row_t [MAX_GROUP-1:0] shadow_writer_rows_q,
@@ -243,6 +246,22 @@ module sol_shadow
 
   shadow_access_ok :
   assert property (@(posedge clk) !rst_n || access_ok);
+
+  // ROTATION
+  logic rotate_ok;
+
+  always_comb begin
+    rotate_ok = 1'b1;
+    for (int lane = 0; lane < MAX_GROUP; lane++) begin
+      if (writer_shadow_write_rotate[lane] !=
+          MAX_GROUP'(1) << writer_shadow_write_slot.row[$clog2(MAX_GROUP)-1:0]) begin
+        rotate_ok = 1'b0;
+      end
+    end
+  end
+
+  shadow_rotate_of_slot :
+  assert property (@(posedge clk) !rst_n || !writer_shadow_write_en || rotate_ok);
 
 endmodule
 `endif
