@@ -59,6 +59,7 @@ module sol_keybld
   logic req_ready_q;
   logic req_accept;
   seq_t seq_next_q;
+  seq_t seq_plus_q;  // seq_next_q + 1
   logic lookup_valid_q1;
   logic lookup_valid_q2;
   logic lookup_valid_q3;
@@ -75,11 +76,15 @@ module sol_keybld
     end
   end
 
+  // The increment runs a cycle ahead in its own register, so that the
+  // request valid only selects it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_next_q <= '0;
+      seq_plus_q <= seq_t'(1);
     end else if (req_accept) begin
-      seq_next_q <= seq_next_q + 1'b1;
+      seq_next_q <= seq_plus_q;
+      seq_plus_q <= seq_plus_q + 1'b1;
     end
   end
 

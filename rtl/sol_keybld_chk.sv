@@ -9,6 +9,7 @@ module sol_keybld_chk
     input logic [     HDR_W-1:0] s_axis_req_tdata,
     input logic [REQ_USER_W-1:0] s_axis_req_tuser,
     input seq_t                  keybld_csr_next_seq,
+    input seq_t                  seq_plus,
     input seq_t                  lookup_seq_q1,
     input logic                  lookup_valid_q1,
     input logic                  lookup_valid_q2,
@@ -66,6 +67,9 @@ module sol_keybld_chk
   a_seq_hold :
   assert property (!req_accept |=> $stable(keybld_csr_next_seq));
 
+  a_seq_plus :
+  assert property (seq_plus == keybld_csr_next_seq + 1'b1);
+
   a_seq_taken :
   assert property (req_accept |=> lookup_seq_q1 == $past(keybld_csr_next_seq));
 
@@ -104,6 +108,7 @@ bind sol_keybld sol_keybld_chk u_keybld_chk (
     .s_axis_req_tdata   (s_axis_req_tdata),
     .s_axis_req_tuser   (s_axis_req_tuser),
     .keybld_csr_next_seq(keybld_csr_next_seq),
+    .seq_plus           (seq_plus_q),
     .lookup_seq_q1      (lookup_id_q1.seq),
     .lookup_valid_q1    (lookup_valid_q1),
     .lookup_valid_q2    (lookup_valid_q2),

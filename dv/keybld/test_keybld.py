@@ -470,8 +470,9 @@ async def test_seq_wrap(dut):
     assign_tables(bench, [TBL_R4])
     bench.profiles[0] = full_profile()
 
-    # Preset the counter in the cycle after reset release, while the checker
-    # is still disabled, to reach the wrap without four billion requests.
+    # Preset the counter and its increment in the cycle after reset release,
+    # while the checker is still disabled, to reach the wrap without four
+    # billion requests.
     bench.rst_n = 0
     await bench.idle(2)
     bench.rst_n = 1
@@ -479,6 +480,7 @@ async def test_seq_wrap(dut):
     bench.model.edge(bench.pending)
     bench.drive(None)
     dut.seq_next_q.value = 0xFFFFFFFD
+    dut.seq_plus_q.value = 0xFFFFFFFE
     bench.model.set_next_seq(0xFFFFFFFD)
     await ReadOnly()
     bench.check()
