@@ -60,6 +60,7 @@ module sol_keybld
   logic req_accept;
   seq_t seq_next_q;
   seq_t seq_plus_q;  // seq_next_q + 1
+  (* keep *) logic [SEQ_W-1:0] seq_plus_next;
   logic lookup_valid_q1;
   logic lookup_valid_q2;
   logic lookup_valid_q3;
@@ -77,14 +78,17 @@ module sol_keybld
   end
 
   // The increment runs a cycle ahead in its own register, so that the
-  // request valid only selects it.
+  // request valid only selects it. The sum is a kept wire, because synthesis
+  // would otherwise take the valid in as the carry of the add.
+  assign seq_plus_next = seq_plus_q + 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_next_q <= '0;
       seq_plus_q <= seq_t'(1);
     end else if (req_accept) begin
       seq_next_q <= seq_plus_q;
-      seq_plus_q <= seq_plus_q + 1'b1;
+      seq_plus_q <= seq_plus_next;
     end
   end
 
