@@ -1,21 +1,24 @@
 // Shadow store of every bank row, four row-interleaved SECDED RAMs.
 module sol_shadow
   import sol_pkg::*;
-(
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       writer_shadow_read_en,
-    input  slot_t                                      writer_shadow_read_slot,
-    input  logic        [          1:0]                writer_shadow_read_width_log2,
-    input  logic                                       writer_shadow_write_en,
-    input  slot_t                                      writer_shadow_write_slot,
-    input  logic        [          1:0]                writer_shadow_write_width_log2,
-    input  logic        [MAX_GROUP-1:0][MAX_GROUP-1:0] writer_shadow_write_rotate,
-    input  shadow_row_t [MAX_GROUP-1:0]                writer_shadow_write_rows,
-    input  logic        [          1:0]                writer_shadow_write_flips,
-    output shadow_row_t [MAX_GROUP-1:0]                shadow_writer_rows_q,
-    output logic        [MAX_GROUP-1:0]                shadow_writer_single_error_q,
-    output logic        [MAX_GROUP-1:0]                shadow_writer_double_error_q
+#(
+    parameter  int ROTATE_COPIES = 3,                         // copies of the lane base per lane
+    localparam int LANE_SELECTS  = MAX_GROUP * ROTATE_COPIES
+) (
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          writer_shadow_read_en,
+    input  slot_t                                         writer_shadow_read_slot,
+    input  logic        [             1:0]                writer_shadow_read_width_log2,
+    input  logic                                          writer_shadow_write_en,
+    input  slot_t                                         writer_shadow_write_slot,
+    input  logic        [             1:0]                writer_shadow_write_width_log2,
+    input  logic        [LANE_SELECTS-1:0][MAX_GROUP-1:0] writer_shadow_write_rotate,
+    input  shadow_row_t [   MAX_GROUP-1:0]                writer_shadow_write_rows,
+    input  logic        [             1:0]                writer_shadow_write_flips,
+    output shadow_row_t [   MAX_GROUP-1:0]                shadow_writer_rows_q,
+    output logic        [   MAX_GROUP-1:0]                shadow_writer_single_error_q,
+    output logic        [   MAX_GROUP-1:0]                shadow_writer_double_error_q
 );
 
   localparam int NUM_QUADS = NUM_ROWS / MAX_GROUP;
@@ -49,7 +52,8 @@ module sol_shadow
   code_t [MAX_GROUP-1:0] stage_write_code;
 
   sol_writer_stage #(
-      .QUAD_W(QUAD_W)
+      .QUAD_W       (QUAD_W),
+      .ROTATE_COPIES(ROTATE_COPIES)
   ) u_stage (
       .clk                          (clk),
       .rst_n                        (rst_n),

@@ -45,6 +45,11 @@ module sol_slot_writer_commit
   localparam int QUAD_ROW_W = ROW_IDX_W - LANE_W;  // quads in one bank
   localparam logic [QUAD_W-1:0] LAST_QUAD = QUAD_W'(NUM_QUADS - 1);
   localparam int COUNT_W = ROW_IDX_W + 1;
+  localparam int WORD_PARTS = 3;  // owner with ad and valid, key x, key y
+  localparam int PART_OWNER = 0;
+  localparam int PART_X = 1;
+  localparam int PART_Y = 2;
+  localparam int ROTATE_COPIES = 3;
 
 
   typedef struct packed {
@@ -103,7 +108,6 @@ module sol_slot_writer_commit
   // One aligned quad of every bank row and shadow word per cycle.
   logic init_active_q;
   logic [QUAD_W-1:0] init_quad_q;
-  logic init_last;
   slot_t init_slot;
 
   if (QUAD_W > QUAD_ROW_W) begin : g_init_bank
@@ -112,7 +116,6 @@ module sol_slot_writer_commit
     assign init_slot.bank = '0;
   end
   assign init_slot.row = {init_quad_q[QUAD_ROW_W-1:0], LANE_W'(0)};
-  assign init_last = init_quad_q == LAST_QUAD;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,23 +124,10 @@ module sol_slot_writer_commit
       writer_init_done <= 1'b0;
     end else if (init_active_q) begin
       init_quad_q <= init_quad_q + 1'b1;
-      if (init_last) begin
+      if (init_quad_q == LAST_QUAD) begin
         init_active_q <= 1'b0;
         writer_init_done <= 1'b1;
       end
-    end
-  end
-
-  // The shadow rows clear from a copy of the flag per group row, which keeps
-  // the flag's fan-out in front of the shadow encoders small. The copies are
-  // kept apart from the flag in synthesis.
-  (* keep *) logic [MAX_GROUP-1:0] init_row_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_row_q <= '1;
-    end else if (init_active_q && init_last) begin
-      init_row_q <= '0;
     end
   end
 
@@ -360,22 +350,26 @@ module sol_slot_writer_commit
       shadow_single != '0);
 
   // The row selects are decoded a stage early, so that their wide fan-out
-  // starts at flops on the way to the shadow encoders. Group row 0 reads the
-  // registers below and rows 1 to 3 read kept copies of them, one per row.
+  // starts at flops on the way to the shadow encoders. The first part of
+  // group row 0 reads the registers below, and every other part of a row
+  // reads kept copies of them, which synthesis must not merge.
+  // The clear selects are set by the reset and hold through the
+  // initialization sweep, which takes no operation. The sweep therefore
+  // writes cleared rows without the flag in front of the encoders.
   logic rows_from_op_q;
   logic rows_clear_q;
   logic ad_from_op_q;
-  (* keep *) logic [MAX_GROUP-1:1] rows_from_op_copy_q;
-  (* keep *) logic [MAX_GROUP-1:1] rows_clear_copy_q;
+  (* keep *) logic [MAX_GROUP*WORD_PARTS-1:1] rows_from_op_copy_q;
+  (* keep *) logic [MAX_GROUP*WORD_PARTS-1:1] rows_clear_copy_q;
   (* keep *) logic [MAX_GROUP-1:1] ad_from_op_copy_q;
-  logic [MAX_GROUP-1:0] row_from_op;
-  logic [MAX_GROUP-1:0] row_clear;
+  logic [MAX_GROUP-1:0][WORD_PARTS-1:0] row_from_op;
+  logic [MAX_GROUP-1:0][WORD_PARTS-1:0] row_clear;
   logic [MAX_GROUP-1:0] row_ad_from_op;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rows_from_op_q <= 1'b0;
-      rows_clear_q   <= 1'b0;
+      rows_clear_q   <= 1'b1;
       ad_from_op_q   <= 1'b0;
     end else if (decode_valid_q) begin
       rows_from_op_q <= decode_q.op.op == SOP_WRITE;
@@ -387,11 +381,11 @@ module sol_slot_writer_commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rows_from_op_copy_q <= '0;
-      rows_clear_copy_q   <= '0;
+      rows_clear_copy_q   <= '1;
       ad_from_op_copy_q   <= '0;
     end else if (decode_valid_q) begin
-      rows_from_op_copy_q <= {(MAX_GROUP - 1) {decode_q.op.op == SOP_WRITE}};
-      rows_clear_copy_q   <= {(MAX_GROUP - 1) {decode_q.op.op == SOP_INVALIDATE}};
+      rows_from_op_copy_q <= {(MAX_GROUP * WORD_PARTS - 1) {decode_q.op.op == SOP_WRITE}};
+      rows_clear_copy_q   <= {(MAX_GROUP * WORD_PARTS - 1) {decode_q.op.op == SOP_INVALIDATE}};
       ad_from_op_copy_q   <= {(MAX_GROUP - 1) {decode_q.op.op == SOP_AD_WRITE}};
     end
   end
@@ -402,17 +396,34 @@ module sol_slot_writer_commit
 
   always_comb begin
     for (int row = 0; row < MAX_GROUP; row++) begin
-      if (row_from_op[row]) begin
+      if (row_from_op[row][PART_OWNER]) begin
         write_rows[row].owner = commit_op.owner;
         write_rows[row].ad = commit_op.ad;
         write_rows[row].valid = commit_op.valid[row];
-        write_rows[row].x = commit_op.x[row];
-        write_rows[row].y = commit_op.y[row];
-      end else if (row_clear[row]) begin
-        write_rows[row] = '0;
+      end else if (row_clear[row][PART_OWNER]) begin
+        write_rows[row].owner = '0;
+        write_rows[row].ad = '0;
+        write_rows[row].valid = 1'b0;
       end else begin
-        write_rows[row] = shadow_rows[row];
-        if (row_ad_from_op[row]) write_rows[row].ad = commit_op.ad;
+        write_rows[row].owner = shadow_rows[row].owner;
+        write_rows[row].ad = row_ad_from_op[row] ? commit_op.ad : shadow_rows[row].ad;
+        write_rows[row].valid = shadow_rows[row].valid;
+      end
+
+      if (row_from_op[row][PART_X]) begin
+        write_rows[row].x = commit_op.x[row];
+      end else if (row_clear[row][PART_X]) begin
+        write_rows[row].x = '0;
+      end else begin
+        write_rows[row].x = shadow_rows[row].x;
+      end
+
+      if (row_from_op[row][PART_Y]) begin
+        write_rows[row].y = commit_op.y[row];
+      end else if (row_clear[row][PART_Y]) begin
+        write_rows[row].y = '0;
+      end else begin
+        write_rows[row].y = shadow_rows[row].y;
       end
     end
   end
@@ -482,29 +493,27 @@ module sol_slot_writer_commit
   end
 
   // SHADOW STORE
-  // The lane base of the staged write is held one-hot, one copy per RAM
-  // lane, beside the commit register that it follows. It stays at lane 0
-  // through the initialization sweep, which takes no operation.
-  (* keep *) logic [MAX_GROUP-1:0][MAX_GROUP-1:0] shadow_rotate_q;
-  shadow_row_t [MAX_GROUP-1:0] shadow_write_rows;
+  // The lane base of the staged write is held one-hot beside the commit
+  // register that it follows, in kept copies for slices of each RAM lane.
+  // It stays at lane 0 through the initialization sweep.
+  (* keep *) logic [MAX_GROUP-1:0][ROTATE_COPIES-1:0][MAX_GROUP-1:0] shadow_rotate_q;
+  logic [MAX_GROUP-1:0] rotate_next;
+
+  assign rotate_next = MAX_GROUP'(1) << decode_q.op.dst.row[LANE_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_rotate_q <= {MAX_GROUP{MAX_GROUP'(1)}};
+      shadow_rotate_q <= {(MAX_GROUP * ROTATE_COPIES) {MAX_GROUP'(1)}};
     end else if (decode_valid_q) begin
-      shadow_rotate_q <= {MAX_GROUP{MAX_GROUP'(1) << decode_q.op.dst.row[LANE_W-1:0]}};
-    end
-  end
-
-  always_comb begin
-    for (int row = 0; row < MAX_GROUP; row++) begin
-      shadow_write_rows[row] = init_row_q[row] ? '0 : write_rows[row];
+      shadow_rotate_q <= {(MAX_GROUP * ROTATE_COPIES) {rotate_next}};
     end
   end
 
   assign shadow_write_request = init_active_q || do_shadow;
 
-  sol_shadow u_shadow (
+  sol_shadow #(
+      .ROTATE_COPIES(ROTATE_COPIES)
+  ) u_shadow (
       .clk                           (clk),
       .rst_n                         (rst_n),
       .writer_shadow_read_en         (issue_commit_read_en),
@@ -514,7 +523,7 @@ module sol_slot_writer_commit
       .writer_shadow_write_slot      (init_active_q ? init_slot : dst_base),
       .writer_shadow_write_width_log2(init_active_q ? 2'd2 : commit_op.width_log2),
       .writer_shadow_write_rotate    (shadow_rotate_q),
-      .writer_shadow_write_rows      (shadow_write_rows),
+      .writer_shadow_write_rows      (write_rows),
       .writer_shadow_write_flips     (init_active_q ? 2'd0 : csr_writer_inject_shadow),
       .shadow_writer_rows_q          (shadow_rows),
       .shadow_writer_single_error_q  (shadow_single),

@@ -1,45 +1,47 @@
 // Bound assertions of the slot writer's commit, shadow store and delayed writes.
 module sol_slot_writer_commit_chk
   import sol_pkg::*;
-(
+#(
+    parameter int WORD_PARTS    = 3,
+    parameter int ROTATE_COPIES = 3
+) (
     // verilator lint_off UNUSEDSIGNAL
     // Whole port structs are bound, and only some fields are checked.
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic                                       writer_cmd_resp_valid,
-    input slot_resp_t                                 writer_cmd_resp,
-    input logic                                       writer_cmd_squash,
-    input logic                                       cmd_writer_squash_clear,
-    input bank_write_t                                writer_bank_write,
-    input ad_write_t                                  writer_adram_write,
-    input hit_op_t                                    writer_csr_hit_op,
-    input logic        [NUM_BANKS-1:0][  ROW_IDX_W:0] writer_valid_count,
-    input logic                                       writer_csr_shadow_err,
-    input logic                                       writer_csr_shadow_fixed,
-    input logic        [          2:0]                writer_csr_inject_used,
-    input logic                                       init_active,
-    input logic        [MAX_GROUP-1:0]                init_row,
-    input logic        [MAX_GROUP-1:0]                row_from_op,
-    input logic        [MAX_GROUP-1:0]                row_clear,
-    input logic        [MAX_GROUP-1:0]                row_ad_from_op,
-    input logic        [MAX_GROUP-1:0][MAX_GROUP-1:0] shadow_rotate,
-    input logic                                       commit,
-    input logic                                       commit_engine,
-    input logic                                       commit_skip,
-    input logic                                       commit_move_written,
-    input logic                                       commit_move_failed,
-    input logic                                       effect_ad,
-    input hit_op_e                                    effect_hit,
-    input logic                                       shadow_read_en,
-    input slot_t                                      shadow_read_slot,
-    input logic        [          1:0]                shadow_read_width_log2,
-    input logic                                       shadow_write_en,
-    input logic                                       shadow_write_busy,
-    input slot_t                                      shadow_write_slot,
-    input logic        [          1:0]                shadow_write_width_log2,
-    input logic                                       check_commit,
-    input logic                                       shadow_corrected,
-    input logic                                       shadow_failed
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     writer_cmd_resp_valid,
+    input slot_resp_t                                               writer_cmd_resp,
+    input logic                                                     writer_cmd_squash,
+    input logic                                                     cmd_writer_squash_clear,
+    input bank_write_t                                              writer_bank_write,
+    input ad_write_t                                                writer_adram_write,
+    input hit_op_t                                                  writer_csr_hit_op,
+    input logic        [              NUM_BANKS-1:0][  ROW_IDX_W:0] writer_valid_count,
+    input logic                                                     writer_csr_shadow_err,
+    input logic                                                     writer_csr_shadow_fixed,
+    input logic        [                        2:0]                writer_csr_inject_used,
+    input logic                                                     init_active,
+    input logic        [   MAX_GROUP*WORD_PARTS-1:0]                row_from_op,
+    input logic        [   MAX_GROUP*WORD_PARTS-1:0]                row_clear,
+    input logic        [              MAX_GROUP-1:0]                row_ad_from_op,
+    input logic        [MAX_GROUP*ROTATE_COPIES-1:0][MAX_GROUP-1:0] shadow_rotate,
+    input logic                                                     commit,
+    input logic                                                     commit_engine,
+    input logic                                                     commit_skip,
+    input logic                                                     commit_move_written,
+    input logic                                                     commit_move_failed,
+    input logic                                                     effect_ad,
+    input hit_op_e                                                  effect_hit,
+    input logic                                                     shadow_read_en,
+    input slot_t                                                    shadow_read_slot,
+    input logic        [                        1:0]                shadow_read_width_log2,
+    input logic                                                     shadow_write_en,
+    input logic                                                     shadow_write_busy,
+    input slot_t                                                    shadow_write_slot,
+    input logic        [                        1:0]                shadow_write_width_log2,
+    input logic                                                     check_commit,
+    input logic                                                     shadow_corrected,
+    input logic                                                     shadow_failed
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -104,25 +106,28 @@ module sol_slot_writer_commit_chk
   end
 
   // REGISTER COPIES
-  init_row_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) init_row == {MAX_GROUP{init_active}})
-  else $error("initialization copies %b differ from the flag", init_row);
+  init_clears_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_active |-> row_clear == '1 && row_from_op == '0)
+  else $error("rows not cleared through the initialization");
 
   row_select_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
-      row_from_op == {MAX_GROUP{row_from_op[0]}} && row_clear == {MAX_GROUP{row_clear[0]}} &&
+      row_from_op == {(MAX_GROUP * WORD_PARTS) {row_from_op[0]}} &&
+      row_clear == {(MAX_GROUP * WORD_PARTS) {row_clear[0]}} &&
       row_ad_from_op == {MAX_GROUP{row_ad_from_op[0]}})
   else $error("row select copies differ");
 
-  for (genvar lane = 0; lane < MAX_GROUP; lane++) begin : g_rotate
+  for (genvar copy = 0; copy < MAX_GROUP * ROTATE_COPIES; copy++) begin : g_rotate
     rotate_copies :
-    assert property (@(posedge clk) disable iff (!rst_n) shadow_rotate[lane] == shadow_rotate[0])
-    else $error("rotation copy of lane %0d differs", lane);
+    assert property (@(posedge clk) disable iff (!rst_n) shadow_rotate[copy] == shadow_rotate[0])
+    else $error("rotation copy %0d differs", copy);
 
     rotate_of_write :
     assert property (@(posedge clk) disable iff (!rst_n)
-        shadow_write_en |-> shadow_rotate[lane] == MAX_GROUP'(1) << shadow_write_slot.row[LANE_W-1:0])
-    else $error("rotation of lane %0d does not match the write slot", lane);
+        shadow_write_en |->
+        shadow_rotate[copy] == MAX_GROUP'(1) << shadow_write_slot.row[LANE_W-1:0])
+    else $error("rotation copy %0d does not match the write slot", copy);
   end
 
   // BANK WRITES
@@ -259,7 +264,10 @@ module sol_slot_writer_commit_chk
 
 endmodule
 
-bind sol_slot_writer_commit sol_slot_writer_commit_chk u_sol_slot_writer_commit_chk (
+bind sol_slot_writer_commit sol_slot_writer_commit_chk #(
+    .WORD_PARTS   (WORD_PARTS),
+    .ROTATE_COPIES(ROTATE_COPIES)
+) u_sol_slot_writer_commit_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .writer_cmd_resp_valid  (writer_cmd_resp_valid),
@@ -274,7 +282,6 @@ bind sol_slot_writer_commit sol_slot_writer_commit_chk u_sol_slot_writer_commit_
     .writer_csr_shadow_fixed(writer_csr_shadow_fixed),
     .writer_csr_inject_used (writer_csr_inject_used),
     .init_active            (init_active_q),
-    .init_row               (init_row_q),
     .row_from_op            (row_from_op),
     .row_clear              (row_clear),
     .row_ad_from_op         (row_ad_from_op),

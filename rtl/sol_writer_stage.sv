@@ -2,14 +2,16 @@
 module sol_writer_stage
   import sol_pkg::*;
 #(
-    parameter int QUAD_W = 1
+    parameter  int QUAD_W        = 1,
+    parameter  int ROTATE_COPIES = 3,                         // copies of the lane base per lane
+    localparam int LANE_SELECTS  = MAX_GROUP * ROTATE_COPIES
 ) (
     input  logic                                                   clk,
     input  logic                                                   rst_n,
     input  logic                                                   writer_stage_write_en,
     input  logic        [           QUAD_W-1:0]                    writer_stage_write_quad,
     input  logic        [$clog2(MAX_GROUP)-1:0]                    writer_stage_write_lane_base,
-    input  logic        [        MAX_GROUP-1:0][    MAX_GROUP-1:0] writer_stage_write_rotate,
+    input  logic        [     LANE_SELECTS-1:0][    MAX_GROUP-1:0] writer_stage_write_rotate,
     input  logic        [                  1:0]                    writer_stage_write_width_log2,
     input  shadow_row_t [        MAX_GROUP-1:0]                    writer_stage_write_rows,
     input  logic        [                  1:0]                    writer_stage_write_flips,
@@ -30,9 +32,11 @@ module sol_writer_stage
   endfunction
 
   // LANE ORDER AND ENCODE
-  // Group row i of a group based at lane b sits in RAM lane b + i. Each lane
-  // reads its own copy of the one-hot base, so the row select needs no
-  // decode and no shared fan-out.
+  // Group row i of a group based at lane b sits in RAM lane b + i. The base
+  // comes one-hot, in its own copies for each slice of each lane, so the row
+  // select needs no decode and no shared fan-out.
+  localparam int SLICE_W = (SHADOW_DATA_W + ROTATE_COPIES - 1) / ROTATE_COPIES;
+
   shadow_row_t [MAX_GROUP-1:0] lane_rows;
   code_t [MAX_GROUP-1:0] lane_code;
   code_t flip_mask;
@@ -40,19 +44,23 @@ module sol_writer_stage
   // Injected flips land in the two lowest code bits of the group's first word.
   assign flip_mask = SHADOW_CODE_W'({writer_stage_write_flips[1], |writer_stage_write_flips});
 
-  always_comb begin
-    for (int lane = 0; lane < MAX_GROUP; lane++) begin
-      lane_rows[lane] = '0;
-      for (int base = 0; base < MAX_GROUP; base++) begin
-        if (writer_stage_write_rotate[lane][base]) begin
-          lane_rows[lane] |= writer_stage_write_rows[(lane-base)&(MAX_GROUP-1)];
+  for (genvar lane = 0; lane < MAX_GROUP; lane++) begin : g_lane
+    code_t encoded;
+
+    for (genvar slice = 0; slice < ROTATE_COPIES; slice++) begin : g_slice
+      localparam int LSB = slice * SLICE_W;
+      localparam int WIDTH = (SHADOW_DATA_W - LSB < SLICE_W) ? SHADOW_DATA_W - LSB : SLICE_W;
+
+      always_comb begin
+        lane_rows[lane][LSB+:WIDTH] = '0;
+        for (int base = 0; base < MAX_GROUP; base++) begin
+          if (writer_stage_write_rotate[lane*ROTATE_COPIES+slice][base]) begin
+            lane_rows[lane][LSB+:WIDTH] |=
+                writer_stage_write_rows[(lane-base)&(MAX_GROUP-1)][LSB+:WIDTH];
+          end
         end
       end
     end
-  end
-
-  for (genvar lane = 0; lane < MAX_GROUP; lane++) begin : g_lane
-    code_t encoded;
 
     sol_secded_enc #(
         .DATA_W(SHADOW_DATA_W)
@@ -61,7 +69,8 @@ module sol_writer_stage
         .code(encoded)
     );
 
-    assign lane_code[lane] = writer_stage_write_rotate[lane][lane] ? encoded ^ flip_mask : encoded;
+    assign lane_code[lane] =
+        writer_stage_write_rotate[lane*ROTATE_COPIES][lane] ? encoded ^ flip_mask : encoded;
   end
 
   // WRITE STAGE

@@ -16,13 +16,16 @@ module sol_fv_shadow
 );
   localparam int LANE_W = $clog2(MAX_GROUP);
   localparam int READ_LATENCY = 3;
+  localparam int ROTATE_COPIES = 3;
 
   // The rows are aligned here rather than assumed.
   slot_t read_slot;
   slot_t write_slot;
+  logic [MAX_GROUP-1:0] write_rotate;
 
   assign read_slot  = '{bank: '0, row: read_row & ~row_idx_t'((1 << read_width_log2) - 1)};
   assign write_slot = '{bank: '0, row: write_row & ~row_idx_t'((1 << write_width_log2) - 1)};
+  assign write_rotate = MAX_GROUP'(1) << write_slot.row[LANE_W-1:0];
 
   // DESIGN AND MODEL
   shadow_row_t [MAX_GROUP-1:0] shadow_writer_rows_q;
@@ -32,7 +35,9 @@ module sol_fv_shadow
   logic [MAX_GROUP-1:0] model_group_q;
   logic access_ok;
 
-  sol_shadow u_shadow (
+  sol_shadow #(
+      .ROTATE_COPIES(ROTATE_COPIES)
+  ) u_shadow (
       .clk                           (clk),
       .rst_n                         (rst_n),
       .writer_shadow_read_en         (read_en),
@@ -41,7 +46,7 @@ module sol_fv_shadow
       .writer_shadow_write_en        (write_en),
       .writer_shadow_write_slot      (write_slot),
       .writer_shadow_write_width_log2(write_width_log2),
-      .writer_shadow_write_rotate    ({MAX_GROUP{MAX_GROUP'(1) << write_slot.row[LANE_W-1:0]}}),
+      .writer_shadow_write_rotate    ({(MAX_GROUP * ROTATE_COPIES) {write_rotate}}),
       .writer_shadow_write_rows      (write_rows),
       .writer_shadow_write_flips     (2'd0),
       .shadow_writer_rows_q          (shadow_writer_rows_q),

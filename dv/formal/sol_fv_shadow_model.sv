@@ -134,7 +134,10 @@ endmodule
 // The writer proof reads this in place of the shadow store.
 module sol_shadow
   import sol_pkg::*;
-(
+#(
+    parameter  int ROTATE_COPIES = 3,
+    localparam int LANE_SELECTS  = MAX_GROUP * ROTATE_COPIES
+) (
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic                        writer_shadow_read_en,
@@ -145,7 +148,7 @@ module sol_shadow
     input  logic        [          1:0] writer_shadow_write_width_log2,
     // Rows are placed by the write slot here, and the rotation is only
     // checked against it.
-    input  logic        [MAX_GROUP-1:0][MAX_GROUP-1:0] writer_shadow_write_rotate,
+    input  logic        [LANE_SELECTS-1:0][MAX_GROUP-1:0] writer_shadow_write_rotate,
     input  shadow_row_t [MAX_GROUP-1:0] writer_shadow_write_rows,
     input  logic        [          1:0] writer_shadow_write_flips,
     output shadow_row_t [MAX_GROUP-1:0] shadow_writer_rows_q,
@@ -252,8 +255,8 @@ module sol_shadow
 
   always_comb begin
     rotate_ok = 1'b1;
-    for (int lane = 0; lane < MAX_GROUP; lane++) begin
-      if (writer_shadow_write_rotate[lane] !=
+    for (int select = 0; select < LANE_SELECTS; select++) begin
+      if (writer_shadow_write_rotate[select] !=
           MAX_GROUP'(1) << writer_shadow_write_slot.row[$clog2(MAX_GROUP)-1:0]) begin
         rotate_ok = 1'b0;
       end
