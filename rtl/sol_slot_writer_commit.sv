@@ -353,27 +353,31 @@ module sol_slot_writer_commit
   // starts at flops on the way to the shadow encoders. The first part of
   // group row 0 reads the registers below, and every other part of a row
   // reads kept copies of them, which synthesis must not merge.
-  // The clear selects are set by the reset and hold through the
-  // initialization sweep, which takes no operation. The sweep therefore
-  // writes cleared rows without the flag in front of the encoders.
+  // A row takes the operation's fields, the shadow word or zero. Both
+  // selects are clear from the reset until the first operation, so the
+  // initialization sweep writes zero rows without the flag in front of the
+  // encoders.
   logic rows_from_op_q;
-  logic rows_clear_q;
+  logic rows_shadow_q;
   logic ad_from_op_q;
   (* keep *) logic [MAX_GROUP*WORD_PARTS-1:1] rows_from_op_copy_q;
-  (* keep *) logic [MAX_GROUP*WORD_PARTS-1:1] rows_clear_copy_q;
+  (* keep *) logic [MAX_GROUP*WORD_PARTS-1:1] rows_shadow_copy_q;
   (* keep *) logic [MAX_GROUP-1:1] ad_from_op_copy_q;
   logic [MAX_GROUP-1:0][WORD_PARTS-1:0] row_from_op;
-  logic [MAX_GROUP-1:0][WORD_PARTS-1:0] row_clear;
+  logic [MAX_GROUP-1:0][WORD_PARTS-1:0] row_from_shadow;
   logic [MAX_GROUP-1:0] row_ad_from_op;
+  logic decode_from_shadow;
+
+  assign decode_from_shadow = !(decode_q.op.op inside {SOP_WRITE, SOP_INVALIDATE});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rows_from_op_q <= 1'b0;
-      rows_clear_q   <= 1'b1;
+      rows_shadow_q  <= 1'b0;
       ad_from_op_q   <= 1'b0;
     end else if (decode_valid_q) begin
       rows_from_op_q <= decode_q.op.op == SOP_WRITE;
-      rows_clear_q   <= decode_q.op.op == SOP_INVALIDATE;
+      rows_shadow_q  <= decode_from_shadow;
       ad_from_op_q   <= decode_q.op.op == SOP_AD_WRITE;
     end
   end
@@ -381,50 +385,34 @@ module sol_slot_writer_commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rows_from_op_copy_q <= '0;
-      rows_clear_copy_q   <= '1;
+      rows_shadow_copy_q  <= '0;
       ad_from_op_copy_q   <= '0;
     end else if (decode_valid_q) begin
       rows_from_op_copy_q <= {(MAX_GROUP * WORD_PARTS - 1) {decode_q.op.op == SOP_WRITE}};
-      rows_clear_copy_q   <= {(MAX_GROUP * WORD_PARTS - 1) {decode_q.op.op == SOP_INVALIDATE}};
+      rows_shadow_copy_q  <= {(MAX_GROUP * WORD_PARTS - 1) {decode_from_shadow}};
       ad_from_op_copy_q   <= {(MAX_GROUP - 1) {decode_q.op.op == SOP_AD_WRITE}};
     end
   end
 
   assign row_from_op = {rows_from_op_copy_q, rows_from_op_q};
-  assign row_clear = {rows_clear_copy_q, rows_clear_q};
+  assign row_from_shadow = {rows_shadow_copy_q, rows_shadow_q};
   assign row_ad_from_op = {ad_from_op_copy_q, ad_from_op_q};
 
+  // The two row selects are never set together, so each field is an OR of
+  // two masked sources.
   always_comb begin
     for (int row = 0; row < MAX_GROUP; row++) begin
-      if (row_from_op[row][PART_OWNER]) begin
-        write_rows[row].owner = commit_op.owner;
-        write_rows[row].ad = commit_op.ad;
-        write_rows[row].valid = commit_op.valid[row];
-      end else if (row_clear[row][PART_OWNER]) begin
-        write_rows[row].owner = '0;
-        write_rows[row].ad = '0;
-        write_rows[row].valid = 1'b0;
-      end else begin
-        write_rows[row].owner = shadow_rows[row].owner;
-        write_rows[row].ad = row_ad_from_op[row] ? commit_op.ad : shadow_rows[row].ad;
-        write_rows[row].valid = shadow_rows[row].valid;
-      end
-
-      if (row_from_op[row][PART_X]) begin
-        write_rows[row].x = commit_op.x[row];
-      end else if (row_clear[row][PART_X]) begin
-        write_rows[row].x = '0;
-      end else begin
-        write_rows[row].x = shadow_rows[row].x;
-      end
-
-      if (row_from_op[row][PART_Y]) begin
-        write_rows[row].y = commit_op.y[row];
-      end else if (row_clear[row][PART_Y]) begin
-        write_rows[row].y = '0;
-      end else begin
-        write_rows[row].y = shadow_rows[row].y;
-      end
+      write_rows[row].owner = (row_from_op[row][PART_OWNER] ? commit_op.owner : '0) |
+          (row_from_shadow[row][PART_OWNER] ? shadow_rows[row].owner : '0);
+      write_rows[row].ad =
+          (row_from_op[row][PART_OWNER] || row_ad_from_op[row] ? commit_op.ad : '0) |
+          (row_from_shadow[row][PART_OWNER] && !row_ad_from_op[row] ? shadow_rows[row].ad : '0);
+      write_rows[row].valid = (row_from_op[row][PART_OWNER] && commit_op.valid[row]) ||
+          (row_from_shadow[row][PART_OWNER] && shadow_rows[row].valid);
+      write_rows[row].x = (row_from_op[row][PART_X] ? commit_op.x[row] : '0) |
+          (row_from_shadow[row][PART_X] ? shadow_rows[row].x : '0);
+      write_rows[row].y = (row_from_op[row][PART_Y] ? commit_op.y[row] : '0) |
+          (row_from_shadow[row][PART_Y] ? shadow_rows[row].y : '0);
     end
   end
 

@@ -22,7 +22,7 @@ module sol_slot_writer_commit_chk
     input logic        [                        2:0]                writer_csr_inject_used,
     input logic                                                     init_active,
     input logic        [   MAX_GROUP*WORD_PARTS-1:0]                row_from_op,
-    input logic        [   MAX_GROUP*WORD_PARTS-1:0]                row_clear,
+    input logic        [   MAX_GROUP*WORD_PARTS-1:0]                row_from_shadow,
     input logic        [              MAX_GROUP-1:0]                row_ad_from_op,
     input logic        [MAX_GROUP*ROTATE_COPIES-1:0][MAX_GROUP-1:0] shadow_rotate,
     input logic                                                     commit,
@@ -108,13 +108,17 @@ module sol_slot_writer_commit_chk
   // REGISTER COPIES
   init_clears_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_active |-> row_clear == '1 && row_from_op == '0)
+      init_active |-> row_from_shadow == '0 && row_from_op == '0)
   else $error("rows not cleared through the initialization");
+
+  row_selects_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (row_from_op & row_from_shadow) == '0)
+  else $error("row takes both the operation and the shadow word");
 
   row_select_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_from_op == {(MAX_GROUP * WORD_PARTS) {row_from_op[0]}} &&
-      row_clear == {(MAX_GROUP * WORD_PARTS) {row_clear[0]}} &&
+      row_from_shadow == {(MAX_GROUP * WORD_PARTS) {row_from_shadow[0]}} &&
       row_ad_from_op == {MAX_GROUP{row_ad_from_op[0]}})
   else $error("row select copies differ");
 
@@ -283,7 +287,7 @@ bind sol_slot_writer_commit sol_slot_writer_commit_chk #(
     .writer_csr_inject_used (writer_csr_inject_used),
     .init_active            (init_active_q),
     .row_from_op            (row_from_op),
-    .row_clear              (row_clear),
+    .row_from_shadow        (row_from_shadow),
     .row_ad_from_op         (row_ad_from_op),
     .shadow_rotate          (shadow_rotate_q),
     .commit                 (commit),
