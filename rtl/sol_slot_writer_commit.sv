@@ -45,6 +45,11 @@ module sol_slot_writer_commit
   localparam int QUAD_ROW_W = ROW_IDX_W - LANE_W;  // quads in one bank
   localparam logic [QUAD_W-1:0] LAST_QUAD = QUAD_W'(NUM_QUADS - 1);
   localparam int COUNT_W = ROW_IDX_W + 1;
+  localparam int WORD_PARTS = 3;  // owner with ad and valid, key x, key y
+  localparam int PART_OWNER = 0;
+  localparam int PART_X = 1;
+  localparam int PART_Y = 2;
+  localparam int ROTATE_COPIES = 3;
 
 
   typedef struct packed {
@@ -345,33 +350,69 @@ module sol_slot_writer_commit
       shadow_single != '0);
 
   // The row selects are decoded a stage early, so that their wide fan-out
-  // starts at flops on the way to the shadow encoders.
+  // starts at flops on the way to the shadow encoders. The first part of
+  // group row 0 reads the registers below, and every other part of a row
+  // reads kept copies of them, which synthesis must not merge.
+  // A row takes the operation's fields, the shadow word or zero. Both
+  // selects are clear from the reset until the first operation, so the
+  // initialization sweep writes zero rows without the flag in front of the
+  // encoders.
   logic rows_from_op_q;
-  logic rows_clear_q;
+  logic rows_shadow_q;
   logic ad_from_op_q;
+  (* keep *) logic [MAX_GROUP*WORD_PARTS-1:1] rows_from_op_copy_q;
+  (* keep *) logic [MAX_GROUP*WORD_PARTS-1:1] rows_shadow_copy_q;
+  (* keep *) logic [MAX_GROUP-1:1] ad_from_op_copy_q;
+  logic [MAX_GROUP-1:0][WORD_PARTS-1:0] row_from_op;
+  logic [MAX_GROUP-1:0][WORD_PARTS-1:0] row_from_shadow;
+  logic [MAX_GROUP-1:0] row_ad_from_op;
+  logic decode_from_shadow;
 
-  always_ff @(posedge clk) begin
-    if (decode_valid_q) begin
+  assign decode_from_shadow = !(decode_q.op.op inside {SOP_WRITE, SOP_INVALIDATE});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_from_op_q <= 1'b0;
+      rows_shadow_q  <= 1'b0;
+      ad_from_op_q   <= 1'b0;
+    end else if (decode_valid_q) begin
       rows_from_op_q <= decode_q.op.op == SOP_WRITE;
-      rows_clear_q   <= decode_q.op.op == SOP_INVALIDATE;
+      rows_shadow_q  <= decode_from_shadow;
       ad_from_op_q   <= decode_q.op.op == SOP_AD_WRITE;
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_from_op_copy_q <= '0;
+      rows_shadow_copy_q  <= '0;
+      ad_from_op_copy_q   <= '0;
+    end else if (decode_valid_q) begin
+      rows_from_op_copy_q <= {(MAX_GROUP * WORD_PARTS - 1) {decode_q.op.op == SOP_WRITE}};
+      rows_shadow_copy_q  <= {(MAX_GROUP * WORD_PARTS - 1) {decode_from_shadow}};
+      ad_from_op_copy_q   <= {(MAX_GROUP - 1) {decode_q.op.op == SOP_AD_WRITE}};
+    end
+  end
+
+  assign row_from_op = {rows_from_op_copy_q, rows_from_op_q};
+  assign row_from_shadow = {rows_shadow_copy_q, rows_shadow_q};
+  assign row_ad_from_op = {ad_from_op_copy_q, ad_from_op_q};
+
+  // The two row selects are never set together, so each field is an OR of
+  // two masked sources.
   always_comb begin
     for (int row = 0; row < MAX_GROUP; row++) begin
-      if (rows_from_op_q) begin
-        write_rows[row].owner = commit_op.owner;
-        write_rows[row].ad = commit_op.ad;
-        write_rows[row].valid = commit_op.valid[row];
-        write_rows[row].x = commit_op.x[row];
-        write_rows[row].y = commit_op.y[row];
-      end else if (rows_clear_q) begin
-        write_rows[row] = '0;
-      end else begin
-        write_rows[row] = shadow_rows[row];
-        if (ad_from_op_q) write_rows[row].ad = commit_op.ad;
-      end
+      write_rows[row].owner = (row_from_op[row][PART_OWNER] ? commit_op.owner : '0) |
+          (row_from_shadow[row][PART_OWNER] ? shadow_rows[row].owner : '0);
+      write_rows[row].ad =
+          (row_from_op[row][PART_OWNER] || row_ad_from_op[row] ? commit_op.ad : '0) |
+          (row_from_shadow[row][PART_OWNER] && !row_ad_from_op[row] ? shadow_rows[row].ad : '0);
+      write_rows[row].valid = (row_from_op[row][PART_OWNER] && commit_op.valid[row]) ||
+          (row_from_shadow[row][PART_OWNER] && shadow_rows[row].valid);
+      write_rows[row].x = (row_from_op[row][PART_X] ? commit_op.x[row] : '0) |
+          (row_from_shadow[row][PART_X] ? shadow_rows[row].x : '0);
+      write_rows[row].y = (row_from_op[row][PART_Y] ? commit_op.y[row] : '0) |
+          (row_from_shadow[row][PART_Y] ? shadow_rows[row].y : '0);
     end
   end
 
@@ -440,9 +481,27 @@ module sol_slot_writer_commit
   end
 
   // SHADOW STORE
+  // The lane base of the staged write is held one-hot beside the commit
+  // register that it follows, in kept copies for slices of each RAM lane.
+  // It stays at lane 0 through the initialization sweep.
+  (* keep *) logic [MAX_GROUP-1:0][ROTATE_COPIES-1:0][MAX_GROUP-1:0] shadow_rotate_q;
+  logic [MAX_GROUP-1:0] rotate_next;
+
+  assign rotate_next = MAX_GROUP'(1) << decode_q.op.dst.row[LANE_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_rotate_q <= {(MAX_GROUP * ROTATE_COPIES) {MAX_GROUP'(1)}};
+    end else if (decode_valid_q) begin
+      shadow_rotate_q <= {(MAX_GROUP * ROTATE_COPIES) {rotate_next}};
+    end
+  end
+
   assign shadow_write_request = init_active_q || do_shadow;
 
-  sol_shadow u_shadow (
+  sol_shadow #(
+      .ROTATE_COPIES(ROTATE_COPIES)
+  ) u_shadow (
       .clk                           (clk),
       .rst_n                         (rst_n),
       .writer_shadow_read_en         (issue_commit_read_en),
@@ -451,7 +510,8 @@ module sol_slot_writer_commit
       .writer_shadow_write_en        (shadow_write_request),
       .writer_shadow_write_slot      (init_active_q ? init_slot : dst_base),
       .writer_shadow_write_width_log2(init_active_q ? 2'd2 : commit_op.width_log2),
-      .writer_shadow_write_rows      (init_active_q ? '0 : write_rows),
+      .writer_shadow_write_rotate    (shadow_rotate_q),
+      .writer_shadow_write_rows      (write_rows),
       .writer_shadow_write_flips     (init_active_q ? 2'd0 : csr_writer_inject_shadow),
       .shadow_writer_rows_q          (shadow_rows),
       .shadow_writer_single_error_q  (shadow_single),
