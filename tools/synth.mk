@@ -51,6 +51,12 @@ SYNTH_STAGES     ?= 11
 SYNTH_MARGIN          ?= 0
 SYNTH_MARGIN_sol_tcam ?= 50
 
+# Share of the period that synthesis aims at. The release build aims at the
+# period less its margin (2,450 of 2,500 ps), so the margin is kept instead of
+# being spent on area. The run is still judged at the full period.
+SYNTH_AIM          ?= 1
+SYNTH_AIM_sol_tcam ?= 0.98
+
 .PHONY: synth
 synth: $(addprefix synth-,$(RELEASE_BUILDS))
 
@@ -75,7 +81,7 @@ synth-%:
 	    lefs "$(SYNTH_LEFS)" \
 	    rc_script $(SYNTH_RC_SCRIPT) \
 	    dont_use "$(SYNTH_DONT_USE)" \
-	    figures "$(SYNTH_FIGURES)" \
+	    figures "$(SYNTH_FIGURES) aim $(or $(SYNTH_AIM_$*),$(SYNTH_AIM))" \
 	    sdc $(SYNTH_SDC) \
 	    threads $(SYNTH_THREADS) \
 	    units "$(SYNTH_UNITS)" \
