@@ -1,10 +1,16 @@
 // Assertions of the route engine on its pools, operations and trie size.
 module sol_cao_chk
   import sol_pkg::*;
+  import sol_cao_pkg::*;
+  import sol_trie_pkg::*;
 #(
-    parameter int ROUTE_COUNT_W = ROUTE_POS_W,
-    parameter int NODE_COUNT_W  = NODE_W + 1,
-    parameter int LIST_COUNT_W  = 8
+    parameter int ROUTE_COUNT_W     = ROUTE_POS_W,
+    parameter int NODE_COUNT_W      = NODE_W + 1,
+    parameter int LIST_COUNT_W      = 8,
+    parameter int MAX_LIST          = V6_ADDR_W + 1,
+    parameter int IN_FLIGHT_W       = 4,
+    parameter int WRITER_TAKE_WAIT  = 30,  // cycles an operation may wait to be taken
+    parameter int WRITER_ANSWER     = 12   // cycles from taking an operation to its answer
 ) (
     // verilator lint_off UNUSEDSIGNAL
     // Whole port structs are bound, and only some fields are checked.
@@ -42,7 +48,14 @@ module sol_cao_chk
     input logic           [LIST_COUNT_W-1:0]                    edit_left_q,
     input logic                                                 list_load,
     input logic                                                 list_step,
-    input logic                                                 list_load_ahead
+    input logic                                                 list_load_ahead,
+    input cao_state_e                                           state,
+    input kind_e                                                kind_q,
+    input logic                                                 hop_q,
+    input logic                                                 issue,
+    input logic           [ IN_FLIGHT_W-1:0]                    in_flight,
+    input logic           [LIST_COUNT_W-1:0]                    list_count,
+    input trie_state_e                                          trie_state
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -247,6 +260,273 @@ module sol_cao_chk
     end
   end
 
+
+  // PHASES
+  // Every cycle of a command belongs to one engine phase, or to a trie
+  // phase while the trie works on the engine's request, so the engine counts
+  // only the cycles in which the trie is idle. The phases of one command
+  // follow the order of phase_e, and a restore hop repeats the operation
+  // phases under phase names of its own.
+  localparam int WRITER_DELAY = WRITER_TAKE_WAIT + WRITER_ANSWER;
+  localparam int COUNT_W = $clog2((WRITER_DELAY + 1) * (MAX_LIST + 3) + 8);
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  typedef enum logic [4:0] {
+    PH_IDLE,
+    PH_DESCENT,
+    PH_EDGE,
+    PH_RIPPLE,
+    PH_CHAIN,
+    PH_SIDE,
+    PH_CHECK,
+    PH_ISSUE,
+    PH_DRAIN,
+    PH_POOL,
+    PH_FINISH,
+    PH_WALK,
+    PH_RESTORE,
+    PH_HOP,
+    PH_HOP_CHECK,
+    PH_HOP_ISSUE,
+    PH_HOP_DRAIN,
+    PH_HOP_POOL,
+    PH_HOP_FINISH,
+    PH_HOP_WALK,
+    PH_CLOSE
+  } phase_e;
+
+  // A delete finishes after its walks and its restore, so its finish is a
+  // phase of its own (PH_CLOSE) at the end of the order.
+  function automatic phase_e phase_of(cao_state_e state, kind_e kind, logic hop);
+    case (state)
+      C_START, C_DESCEND, C_DESCEND_WAIT, C_DECIDE: return PH_DESCENT;
+      C_EDGE_CHECK, C_EDGE_WAIT: return PH_EDGE;
+      C_RIPPLE, C_RIPPLE_DESCEND, C_RIPPLE_WAIT: return PH_RIPPLE;
+      C_HCN_READ, C_HCN_WAIT: return PH_CHAIN;
+      C_WT_READ, C_WT_WAIT, C_SIDE: return PH_SIDE;
+      C_LOAD, C_CHECK: return hop ? PH_HOP_CHECK : PH_CHECK;
+      C_COMMIT, C_MOVE, C_FINAL, C_SINGLE: return hop ? PH_HOP_ISSUE : PH_ISSUE;
+      C_DRAIN: return hop ? PH_HOP_DRAIN : PH_DRAIN;
+      C_POOL: return hop ? PH_HOP_POOL : PH_POOL;
+      C_FINISH: return hop ? PH_HOP_FINISH : (kind == KIND_DELETE) ? PH_CLOSE : PH_FINISH;
+      C_WALK_ROUTE, C_WALK_ROUTE_WAIT, C_WALK_MOVES, C_WALK_MOVES_WAIT:
+      return hop ? PH_HOP_WALK : PH_WALK;
+      C_RESTORE, C_RESTORE_WAIT, C_RESTORE_READ, C_RESTORE_READ_WAIT: return PH_RESTORE;
+      C_HOP: return PH_HOP;
+      default: return PH_IDLE;
+    endcase
+  endfunction
+
+  // Engine cycles of a phase from its trie requests, its slot operations
+  // and the operations in flight when it began. Each trie request costs the
+  // cycle that issues it and the cycle that takes the answer, and each
+  // operation at most WRITER_DELAY cycles of waiting for the writer.
+  function automatic int phase_limit(phase_e phase, count_t requests, count_t ops, count_t entry);
+    case (phase)
+      PH_DESCENT, PH_SIDE: return 2 + 2 * int'(requests);
+      PH_EDGE: return 2 + WRITER_DELAY;
+      PH_RIPPLE, PH_RESTORE: return 1 + 2 * int'(requests);
+      PH_CHAIN, PH_WALK, PH_HOP_WALK: return 2 * int'(requests);
+      PH_CHECK, PH_HOP_CHECK: return 3 + WRITER_DELAY * int'(ops);
+      PH_ISSUE, PH_HOP_ISSUE: return (WRITER_TAKE_WAIT + 1) * int'(ops);
+      PH_DRAIN, PH_HOP_DRAIN: return 1 + WRITER_DELAY * int'(entry);
+      PH_POOL, PH_FINISH, PH_HOP, PH_HOP_POOL, PH_HOP_FINISH, PH_CLOSE: return 1;
+      default: return 1 << COUNT_W;
+    endcase
+  endfunction
+
+  // Counters stop at their top value, so that a limit never wraps.
+  function automatic count_t count_up(count_t count, logic step);
+    return (count == '1) ? count : count + count_t'(step);
+  endfunction
+
+  phase_e phase;
+  phase_e phase_q;
+  logic   phase_stays;
+  logic   trie_idle;
+  logic   trie_request;
+  count_t phase_cycles;
+  count_t phase_cycles_q;
+  count_t phase_requests;
+  count_t phase_requests_q;
+  count_t phase_ops;
+  count_t phase_ops_q;
+  count_t phase_entry;
+  count_t phase_entry_q;
+  logic   moved_forward;
+  logic   in_bound;
+
+  assign phase = phase_of(state, kind_q, hop_q);
+  assign phase_stays = phase == phase_q;
+  assign trie_idle = trie_state == T_IDLE;
+  assign trie_request = trie_cmd_valid && trie_cmd_ready;
+  assign phase_cycles = count_up(phase_stays ? phase_cycles_q : '0, trie_idle);
+  assign phase_requests = count_up(phase_stays ? phase_requests_q : '0, trie_request);
+  assign phase_ops = count_up(phase_stays ? phase_ops_q : '0, issue);
+  assign phase_entry = phase_stays ? phase_entry_q : count_t'(in_flight);
+  assign moved_forward = phase_stays || phase == PH_IDLE || phase > phase_q;
+  assign in_bound = phase == PH_IDLE
+      || int'(phase_cycles) <= phase_limit(phase, phase_requests, phase_ops, phase_entry);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= PH_IDLE;
+      phase_cycles_q <= '0;
+      phase_requests_q <= '0;
+      phase_ops_q <= '0;
+      phase_entry_q <= '0;
+    end else begin
+      phase_q <= phase;
+      phase_cycles_q <= phase_cycles;
+      phase_requests_q <= phase_requests;
+      phase_ops_q <= phase_ops;
+      phase_entry_q <= phase_entry;
+    end
+  end
+
+  // Trie handshake. The engine asks only an idle trie, waits while the trie
+  // works for it, and takes each answer in a wait state. A request whose
+  // answer is still due holds one engine cycle in reserve, so the cycles of
+  // a reading phase equal its limit at every answer.
+  logic   issuing;
+  logic   waiting;
+  logic   handshake_ok;
+  logic   loop_ok;
+  logic   pending;
+
+  assign issuing = state inside {C_DESCEND, C_HCN_READ, C_WT_READ, C_RIPPLE_DESCEND, C_WALK_ROUTE,
+      C_WALK_MOVES, C_RESTORE, C_RESTORE_READ};
+  assign waiting = state inside {C_DESCEND_WAIT, C_HCN_WAIT, C_WT_WAIT, C_RIPPLE_WAIT,
+      C_WALK_ROUTE_WAIT, C_WALK_MOVES_WAIT, C_RESTORE_WAIT, C_RESTORE_READ_WAIT};
+  assign handshake_ok = (!issuing || trie_idle && !trie_resp_valid)
+      && (!waiting || !trie_idle || trie_resp_valid) && (!trie_resp_valid || waiting)
+      && (trie_idle || waiting || state == C_IDLE);
+  assign pending = issuing && trie_request || waiting && !trie_idle;
+
+  always_comb begin
+    int reserve;
+    reserve = int'(phase_cycles) + int'(pending);
+    case (phase)
+      PH_CHAIN, PH_WALK, PH_HOP_WALK: loop_ok = reserve == 2 * int'(phase_requests);
+      PH_RIPPLE: loop_ok = reserve == 1 + 2 * int'(phase_requests);
+      PH_SIDE: begin
+        loop_ok = reserve == 2 * int'(phase_requests) + int'(state == C_WT_READ && !trie_request)
+            + 2 * int'(state == C_SIDE);
+      end
+      PH_RESTORE: begin
+        loop_ok = reserve == 2 * int'(phase_requests) + int'(state == C_RESTORE_READ && !trie_request);
+      end
+      default: loop_ok = 1'b1;
+    endcase
+    loop_ok = loop_ok || phase_cycles == '1;
+  end
+
+  // Loop steps: chain members read and operations issued, within one chain
+  // and the move cap. These rest on the shape of the stored trie.
+  logic chain_steps_ok;
+  logic op_steps_ok;
+
+  assign chain_steps_ok = (!(phase inside {PH_CHAIN, PH_SIDE}) || phase_requests <= count_t'(MAX_LIST))
+      && (phase != PH_RESTORE || phase_requests <= count_t'(MAX_LIST + 1));
+  assign op_steps_ok = (phase != PH_CHECK || phase_ops <= count_t'(MAX_LIST))
+      && (phase != PH_ISSUE || phase_ops <= count_t'(MAX_LIST + 2))
+      && (phase != PH_DRAIN || phase_entry <= count_t'(MAX_LIST + 2))
+      && (!(phase inside {PH_HOP_CHECK, PH_HOP_DRAIN}) || phase_ops <= count_t'(1))
+      && (phase != PH_HOP_ISSUE || phase_ops <= count_t'(2))
+      && (phase != PH_HOP_DRAIN || phase_entry <= count_t'(2));
+
+`ifdef FORMAL
+  // PHASE PROOFS
+  route_descent_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_DESCENT || in_bound);
+  route_descent_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_DESCENT || moved_forward);
+  route_edge_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_EDGE || in_bound);
+  route_edge_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_EDGE || moved_forward);
+  route_ripple_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_RIPPLE || in_bound);
+  route_ripple_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_RIPPLE || moved_forward);
+  route_chain_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_CHAIN || in_bound);
+  route_chain_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_CHAIN || moved_forward);
+  route_side_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_SIDE || in_bound);
+  route_side_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_SIDE || moved_forward);
+  route_check_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_CHECK || in_bound);
+  route_check_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_CHECK || moved_forward);
+  route_issue_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_ISSUE || in_bound);
+  route_issue_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_ISSUE || moved_forward);
+  route_drain_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_DRAIN || in_bound);
+  route_drain_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_DRAIN || moved_forward);
+  route_pool_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_POOL || in_bound);
+  route_pool_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_POOL || moved_forward);
+  route_finish_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_FINISH || in_bound);
+  route_finish_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_FINISH || moved_forward);
+  route_walk_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_WALK || in_bound);
+  route_walk_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_WALK || moved_forward);
+  route_restore_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_RESTORE || in_bound);
+  route_restore_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_RESTORE || moved_forward);
+  route_hop_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_HOP || in_bound);
+  route_hop_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_HOP || moved_forward);
+  route_hop_check_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_HOP_CHECK || in_bound);
+  route_hop_check_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_HOP_CHECK || moved_forward);
+  route_hop_issue_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_HOP_ISSUE || in_bound);
+  route_hop_issue_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_HOP_ISSUE || moved_forward);
+  route_hop_drain_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_HOP_DRAIN || in_bound);
+  route_hop_drain_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_HOP_DRAIN || moved_forward);
+  route_hop_pool_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_HOP_POOL || in_bound);
+  route_hop_pool_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_HOP_POOL || moved_forward);
+  route_hop_finish_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_HOP_FINISH || in_bound);
+  route_hop_finish_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_HOP_FINISH || moved_forward);
+  route_hop_walk_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_HOP_WALK || in_bound);
+  route_hop_walk_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_HOP_WALK || moved_forward);
+  route_close_bound :
+  assert property (@(posedge clk) !rst_n || phase != PH_CLOSE || in_bound);
+  route_close_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != PH_CLOSE || moved_forward);
+  route_trie_handshake :
+  assert property (@(posedge clk) !rst_n || handshake_ok);
+  route_loop_count :
+  assert property (@(posedge clk) !rst_n || loop_ok);
+  route_chain_steps :
+  assert property (@(posedge clk) !rst_n || chain_steps_ok);
+  route_op_steps :
+  assert property (@(posedge clk) !rst_n || op_steps_ok);
+`else
   // Set at the first clock edge; a checker variable, so a start value is fine
   bit ticked_q;
   initial ticked_q = 1'b0;
@@ -407,12 +687,158 @@ module sol_cao_chk
   a_list_load_ahead :
   assert property (list_load || list_step |-> list_load_ahead == list_load);
 
+
+  // PHASES
+  a_descent_bound :
+  assert property (phase == PH_DESCENT |-> in_bound);
+
+  a_descent_forward :
+  assert property (phase_q == PH_DESCENT && !phase_stays |-> phase == PH_IDLE || phase > PH_DESCENT);
+
+  a_edge_bound :
+  assert property (phase == PH_EDGE |-> in_bound);
+
+  a_edge_forward :
+  assert property (phase_q == PH_EDGE && !phase_stays |-> phase == PH_IDLE || phase > PH_EDGE);
+
+  a_ripple_bound :
+  assert property (phase == PH_RIPPLE |-> in_bound);
+
+  a_ripple_forward :
+  assert property (phase_q == PH_RIPPLE && !phase_stays |-> phase == PH_IDLE || phase > PH_RIPPLE);
+
+  a_chain_bound :
+  assert property (phase == PH_CHAIN |-> in_bound);
+
+  a_chain_forward :
+  assert property (phase_q == PH_CHAIN && !phase_stays |-> phase == PH_IDLE || phase > PH_CHAIN);
+
+  a_side_bound :
+  assert property (phase == PH_SIDE |-> in_bound);
+
+  a_side_forward :
+  assert property (phase_q == PH_SIDE && !phase_stays |-> phase == PH_IDLE || phase > PH_SIDE);
+
+  a_check_bound :
+  assert property (phase == PH_CHECK |-> in_bound);
+
+  a_check_forward :
+  assert property (phase_q == PH_CHECK && !phase_stays |-> phase == PH_IDLE || phase > PH_CHECK);
+
+  a_issue_bound :
+  assert property (phase == PH_ISSUE |-> in_bound);
+
+  a_issue_forward :
+  assert property (phase_q == PH_ISSUE && !phase_stays |-> phase == PH_IDLE || phase > PH_ISSUE);
+
+  a_drain_bound :
+  assert property (phase == PH_DRAIN |-> in_bound);
+
+  a_drain_forward :
+  assert property (phase_q == PH_DRAIN && !phase_stays |-> phase == PH_IDLE || phase > PH_DRAIN);
+
+  a_pool_bound :
+  assert property (phase == PH_POOL |-> in_bound);
+
+  a_pool_forward :
+  assert property (phase_q == PH_POOL && !phase_stays |-> phase == PH_IDLE || phase > PH_POOL);
+
+  a_finish_bound :
+  assert property (phase == PH_FINISH |-> in_bound);
+
+  a_finish_forward :
+  assert property (phase_q == PH_FINISH && !phase_stays |-> phase == PH_IDLE || phase > PH_FINISH);
+
+  a_walk_bound :
+  assert property (phase == PH_WALK |-> in_bound);
+
+  a_walk_forward :
+  assert property (phase_q == PH_WALK && !phase_stays |-> phase == PH_IDLE || phase > PH_WALK);
+
+  a_restore_bound :
+  assert property (phase == PH_RESTORE |-> in_bound);
+
+  a_restore_forward :
+  assert property (phase_q == PH_RESTORE && !phase_stays |-> phase == PH_IDLE || phase > PH_RESTORE);
+
+  a_hop_bound :
+  assert property (phase == PH_HOP |-> in_bound);
+
+  a_hop_forward :
+  assert property (phase_q == PH_HOP && !phase_stays |-> phase == PH_IDLE || phase > PH_HOP);
+
+  a_hop_check_bound :
+  assert property (phase == PH_HOP_CHECK |-> in_bound);
+
+  a_hop_check_forward :
+  assert property (phase_q == PH_HOP_CHECK && !phase_stays |-> phase == PH_IDLE || phase > PH_HOP_CHECK);
+
+  a_hop_issue_bound :
+  assert property (phase == PH_HOP_ISSUE |-> in_bound);
+
+  a_hop_issue_forward :
+  assert property (phase_q == PH_HOP_ISSUE && !phase_stays |-> phase == PH_IDLE || phase > PH_HOP_ISSUE);
+
+  a_hop_drain_bound :
+  assert property (phase == PH_HOP_DRAIN |-> in_bound);
+
+  a_hop_drain_forward :
+  assert property (phase_q == PH_HOP_DRAIN && !phase_stays |-> phase == PH_IDLE || phase > PH_HOP_DRAIN);
+
+  a_hop_pool_bound :
+  assert property (phase == PH_HOP_POOL |-> in_bound);
+
+  a_hop_pool_forward :
+  assert property (phase_q == PH_HOP_POOL && !phase_stays |-> phase == PH_IDLE || phase > PH_HOP_POOL);
+
+  a_hop_finish_bound :
+  assert property (phase == PH_HOP_FINISH |-> in_bound);
+
+  a_hop_finish_forward :
+  assert property (phase_q == PH_HOP_FINISH && !phase_stays |-> phase == PH_IDLE || phase > PH_HOP_FINISH);
+
+  a_hop_walk_bound :
+  assert property (phase == PH_HOP_WALK |-> in_bound);
+
+  a_hop_walk_forward :
+  assert property (phase_q == PH_HOP_WALK && !phase_stays |-> phase == PH_IDLE || phase > PH_HOP_WALK);
+
+  a_close_bound :
+  assert property (phase == PH_CLOSE |-> in_bound);
+
+  a_close_forward :
+  assert property (phase_q == PH_CLOSE && !phase_stays |-> phase == PH_IDLE || phase > PH_CLOSE);
+
+  a_trie_handshake :
+  assert property (handshake_ok);
+
+  a_loop_count :
+  assert property (loop_ok);
+
+  a_chain_steps :
+  assert property (chain_steps_ok);
+
+  a_op_steps :
+  assert property (op_steps_ok);
+
+`endif
 endmodule
 
+// The proofs run the engine against a writer model of their own pace.
+`ifndef SOL_CAO_WRITER_TAKE_WAIT
+`define SOL_CAO_WRITER_TAKE_WAIT 30
+`endif
+`ifndef SOL_CAO_WRITER_ANSWER
+`define SOL_CAO_WRITER_ANSWER 12
+`endif
+
 bind sol_cao sol_cao_chk #(
-    .ROUTE_COUNT_W(sol_pkg::ROUTE_POS_W),
-    .NODE_COUNT_W (sol_pkg::NODE_W + 1),
-    .LIST_COUNT_W (LIST_COUNT_W)
+    .ROUTE_COUNT_W   (sol_pkg::ROUTE_POS_W),
+    .NODE_COUNT_W    (sol_pkg::NODE_W + 1),
+    .LIST_COUNT_W    (LIST_COUNT_W),
+    .MAX_LIST        (MAX_LIST),
+    .WRITER_TAKE_WAIT(`SOL_CAO_WRITER_TAKE_WAIT),
+    .WRITER_ANSWER   (`SOL_CAO_WRITER_ANSWER)
 ) u_cao_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -448,5 +874,12 @@ bind sol_cao sol_cao_chk #(
     .edit_left_q           (u_list.edit_left_q),
     .list_load             (list_load),
     .list_step             (list_step),
-    .list_load_ahead       (list_load_ahead)
+    .list_load_ahead       (list_load_ahead),
+    .state                 (state),
+    .kind_q                (kind_q),
+    .hop_q                 (hop_q),
+    .issue                 (issue),
+    .in_flight             (u_ops.in_flight),
+    .list_count            (list_count),
+    .trie_state            (u_seq.u_trie.state_q)
 );

@@ -1,6 +1,7 @@
 // Assertions of the route trie on its command port, stack and node store.
 module sol_trie_chk
   import sol_pkg::*;
+  import sol_trie_pkg::*;
 #(
     parameter int DEPTH_W = 8,
     parameter int NODE_COUNT_W = NODE_W + 1
@@ -29,7 +30,10 @@ module sol_trie_chk
     input logic                                       alloc_take,
     input logic                                       ram_en,
     input logic                                       ram_we,
-    input node_id_t                                   ram_addr
+    input node_id_t                                   ram_addr,
+    input trie_state_e                                state_q,
+    input logic       [DEPTH_W-1:0]                   walk_level,
+    input logic       [NODE_COUNT_W-1:0]              scan_node_q
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -84,6 +88,170 @@ module sol_trie_chk
     end
   end
 
+
+  // PHASES
+  // Each command passes its phases in the order of trie_phase_e and then
+  // returns to idle. A step is a level descended, a level rewritten or a
+  // node pair scanned, and every phase is bounded by its own steps.
+  localparam int COUNT_W = $clog2(4 * NUM_NODES + 8);
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  typedef enum logic [2:0] {
+    TP_IDLE,
+    TP_DESCENT,
+    TP_SPLIT,
+    TP_ALLOC,
+    TP_UP,
+    TP_READ,
+    TP_SCAN
+  } trie_phase_e;
+
+  function automatic trie_phase_e phase_of(trie_state_e state);
+    case (state)
+      T_TARGET_READ, T_TARGET_WAIT, T_TARGET_LOAD, T_READ, T_COMPARE, T_DECIDE, T_RESPOND:
+      return TP_DESCENT;
+      T_SPLIT_CHUNK, T_SPLIT_COUNT, T_SPLIT_KEY: return TP_SPLIT;
+      T_ALLOC, T_ALLOC_WAIT, T_ALLOC_TAKE: return TP_ALLOC;
+      T_UP_NEXT, T_UP_READ, T_UP_WAIT, T_UP_COMPUTE, T_UP_WRITE, T_NEW_Q, T_NEW_B, T_NEW_WRITE,
+          T_ROOT:
+      return TP_UP;
+      T_NODE_READ, T_NODE_WAIT, T_NODE_RESPOND: return TP_READ;
+      T_SCAN_READ_FIRST, T_SCAN_READ_SECOND, T_SCAN_WRITE_FIRST, T_SCAN_WRITE_SECOND, T_SCAN_SKIP:
+      return TP_SCAN;
+      default: return TP_IDLE;
+    endcase
+  endfunction
+
+  // Cycles of a phase: three a level for the target and the response, two a
+  // level down, five a level up plus the new nodes and the root, four a pair
+  // scanned.
+  function automatic int phase_limit(trie_phase_e phase, count_t steps);
+    case (phase)
+      TP_DESCENT: return 5 + 2 * int'(steps);
+      TP_SPLIT: return 3;
+      TP_ALLOC: return 6;
+      TP_UP: return 7 + 5 * int'(steps);
+      TP_READ: return 3;
+      TP_SCAN: return 1 + 4 * int'(steps);
+      default: return 1 << COUNT_W;
+    endcase
+  endfunction
+
+  // Counters stop at their top value, so that a limit never wraps.
+  function automatic count_t count_up(count_t count, logic step);
+    return (count == '1) ? count : count + count_t'(step);
+  endfunction
+
+  trie_phase_e phase;
+  trie_phase_e phase_q;
+  logic        phase_step;
+  count_t      phase_cycles;
+  count_t      phase_cycles_q;
+  count_t      phase_steps;
+  count_t      phase_steps_q;
+  logic        phase_stays;
+  logic        moved_forward;
+  logic        in_bound;
+
+  assign phase = phase_of(state_q);
+  assign phase_stays = phase == phase_q;
+  assign phase_step = state_q inside {T_DECIDE, T_UP_READ, T_SCAN_READ_FIRST};
+  assign phase_cycles = count_up(phase_stays ? phase_cycles_q : '0, 1'b1);
+  assign phase_steps = count_up(phase_stays ? phase_steps_q : '0, phase_step);
+  assign moved_forward = phase_stays || phase == TP_IDLE || phase > phase_q;
+  assign in_bound = phase == TP_IDLE || int'(phase_cycles) <= phase_limit(phase, phase_steps);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= TP_IDLE;
+      phase_cycles_q <= '0;
+      phase_steps_q <= '0;
+    end else begin
+      phase_q <= phase;
+      phase_cycles_q <= phase_cycles;
+      phase_steps_q <= phase_steps;
+    end
+  end
+
+  // Loop steps. The walk rewrites the levels of its own descent, and the
+  // scan takes the nodes below the bump pointer in pairs. The descent depth
+  // itself rests on the shape of the stored trie.
+  logic descent_steps_ok;
+  logic up_steps_ok;
+  logic scan_steps_ok;
+  logic level_ok;
+  logic scan_ok;
+  logic descent_ok;
+
+  assign descent_steps_ok = phase != TP_DESCENT || phase_steps <= count_t'(TRIE_DEPTH);
+  assign up_steps_ok = phase != TP_UP || phase_steps <= count_t'(depth_q);
+  assign scan_steps_ok = phase != TP_SCAN || phase_steps <= count_t'(NUM_NODES / 2);
+
+  // Induction invariants: the levels left and the pairs scanned agree with
+  // the steps taken.
+  assign level_ok = phase != TP_UP || int'(walk_level) + int'(phase_steps) == int'(depth_q)
+      + int'(state_q inside {T_UP_READ, T_UP_WAIT, T_UP_COMPUTE, T_UP_WRITE});
+  assign scan_ok = phase != TP_SCAN || state_q == T_SCAN_SKIP
+      || (int'(scan_node_q) == 2 * (int'(phase_steps) - 1)
+      && (phase_steps == count_t'(1) || int'(scan_node_q) < int'(bump_q)));
+
+  // A descent starts at the target read, the root read or the response, and
+  // each level decided leaves one cycle of slack for the compare after it.
+  always_comb begin
+    descent_ok = 1'b1;
+    if (phase == TP_DESCENT) begin
+      if (!phase_stays && !(state_q inside {T_TARGET_READ, T_READ, T_RESPOND})) descent_ok = 1'b0;
+      case (state_q)
+        T_TARGET_READ, T_TARGET_WAIT, T_TARGET_LOAD: begin
+          descent_ok = descent_ok && phase_steps == '0 && phase_cycles <= count_t'(3);
+        end
+        T_READ: descent_ok = descent_ok && phase_steps == '0 && phase_cycles <= count_t'(4);
+        T_DECIDE: descent_ok = descent_ok && int'(phase_cycles) <= 4 + 2 * int'(phase_steps);
+        default: ;
+      endcase
+    end
+  end
+
+`ifdef FORMAL
+  // PHASE PROOFS
+  trie_descent_bound :
+  assert property (@(posedge clk) !rst_n || phase != TP_DESCENT || in_bound);
+  trie_descent_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != TP_DESCENT || moved_forward);
+  trie_split_bound :
+  assert property (@(posedge clk) !rst_n || phase != TP_SPLIT || in_bound);
+  trie_split_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != TP_SPLIT || moved_forward);
+  trie_alloc_bound :
+  assert property (@(posedge clk) !rst_n || phase != TP_ALLOC || in_bound);
+  trie_alloc_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != TP_ALLOC || moved_forward);
+  trie_up_bound :
+  assert property (@(posedge clk) !rst_n || phase != TP_UP || in_bound);
+  trie_up_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != TP_UP || moved_forward);
+  trie_read_bound :
+  assert property (@(posedge clk) !rst_n || phase != TP_READ || in_bound);
+  trie_read_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != TP_READ || moved_forward);
+  trie_scan_bound :
+  assert property (@(posedge clk) !rst_n || phase != TP_SCAN || in_bound);
+  trie_scan_forward :
+  assert property (@(posedge clk) !rst_n || phase_q != TP_SCAN || moved_forward);
+  trie_descent_levels :
+  assert property (@(posedge clk) !rst_n || descent_steps_ok);
+  trie_descent_count :
+  assert property (@(posedge clk) !rst_n || descent_ok);
+  trie_up_levels :
+  assert property (@(posedge clk) !rst_n || up_steps_ok);
+  trie_up_level_count :
+  assert property (@(posedge clk) !rst_n || level_ok);
+  trie_scan_pairs :
+  assert property (@(posedge clk) !rst_n || scan_steps_ok);
+  trie_scan_count :
+  assert property (@(posedge clk) !rst_n || scan_ok);
+`else
   // Set at the first clock edge; a checker variable, so a start value is fine
   bit ticked_q;
   initial ticked_q = 1'b0;
@@ -173,6 +341,54 @@ module sol_trie_chk
   assert property (busy_last_q && !trie_cao_renumber_busy
       |-> (!dropping_q[0] || live_nodes_q[0] == '0) && (!dropping_q[1] || live_nodes_q[1] == '0));
 
+
+  // PHASES
+  a_descent_bound :
+  assert property (phase == TP_DESCENT |-> in_bound);
+
+  a_descent_forward :
+  assert property (phase_q == TP_DESCENT && !phase_stays |-> phase == TP_IDLE || phase > TP_DESCENT);
+
+  a_split_bound :
+  assert property (phase == TP_SPLIT |-> in_bound);
+
+  a_split_forward :
+  assert property (phase_q == TP_SPLIT && !phase_stays |-> phase == TP_IDLE || phase > TP_SPLIT);
+
+  a_alloc_bound :
+  assert property (phase == TP_ALLOC |-> in_bound);
+
+  a_alloc_forward :
+  assert property (phase_q == TP_ALLOC && !phase_stays |-> phase == TP_IDLE || phase > TP_ALLOC);
+
+  a_up_bound :
+  assert property (phase == TP_UP |-> in_bound);
+
+  a_up_forward :
+  assert property (phase_q == TP_UP && !phase_stays |-> phase == TP_IDLE || phase > TP_UP);
+
+  a_read_bound :
+  assert property (phase == TP_READ |-> in_bound);
+
+  a_read_forward :
+  assert property (phase_q == TP_READ && !phase_stays |-> phase == TP_IDLE || phase > TP_READ);
+
+  a_scan_bound :
+  assert property (phase == TP_SCAN |-> in_bound);
+
+  a_scan_forward :
+  assert property (phase_q == TP_SCAN && !phase_stays |-> phase == TP_IDLE || phase > TP_SCAN);
+
+  a_descent_levels :
+  assert property (descent_steps_ok && descent_ok);
+
+  a_up_levels :
+  assert property (up_steps_ok && level_ok);
+
+  a_scan_pairs :
+  assert property (scan_steps_ok && scan_ok);
+
+`endif
 endmodule
 
 bind sol_trie sol_trie_chk #(
@@ -201,5 +417,8 @@ bind sol_trie sol_trie_chk #(
     .alloc_take             (alloc_take),
     .ram_en                 (ram_en),
     .ram_we                 (ram_we),
-    .ram_addr               (ram_addr)
+    .ram_addr               (ram_addr),
+    .state_q                (state_q),
+    .walk_level             (walk_level),
+    .scan_node_q            (scan_node_q)
 );
