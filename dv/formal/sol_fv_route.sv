@@ -32,10 +32,17 @@ module sol_fv_route
   localparam int STAMP_W = 8;
   localparam int CYCLE_W = 10;
 
-  // Writer pace: the model takes an operation within READY_WAIT cycles and
-  // answers it within ANSWER_WAIT cycles of taking it.
+  // Writer pace: the model takes an operation after at most READY_WAIT
+  // cycles of waiting, and gives each answer at most ANSWER_WAIT + 1 cycles
+  // after the later of its operation's take and the answer before it. The
+  // phase proofs of the writer waits also run at the writer's own figures.
+`ifdef SOL_FV_ROUTE_WRITER_FIGURES
+  localparam int READY_WAIT = 30;
+  localparam int ANSWER_WAIT = 11;
+`else
   localparam int READY_WAIT = 1;
   localparam int ANSWER_WAIT = 2;
+`endif
   localparam int WRITER_DELAY = READY_WAIT + ANSWER_WAIT + 1;
 
   // Completion bound from the commit latency formulas of the route engine
@@ -717,6 +724,19 @@ module sol_fv_route
   route_distance :
   assert property (@(posedge clk) !rst_n || !quiet || !pool_found || distance_ok);
 
+  // Writer model state. Every operation the engine counts in flight is held
+  // on its port or queued for an answer, and the waits stay within the pace.
+  logic writer_model_ok;
+
+  assign writer_model_ok = int'(u_cao.u_ops.in_flight) == int'(answer_count_q)
+      + int'(cao_cmd_op_valid) && ready_wait_q <= cycle_t'(READY_WAIT)
+      && answer_age_q <= cycle_t'(ANSWER_WAIT) && answer_count_q <= (INDEX_W + 1)'(DEPTH);
+
+`ifdef SOL_FV_ROUTE_PARTS
+  route_writer_model :
+  assert property (@(posedge clk) !rst_n || writer_model_ok);
+`endif
+
 `ifndef FORMAL
   // SIMULATION FORMS
   sva_chain_order :
@@ -743,6 +763,8 @@ module sol_fv_route
   assert property (@(posedge clk) disable iff (!rst_n) quiet |-> pool_ok);
   sva_distance :
   assert property (@(posedge clk) disable iff (!rst_n) quiet && pool_found |-> distance_ok);
+  sva_writer_model :
+  assert property (@(posedge clk) disable iff (!rst_n) writer_model_ok);
 `endif
 
   // COVER
