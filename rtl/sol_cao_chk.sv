@@ -260,7 +260,6 @@ module sol_cao_chk
     end
   end
 
-
   // PHASES
   // Every cycle of a command belongs to one engine phase, or to a trie
   // phase while the trie works on the engine's request, so the engine counts
@@ -298,8 +297,8 @@ module sol_cao_chk
 
   // A delete finishes after its walks and its restore, so its finish is a
   // phase of its own (PH_CLOSE) at the end of the order.
-  function automatic phase_e phase_of(cao_state_e state, kind_e kind, logic hop);
-    case (state)
+  function automatic phase_e phase_of(cao_state_e ctrl_state, kind_e kind, logic hop);
+    case (ctrl_state)
       C_START, C_DESCEND, C_DESCEND_WAIT, C_DECIDE: return PH_DESCENT;
       C_EDGE_CHECK, C_EDGE_WAIT: return PH_EDGE;
       C_RIPPLE, C_RIPPLE_DESCEND, C_RIPPLE_WAIT: return PH_RIPPLE;
@@ -422,6 +421,21 @@ module sol_cao_chk
     loop_ok = loop_ok || phase_cycles == '1;
   end
 
+  // A command returns to idle only after its done pulse, so the finish lies
+  // on the path of every command.
+  logic done_seen_q;
+  logic idle_after_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_seen_q <= 1'b0;
+    end else if (request_accept || cao_cmd_done) begin
+      done_seen_q <= !request_accept;
+    end
+  end
+
+  assign idle_after_done = phase != PH_IDLE || phase_q == PH_IDLE || cao_cmd_done || done_seen_q;
+
   // Loop steps: chain members read and operations issued, within one chain
   // and the move cap. These rest on the shape of the stored trie.
   logic chain_steps_ok;
@@ -518,6 +532,8 @@ module sol_cao_chk
   assert property (@(posedge clk) !rst_n || phase != PH_CLOSE || in_bound);
   route_close_forward :
   assert property (@(posedge clk) !rst_n || phase_q != PH_CLOSE || moved_forward);
+  route_idle_after_done :
+  assert property (@(posedge clk) !rst_n || idle_after_done);
   route_trie_handshake :
   assert property (@(posedge clk) !rst_n || handshake_ok);
   route_loop_count :
@@ -693,121 +709,124 @@ module sol_cao_chk
   assert property (phase == PH_DESCENT |-> in_bound);
 
   a_descent_forward :
-  assert property (phase_q == PH_DESCENT && !phase_stays |-> phase == PH_IDLE || phase > PH_DESCENT);
+  assert property (phase_q == PH_DESCENT |-> moved_forward);
 
   a_edge_bound :
   assert property (phase == PH_EDGE |-> in_bound);
 
   a_edge_forward :
-  assert property (phase_q == PH_EDGE && !phase_stays |-> phase == PH_IDLE || phase > PH_EDGE);
+  assert property (phase_q == PH_EDGE |-> moved_forward);
 
   a_ripple_bound :
   assert property (phase == PH_RIPPLE |-> in_bound);
 
   a_ripple_forward :
-  assert property (phase_q == PH_RIPPLE && !phase_stays |-> phase == PH_IDLE || phase > PH_RIPPLE);
+  assert property (phase_q == PH_RIPPLE |-> moved_forward);
 
   a_chain_bound :
   assert property (phase == PH_CHAIN |-> in_bound);
 
   a_chain_forward :
-  assert property (phase_q == PH_CHAIN && !phase_stays |-> phase == PH_IDLE || phase > PH_CHAIN);
+  assert property (phase_q == PH_CHAIN |-> moved_forward);
 
   a_side_bound :
   assert property (phase == PH_SIDE |-> in_bound);
 
   a_side_forward :
-  assert property (phase_q == PH_SIDE && !phase_stays |-> phase == PH_IDLE || phase > PH_SIDE);
+  assert property (phase_q == PH_SIDE |-> moved_forward);
 
   a_check_bound :
   assert property (phase == PH_CHECK |-> in_bound);
 
   a_check_forward :
-  assert property (phase_q == PH_CHECK && !phase_stays |-> phase == PH_IDLE || phase > PH_CHECK);
+  assert property (phase_q == PH_CHECK |-> moved_forward);
 
   a_issue_bound :
   assert property (phase == PH_ISSUE |-> in_bound);
 
   a_issue_forward :
-  assert property (phase_q == PH_ISSUE && !phase_stays |-> phase == PH_IDLE || phase > PH_ISSUE);
+  assert property (phase_q == PH_ISSUE |-> moved_forward);
 
   a_drain_bound :
   assert property (phase == PH_DRAIN |-> in_bound);
 
   a_drain_forward :
-  assert property (phase_q == PH_DRAIN && !phase_stays |-> phase == PH_IDLE || phase > PH_DRAIN);
+  assert property (phase_q == PH_DRAIN |-> moved_forward);
 
   a_pool_bound :
   assert property (phase == PH_POOL |-> in_bound);
 
   a_pool_forward :
-  assert property (phase_q == PH_POOL && !phase_stays |-> phase == PH_IDLE || phase > PH_POOL);
+  assert property (phase_q == PH_POOL |-> moved_forward);
 
   a_finish_bound :
   assert property (phase == PH_FINISH |-> in_bound);
 
   a_finish_forward :
-  assert property (phase_q == PH_FINISH && !phase_stays |-> phase == PH_IDLE || phase > PH_FINISH);
+  assert property (phase_q == PH_FINISH |-> moved_forward);
 
   a_walk_bound :
   assert property (phase == PH_WALK |-> in_bound);
 
   a_walk_forward :
-  assert property (phase_q == PH_WALK && !phase_stays |-> phase == PH_IDLE || phase > PH_WALK);
+  assert property (phase_q == PH_WALK |-> moved_forward);
 
   a_restore_bound :
   assert property (phase == PH_RESTORE |-> in_bound);
 
   a_restore_forward :
-  assert property (phase_q == PH_RESTORE && !phase_stays |-> phase == PH_IDLE || phase > PH_RESTORE);
+  assert property (phase_q == PH_RESTORE |-> moved_forward);
 
   a_hop_bound :
   assert property (phase == PH_HOP |-> in_bound);
 
   a_hop_forward :
-  assert property (phase_q == PH_HOP && !phase_stays |-> phase == PH_IDLE || phase > PH_HOP);
+  assert property (phase_q == PH_HOP |-> moved_forward);
 
   a_hop_check_bound :
   assert property (phase == PH_HOP_CHECK |-> in_bound);
 
   a_hop_check_forward :
-  assert property (phase_q == PH_HOP_CHECK && !phase_stays |-> phase == PH_IDLE || phase > PH_HOP_CHECK);
+  assert property (phase_q == PH_HOP_CHECK |-> moved_forward);
 
   a_hop_issue_bound :
   assert property (phase == PH_HOP_ISSUE |-> in_bound);
 
   a_hop_issue_forward :
-  assert property (phase_q == PH_HOP_ISSUE && !phase_stays |-> phase == PH_IDLE || phase > PH_HOP_ISSUE);
+  assert property (phase_q == PH_HOP_ISSUE |-> moved_forward);
 
   a_hop_drain_bound :
   assert property (phase == PH_HOP_DRAIN |-> in_bound);
 
   a_hop_drain_forward :
-  assert property (phase_q == PH_HOP_DRAIN && !phase_stays |-> phase == PH_IDLE || phase > PH_HOP_DRAIN);
+  assert property (phase_q == PH_HOP_DRAIN |-> moved_forward);
 
   a_hop_pool_bound :
   assert property (phase == PH_HOP_POOL |-> in_bound);
 
   a_hop_pool_forward :
-  assert property (phase_q == PH_HOP_POOL && !phase_stays |-> phase == PH_IDLE || phase > PH_HOP_POOL);
+  assert property (phase_q == PH_HOP_POOL |-> moved_forward);
 
   a_hop_finish_bound :
   assert property (phase == PH_HOP_FINISH |-> in_bound);
 
   a_hop_finish_forward :
-  assert property (phase_q == PH_HOP_FINISH && !phase_stays |-> phase == PH_IDLE || phase > PH_HOP_FINISH);
+  assert property (phase_q == PH_HOP_FINISH |-> moved_forward);
 
   a_hop_walk_bound :
   assert property (phase == PH_HOP_WALK |-> in_bound);
 
   a_hop_walk_forward :
-  assert property (phase_q == PH_HOP_WALK && !phase_stays |-> phase == PH_IDLE || phase > PH_HOP_WALK);
+  assert property (phase_q == PH_HOP_WALK |-> moved_forward);
 
   a_close_bound :
   assert property (phase == PH_CLOSE |-> in_bound);
 
   a_close_forward :
-  assert property (phase_q == PH_CLOSE && !phase_stays |-> phase == PH_IDLE || phase > PH_CLOSE);
+  assert property (phase_q == PH_CLOSE |-> moved_forward);
+
+  a_idle_after_done :
+  assert property (idle_after_done);
 
   a_trie_handshake :
   assert property (handshake_ok);

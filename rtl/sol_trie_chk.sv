@@ -88,7 +88,6 @@ module sol_trie_chk
     end
   end
 
-
   // PHASES
   // Each command passes its phases in the order of trie_phase_e and then
   // returns to idle. A step is a level descended, a level rewritten or a
@@ -123,9 +122,9 @@ module sol_trie_chk
     endcase
   endfunction
 
-  // Cycles of a phase: three a level for the target and the response, two a
-  // level down, five a level up plus the new nodes and the root, four a pair
-  // scanned.
+  // A descent takes three cycles for the target, two for the root read and
+  // the response, and two a level. A walk up takes five a level and seven for
+  // the new nodes and the root, and a scan four a node pair.
   function automatic int phase_limit(trie_phase_e phase, count_t steps);
     case (phase)
       TP_DESCENT: return 5 + 2 * int'(steps);
@@ -188,8 +187,7 @@ module sol_trie_chk
   assign up_steps_ok = phase != TP_UP || phase_steps <= count_t'(depth_q);
   assign scan_steps_ok = phase != TP_SCAN || phase_steps <= count_t'(NUM_NODES / 2);
 
-  // Induction invariants: the levels left and the pairs scanned agree with
-  // the steps taken.
+  // The levels left and the pairs scanned agree with the steps taken.
   assign level_ok = phase != TP_UP || int'(walk_level) + int'(phase_steps) == int'(depth_q)
       + int'(state_q inside {T_UP_READ, T_UP_WAIT, T_UP_COMPUTE, T_UP_WRITE});
   assign scan_ok = phase != TP_SCAN || state_q == T_SCAN_SKIP
@@ -347,37 +345,37 @@ module sol_trie_chk
   assert property (phase == TP_DESCENT |-> in_bound);
 
   a_descent_forward :
-  assert property (phase_q == TP_DESCENT && !phase_stays |-> phase == TP_IDLE || phase > TP_DESCENT);
+  assert property (phase_q == TP_DESCENT |-> moved_forward);
 
   a_split_bound :
   assert property (phase == TP_SPLIT |-> in_bound);
 
   a_split_forward :
-  assert property (phase_q == TP_SPLIT && !phase_stays |-> phase == TP_IDLE || phase > TP_SPLIT);
+  assert property (phase_q == TP_SPLIT |-> moved_forward);
 
   a_alloc_bound :
   assert property (phase == TP_ALLOC |-> in_bound);
 
   a_alloc_forward :
-  assert property (phase_q == TP_ALLOC && !phase_stays |-> phase == TP_IDLE || phase > TP_ALLOC);
+  assert property (phase_q == TP_ALLOC |-> moved_forward);
 
   a_up_bound :
   assert property (phase == TP_UP |-> in_bound);
 
   a_up_forward :
-  assert property (phase_q == TP_UP && !phase_stays |-> phase == TP_IDLE || phase > TP_UP);
+  assert property (phase_q == TP_UP |-> moved_forward);
 
   a_read_bound :
   assert property (phase == TP_READ |-> in_bound);
 
   a_read_forward :
-  assert property (phase_q == TP_READ && !phase_stays |-> phase == TP_IDLE || phase > TP_READ);
+  assert property (phase_q == TP_READ |-> moved_forward);
 
   a_scan_bound :
   assert property (phase == TP_SCAN |-> in_bound);
 
   a_scan_forward :
-  assert property (phase_q == TP_SCAN && !phase_stays |-> phase == TP_IDLE || phase > TP_SCAN);
+  assert property (phase_q == TP_SCAN |-> moved_forward);
 
   a_descent_levels :
   assert property (descent_steps_ok && descent_ok);
