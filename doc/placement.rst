@@ -297,10 +297,11 @@ Proof size
 The route proofs run the engine on one bank of eight R4 slots, with a trie
 key of one VRF bit and four address bits. A root path then holds at most six
 nodes (``d = 6``) and a chain at most five prefixes (/0 to /4), so
-``h + w <= 10`` and ``k <= 5``. The writer model takes an operation within one
-cycle and answers it within two more, which gives ``R = 4``.
+``h + w <= 10`` and ``k <= 5``. The writer model takes an operation after at
+most one cycle of waiting and answers it within three cycles of taking it,
+which gives ``R = 4`` (Writer pace below).
 
-The completion bound takes the commit latency formulas of the architecture
+The completion budget takes the commit latency formulas of the architecture
 note (Route engine) at these values, with every descent counted at three
 cycles a level, and adds the bookkeeping that a delete waits for.
 
@@ -317,10 +318,249 @@ restore hop, ``3R``, one walk and 10                   70
 An insert completes when its commit is answered, within 92 cycles. A delete
 completes after its walks and its hop, within 94 + 96 + 43 + 70 = 303 cycles.
 Every accepted route command is held to the larger figure
-(``route_done_bound``). No task proves this bound for every command stream.
-The CI tasks stop at 22 to 30 cycles, so they cannot see it broken, and the
-script tasks check it only for the commands of the two scripts, whose longest
-runs 90 cycles.
+(``route_done_bound``). The CI tasks check that assertion only to 22 to 30
+cycles and the script tasks only along the two scripts, so we prove the
+bound in parts.
+
+Completion by parts
+^^^^^^^^^^^^^^^^^^^
+
+Every cycle of a route command belongs to one phase. While the trie works on
+a request of the engine, the cycle belongs to the trie's phase, and otherwise
+to the engine's phase, which follows from the controller state and, after a
+restore hop has begun, from ``hop_q``. The route checkers (``sol_cao_chk``
+and ``sol_trie_chk``) count the cycles of each phase and the steps taken in
+it, and assert that the count stays within the phase's limit. A second
+assertion per phase shows that a command leaves it only for a later phase
+of the tables below, or for idle at its end. The phases of one command
+therefore form a path, and only the loops inside a phase repeat, each one
+counted.
+
+In the engine's limits ``n`` is the trie requests of the phase, ``m`` its
+slot operations, ``e`` the operations in flight when it begins and ``T``
+and ``R`` are the writer's figures below. A trie request costs the engine the
+cycle that issues it and the cycle that takes the answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 14 16 10
+
+   * - engine phase
+     - controller states
+     - limit
+     - steps
+     - cycles
+   * - descent
+     - start, descent and its wait, decision
+     - ``2 + 2n``
+     - ``n = 1``
+     - 4
+   * - edge check
+     - edge CHECK and its wait
+     - ``2 + R``
+     -
+     - 6
+   * - ripple
+     - ripple, its descent and wait
+     - ``1 + 2n``
+     - ``n <= 1``
+     - 3
+   * - chain search
+     - ``hcld_ptr`` reads
+     - ``2n``
+     - ``n <= 5``
+     - 10
+   * - side choice
+     - ``wt_ptr`` reads, side
+     - ``2 + 2n``
+     - ``n <= 5``
+     - 12
+   * - move checks
+     - load, CHECKs
+     - ``3 + Rm``
+     - ``m <= 5``
+     - 23
+   * - move issue
+     - commit, moves, final, single
+     - ``(T + 1)m``
+     - ``m <= 7``
+     - 14
+   * - wait for the writer
+     - drain
+     - ``1 + Re``
+     - ``e <= 7``
+     - 29
+   * - pool, finish, hop decision
+     - one state each
+     - 1
+     -
+     - 1
+   * - walk up
+     - route walk, moves walk
+     - ``2n``
+     - ``n <= 2``
+     - 4
+   * - restore chain read
+     - restore descent, member reads
+     - ``1 + 2n``
+     - ``n <= 6``
+     - 13
+   * - restore hop
+     - load and CHECK, move and final, drain, pool, finish under ``hop_q``
+     - as above
+     - ``m = 1``, ``m = 2``, ``e <= 2``
+     - 7, 4, 9, 1, 1
+   * - hop walk
+     - moves walk under ``hop_q``
+     - ``2n``
+     - ``n = 1``
+     - 2
+
+The trie's phases are counted per request, with ``L`` the levels of its
+descent:
+
+======================  ======================  ===========  ======
+trie phase              limit                   steps        cycles
+======================  ======================  ===========  ======
+descent                 ``5 + 2L``              ``L <= 6``   17
+split                   3                                    3
+node allocation         6 (two nodes)                        6
+walk up                 ``7 + 5L``              ``L <= 6``   37
+node read               3                                    3
+renumber and drop scan  ``1 + 4p``, node pairs  ``p <= 8``   33
+======================  ======================  ===========  ======
+
+The scans run only while the engine is idle, so no route command waits for
+one. The longest command is a delete whose ripple follows ``hcld_ptr`` above
+the pool and which makes a restore hop:
+
+=====================================================  ======
+part                                                   cycles
+=====================================================  ======
+descent, 4 in the engine and 17 in the trie            21
+edge check                                             6
+ripple 1, chain search 10, five node reads 15          26
+move checks                                            23
+move issue                                             14
+wait for the writer                                    29
+pool                                                   1
+walks, 4 in the engine and two of 17 + 37 in the trie  112
+restore chain read, 13 + 17 + five node reads of 3     45
+hop decision                                           1
+restore hop, 7 + 4 + 9 + 1 + 1                         22
+total                                                  300
+=====================================================  ======
+
+A ripple below the pool takes 3 + 17 = 20 cycles instead of 26. An insert
+completes at its finish, ahead of its walks, within 21 + 25 + 27 + 23 + 14 +
+29 + 1 + 1 = 141 cycles (its chain search and side choice include five node
+reads each). The hop's walk also comes after the done pulse. So the done
+pulse follows the cycle after acceptance by at most 300 cycles, within the
+303 of ``route_done_bound``.
+
+Every limit and every forward exit is proved unbounded by PDR (``abc pdr``,
+sby mode prove) from any state of the harness's start and any command
+stream. Each task of ``make formal`` below proves the bound and the forward
+exit of its phases. ``route_part_steps`` also proves that a command returns
+to idle only after its done pulse (``route_idle_after_done``), so the finish
+lies on the path of every command. The times are those of
+``make formal-task-<task>`` on commit c5503b2, two or three tasks at a time
+on shared cores.
+
+===========================  =========================================  =======
+task                         phases                                     seconds
+===========================  =========================================  =======
+``route_part_descent``       descent                                    22
+``route_part_edge``          edge check                                 26
+``route_part_ripple``        ripple                                     31
+``route_part_chain``         chain search                               59
+``route_part_side``          side choice                                73
+``route_part_check``         move checks                                70
+``route_part_issue``         move issue                                 158
+``route_part_drain``         wait for the writer                        28
+``route_part_steps``         pool, finish, hop decision, delete finish  22
+``route_part_walk``          walk up, hop walk                          37
+``route_part_restore``       restore chain read                         64
+``route_part_hop_check``     hop checks                                 124
+``route_part_hop_issue``     hop issue                                  137
+``route_part_hop_drain``     hop wait for the writer                    30
+``route_part_trie_descent``  trie descent                               25
+``route_part_trie_split``    split, node allocation                     18
+``route_part_trie_up``       trie walk up                               44
+``route_part_trie_read``     node read                                  19
+``route_part_trie_scan``     renumber and drop scan                     25
+===========================  =========================================  =======
+
+The induction needs three invariants besides the limits, which the checkers
+and the harness also assert in every simulation:
+
+- the engine asks only an idle trie, takes each answer in a wait state, and
+  the cycles of a reading phase equal its limit at every answer
+  (``route_trie_handshake``, ``route_loop_count``),
+- a trie descent enters at its target read, its root read or its response,
+  and each level decided leaves one cycle for the compare after it
+  (``trie_descent_count``), and a walk up has as many levels left as its
+  descent had, less those rewritten (``trie_up_level_count``),
+- every operation the engine counts in flight is on its port or queued in
+  the writer model, and the model's waits stay within its pace
+  (``route_writer_model``).
+
+The counters stop at their top value, so a limit cannot wrap. A k-induction
+run (``smtbmc``, depth 32) of the move checks did not close with these
+invariants, and PDR closed every part, so the tasks keep PDR.
+
+Writer pace
+^^^^^^^^^^^
+
+The engine's proofs assume the writer's pace. The writer takes an operation
+after at most ``T`` cycles of waiting and answers it within ``A`` cycles of
+taking it, and ``R = T + A``. The harness model has ``T = 1`` and ``A = 3``.
+The writer's own proofs give the figures for the RTL writer:
+
+=====================  =======================  ===================  ==================
+figure                 writer property          task                 proof
+=====================  =======================  ===================  ==================
+``T = 30``             ``writer_engine_wait``   ``writer_progress``  unbounded, PDR
+``A = 12``             ``writer_answer_bound``  ``writer_progress``  unbounded, PDR
+capture to effect, 13  ``writer_effect_bound``  ``writer_order``     bounded, 18 cycles
+=====================  =======================  ===================  ==================
+
+The effect bound of 13 cycles includes a read held for up to four cycles
+behind the shadow write stage. ``T = 30`` and ``A = 12`` are the route
+checker's figures in every simulation. The ``route_part_writer_*`` tasks of
+``make regress`` run the phases that wait for the writer with the model at
+these figures, so that the two proofs join there. The times are those of
+``make formal-task-<task>`` on commit c620bf3:
+
+====================================  ===================  =============
+task                                  phase                result
+====================================  ===================  =============
+``route_part_writer_issue_long``      move issue           proved, 369 s
+``route_part_writer_drain_long``      wait for the writer  proved, 89 s
+``route_part_writer_hop_issue_long``  hop issue            proved, 290 s
+``route_part_writer_hop_drain_long``  hop wait             proved, 118 s
+====================================  ===================  =============
+
+The edge check, the move checks and the hop's CHECK did not close at these
+figures. PDR was still open after 2,400 s (edge check and move checks) and
+1,200 s (hop checks), so these three are proved only at the model's pace and
+their tasks are not kept. With ``T = 30`` and ``R = 42`` the path above grows
+to 1,169 cycles at the proof size.
+
+The limits rest on counts that follow from the shape of the stored trie:
+at most six levels in a descent, five members in a chain, five CHECKs, seven
+operations and seven in flight. The checkers assert them
+(``route_chain_steps``, ``route_op_steps``, ``trie_descent_levels``), and
+every simulation of the engine runs them. They are not proved unbounded,
+because they hold only for the trie contents that the engine writes. PDR
+ran out of 900 s on them, and so did k-induction at depth 40 in its
+induction step after its base case had passed. ``route_part_shape_long`` of ``make regress`` checks them
+by bmc from any command stream, with the fast writer, to 80 cycles, which is
+a few commands. A run of the same check to that depth took 3,819 s on commit
+c5503b2, about half of the time that ``make regress`` gives a task. This is the gap in the completion
+bound. The bound is proved unbounded for every command whose chain, descent
+and operation counts stay within the shape, and those counts are proved only
+to that depth.
 
 The deep proofs narrow the command stream, and every bounded task states its
 depth in the proof report. The constraints are:

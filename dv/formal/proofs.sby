@@ -150,7 +150,7 @@ route_part_writer_drain_long: mode prove
 route_part_writer_hop_issue_long: mode prove
 route_part_writer_hop_drain_long: mode prove
 route_part_shape_long: mode bmc
-route_part_shape_long: depth 40
+route_part_shape_long: depth 80
 
 [engines]
 bank_prio: abc pdr
