@@ -135,10 +135,12 @@ route_cover_moves_long: btor btormc
 route_cover_fill_long: btor btormc
 route_moves_long: btor btormc
 route_moves_table_long: btor btormc
-route_moves_distance_long: btor btormc
+# The distance tasks run in bmc3, whose cost per frame stays flat. btormc
+# spent its time building each frame, and the frames grew slower with depth.
+route_moves_distance_long: abc bmc3
 route_fill_long: btor btormc
 route_fill_table_long: btor btormc
-route_fill_distance_long: btor btormc
+route_fill_distance_long: abc bmc3
 
 [script]
 # The row storage sits behind clock gates, which the proof turns into enables.
