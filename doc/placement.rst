@@ -376,10 +376,38 @@ script task to 64, both from a free start, which is one or two commands.
 
 The operation, completion and table-contents tasks of both scripts, the
 stream task and the free-pace script task pass at their full depth. The
-distance tasks of both scripts have not been run to their depth, so the
-distance invariant is checked past one or two commands only in simulation. Two properties are
-proved unbounded by PDR from any command stream and any start:
-``route_op_form`` (``route_form``, in ``make formal``) and
+distance tasks run in bmc3 and pass at their full depth as well, in 792 s
+(``route_moves_distance_long``) and 404 s (``route_fill_distance_long``).
+Each was run as ``make formal-task-NAME`` with the timeout of
+``make regress`` on commit 58e7b11, while other jobs shared the cores. In
+btormc, which the other script tasks use, the move script's distance task
+took 2,900 s on commit 10cc9f1. btormc spends that time building its frames,
+each slower than the last, and almost none in the solver.
+
+``route_distance`` applies only in a cycle in which the engine is idle, no
+operation or answer is in flight and the table has a pool. Along a script
+the next command is taken in the cycle the engine goes idle, so such a cycle
+comes only after a command that walks the trie after its completion (an
+insert, or a delete with a restore hop). The distance tasks therefore check
+these states:
+
+======  ===================================  ================================
+script  checked after                        not checked after
+======  ===================================  ================================
+move    each insert but the rewrite, and     the rewrite of 000/3 (the array
+        the delete of 0/1                    is the one before it) and the
+                                             delete of /0
+fill    the first seven inserts              the eighth insert and the refused
+                                             /0, which leave no pool
+======  ===================================  ================================
+
+By the placement rules above, the array after the delete of /0 holds
+0000/4, 000/3 and 00/2 above the pool and 0/1 below it, every prefix within
+the bound. The fill script checks only chains of one prefix, which cannot
+break the bound.
+
+Two properties are proved unbounded by PDR from any command stream and any
+start: ``route_op_form`` (``route_form``, in ``make formal``) and
 ``route_move_count`` (``route_count_long``, about nine minutes). A PDR run on
 ``route_commit_once`` did not converge in ten minutes and is not kept.
 
@@ -520,3 +548,20 @@ suite) shows five moves with two hops on a chain of four.
 The random runs use ``random_routes(6, 24, 1000, seed)`` in
 ``dv/placement/explore.py``, and ``test_random_invariants`` fails strictly on
 the findings of seeds 0 and 1.
+
+Neither command script of the proofs reaches these cases:
+
+- The move script keeps a single chain in the trie at every step (/0 to
+  0000/4, and later its tail from 00/2). No delete removes an ancestor shared
+  by two chains. The delete of /0 leaves every prefix within the bound, and
+  the delete of 0/1 leaves one violator, 0000/4, whose ``D`` is 3 with two
+  chain members between it and the pool.
+- The last insert of the move script puts /0 above the one chain 00/2,
+  000/3, 0000/4, a Case II insert with one move. The fill script tries /0
+  above eight chains of one prefix each, but the table is full, so the
+  insert ends with TABLE_FULL and no operation.
+- The one restore hop of the move script, after the delete of 0/1, moves
+  00/2 out of ``pool_first - 1``, so its source is next to the pool.
+
+``route_distance`` makes no exception for these cases, so a script that
+reached one in a checked state would fail its distance task.
