@@ -387,9 +387,9 @@ each slower than the last, and almost none in the solver.
 ``route_distance`` applies only in a cycle in which the engine is idle, no
 operation or answer is in flight and the table has a pool. Along a script
 the next command is taken in the cycle the engine goes idle, so such a cycle
-comes only after a command that walks the trie after its completion (an
-insert, or a delete with a restore hop). The distance tasks therefore check
-these states:
+comes only at the end of the script and after a command that walks the trie
+after its completion (an insert that adds a route, or a delete with a
+restore hop). The distance tasks therefore check these states:
 
 ======  ===================================  ================================
 script  checked after                        not checked after
