@@ -110,7 +110,8 @@ readings.
   this alone). Tests arm it only before a valid SLOT_WRITE, which uses every
   armed field.
 - ``{bank, row}`` in ``AD_ERR_SLOT`` uses the index widths of the build
-  (4 and 8 bits in the release build, 1 and 6 in the layout build) and names
+  (4 and 8 bits in the release build, 4 and 5 in the compact build, 1 and 6
+  in the layout build) and names
   the entry's first row.
 - Completion bit 80 is zero except for a successful HIT_QUERY.
 - A command of more than seven beats completes once as MALFORMED, reason 2.
@@ -124,7 +125,7 @@ readings.
 - In the layout build the array registers between the layout size and the
   release size, and profile words 14 and 15, are never accessed.
 - The bank sweep bound scales with the row count, so it is 625 cycles in the
-  layout build. The shadow sweep has no stated bound, and we hold it to the
+  layout build and 2,500 in the compact build. The shadow sweep has no stated bound, and we hold it to the
   bank sweep bound while no command runs.
 - "Wrong on two reads in a row" means two reads close together in one sweep.
   A fault must be counted within the bound plus 128 cycles of the write that
@@ -539,7 +540,12 @@ property is one assertion of the harness ``dv/formal/sol_fv_route.sv``:
 
 The CI tasks take any command stream from any power-up state.
 ``route_form`` proves the operation form unbounded, and the others stop at
-22 to 30 cycles, about one command. The ``_long`` tasks of ``make regress``
+22 to 30 cycles, about one command. The ``route_part_*`` tasks prove by PDR,
+also from any state and command stream, that every phase of a route command
+in the engine and the trie ends within its own limit and is left only
+forward. Their sum along the longest path is the completion bound of the
+placement note (Proof size), and their concurrent forms in the route
+checkers run in every simulation of the engine. The ``_long`` tasks of ``make regress``
 narrow the commands to a stream of nine prefixes or to two scripts, and
 their cover tasks give the trace length of each move, ripple, hop, rewrite
 and full-table point. The placement note (Proof size) lists the constraints,
