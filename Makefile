@@ -93,6 +93,10 @@ regress-jobs: $(addprefix regress-job-,$(addprefix formal-task-,$(FORMAL_LONG_TA
 $(foreach name,$(COV_REGRESS_TESTS),\
   $(eval regress-job-coverage-run-$(name): regress-job-coverage-build-$(COV_MODEL_$(name))))
 
+# The unbounded move count took 7,194 s of its 7,200 under a loaded machine
+# (4,690 s of CPU), so it gets twice the time.
+regress-job-formal-task-route_count_long: REGRESS_TIMEOUT = 14400
+
 regress-job-%:
 	@SOL_REGRESS=1 $(PYTHON) dv/ci_jobs.py run $* $(REGRESS_DIR)/times \
 	  $(MAKE) $* TEST_OUT=$(REGRESS_DIR) SIM_TIMEOUT=$(REGRESS_TIMEOUT) \

@@ -648,7 +648,8 @@ break the bound.
 
 Two properties are proved unbounded by PDR from any command stream and any
 start: ``route_op_form`` (``route_form``, in ``make formal``) and
-``route_move_count`` (``route_count_long``, about nine minutes). A PDR run on
+``route_move_count`` (``route_count_long``, 4,690 s of CPU and 7,194 s of
+wall clock on a loaded machine, so ``make regress`` gives it 14,400 s). A PDR run on
 ``route_commit_once`` did not converge in ten minutes and is not kept.
 
 ACL classes

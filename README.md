@@ -144,7 +144,7 @@ commands and versions are in tools/README.rst.
 | mutants, commit caad11d | 46 killed, 2 waived of 48 rows: drawn rows and directed rows at the trie scan and drop, the writer squash, the shadow write stage and the move list; rows M051 and M052 (the writer's select copies and lane rotation) added after it, killed in their own runs | `make mutants` (in `make ci`) |
 | formal proofs, every unit but the route engine | bank and merge, result latency and writer progress proved unbounded; writer ordering, bank contents, associated data and the squash after an uncorrectable move source bounded at 14 to 30 cycles with the shadow write stage in; lookup path and shadow store bounded at 10 to 32 cycles | `make formal` |
 | formal proofs, route engine | operation form proved unbounded (route_form); every phase of a route command in the engine and the trie bounded by its own limit and left only forward, proved unbounded by PDR from any start and command stream (19 `route_part` tasks, 22 to 158 s each on commit c5503b2), the limits summing to 300 cycles on the longest path against the 303 budget; every other route property bounded at 22 to 30 cycles | `make formal` |
-| formal proofs, route engine, long tasks, each run alone | move count proved unbounded (route_count_long); move issue and writer wait at the writer's own figures proved unbounded (four `route_part_writer_*_long` tasks, c620bf3); shape counts bounded at 80 cycles (route_part_shape_long, 3,819 s on c5503b2); every route property bounded at 56 cycles on a nine-prefix command stream and 64 on a free-pace script; along the move and fill scripts from the zero start every property, the distance invariant included (792 s and 404 s in bmc3 on 58e7b11), holds to 520 and 410 cycles; covers reached: Case I with two moves at 147 cycles, rewrite 199, ripple 358, restore hop 419, Case II 476, table full 401 | `make regress` |
+| formal proofs, route engine, long tasks, each run alone | move count proved unbounded (route_count_long, 7,194 s on a loaded machine, so `make regress` gives it 14,400 s); move issue and writer wait at the writer's own figures proved unbounded (four `route_part_writer_*_long` tasks, c620bf3); shape counts bounded at 80 cycles (route_part_shape_long, 3,819 s on c5503b2); every route property bounded at 56 cycles on a nine-prefix command stream and 64 on a free-pace script; along the move and fill scripts from the zero start every property, the distance invariant included (792 s and 404 s in bmc3 on 58e7b11), holds to 520 and 410 cycles; covers reached: Case I with two moves at 147 cycles, rewrite 199, ripple 358, restore hop 419, Case II 476, table full 401 | `make regress` |
 | ordering models | no error; every naive variant gives its counterexample | `make model` |
 
 ## Known issues
@@ -186,8 +186,11 @@ effect on traffic and the reason it stays.
   move checks and the hop's CHECK are proved at the fast writer's pace only,
   because PDR did not close them at the writer's own figures in 2,400 s. The
   other route properties are bounded at 22 to 30 cycles from any start, and
-  along the two scripts from the zero start. Every simulation of the engine
-  runs the same properties as assertions. This touches no traffic.
+  along the two scripts from the zero start. Along the scripts the distance
+  invariant is checked only when the engine is quiet, which skips the states
+  after the rewrite and after the delete of /0 (doc/placement.rst, Proof
+  size). Every simulation of the engine runs the same properties as
+  assertions. This touches no traffic.
 - The trie's register path stack and the move list are sized for the
   longest IPv6 path and chain, about 5,300 flops at the release size. This
   costs area only.
