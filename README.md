@@ -137,9 +137,9 @@ commands and versions are in tools/README.rst.
 | bank parity sweep | about 1,016 cycles per pass at the release size, commit 48f7567 (limit 20,000) | `make regress` (top_scrub_release); `make ci` runs the compact form against the limit scaled to 512 rows |
 | synthesis, release, commit d973066 | 1,619,018 cells, 500,947 um2, +72 ps estimated slack at 400 MHz, over the 50 ps margin (+252.4 ps by the ideal clock) | `make synth` |
 | synthesis, layout build, commit d973066 | 213,987 cells, 46,321 um2, +48 ps estimated slack at 400 MHz | `make synth` |
-| layout, layout build by unit (the bank, route engine and registers on commit d944563, the command unit, ACL engine and slot writer on 32c1d35 with the same logic, the rest on 470646b with the same RTL; syn/README.rst, Layout results) | 273,679 cells, 51,645 um2 in 14 units, the bank counted twice, the top's own logic laid out as two units; worst setup slack +516.9 ps at WC (sol_csr), worst hold slack +9.7 ps at BC (sol_slot_writer); every net routed, no router DRC violation | `make pnr` |
-| routed netlists against the RTL | every unit proved equal; in sol_cmd and sol_cao one x of the RTL, a multiplexer default that is never selected, is taken as any value | `make pnr` |
-| synthesized netlist of the layout build, commit bcd2524 | `layout_smoke` passes; every control output known from reset on, started from X | `make pnr` |
+| layout, layout build by unit, commit d973066 (syn/README.rst, Layout results) | 276,249 cells, 51,869 um2 in 14 units, the bank counted twice, the top's own logic laid out as two units; worst setup slack +516.9 ps at WC (sol_csr), worst hold slack +8.5 ps at BC (sol_slot_writer); every net routed, no router DRC violation | `make pnr` |
+| routed netlists against the RTL, commit d973066 | every unit proved equal, with no x of the RTL left free | `make pnr` |
+| synthesized netlist of the layout build, commit d973066 | `layout_smoke` passes; every control output known from reset on, started from X | `make pnr` |
 | line and branch coverage of rtl/, commit caad11d | 99.9% lines (3,315 of 3,317), 98.8% branches (1,294 of 1,310), every cover point bin hit, over the coverage runs of `make ci` (compact, layout and unit builds); the release coverage of `make regress` plus `make ci` was not taken | `make coverage` (in `make ci`) |
 | mutants, commit caad11d | 46 killed, 2 waived of 48 rows: drawn rows and directed rows at the trie scan and drop, the writer squash, the shadow write stage and the move list; rows M051 and M052 (the writer's select copies and lane rotation) added after it, killed in their own runs | `make mutants` (in `make ci`) |
 | formal proofs, every unit but the route engine | bank and merge, result latency and writer progress proved unbounded; writer ordering, bank contents, associated data and the squash after an uncorrectable move source bounded at 14 to 30 cycles with the shadow write stage in; lookup path and shadow store bounded at 10 to 32 cycles | `make formal` |
