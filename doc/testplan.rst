@@ -595,9 +595,9 @@ coverage run is placed where its model is expected to be built. The order
 has to carry this, because make puts off a job whose prerequisite is still
 running to the end of its list. A coverage run that is reached early waits
 for the time file of its build. ``make ci-expect`` prints the time that the
-schedule expects on two and on eight cores. On commit edad2f3 it expects
-about 63 minutes on two cores and 15 on eight. These are expectations from
-the table, not measured runs.
+schedule expects on two and on eight cores, about 75 and 19 minutes on commit
+e1cdb94. ``.ci/run`` on a clean clone took 66.5 minutes on two cores
+(commit caad11d) and 25.9 minutes on eight (commit e1cdb94).
 
 A job never stops make. Its output and wall time are kept in ``build/ci``,
 and the checks at the end decide the result. The log closes with the lint

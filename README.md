@@ -96,7 +96,11 @@ sets miss (doc/testplan.rst, CI and regress runs, and Coverage runs).
 | run | cores | commit | wall time | target |
 |---|---|---|---|---|
 | `.ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` (make -j2) | 2 | caad11d | 66.5 minutes (3,987 s), passed | 90 minutes |
-| the same on every core (make -j8) | 8 | EIGHT_COMMIT | EIGHT_TIME | 30 minutes |
+| the same on every core (make -j8) | 8 | e1cdb94 | 25.9 minutes (1,552 s), passed, with a layout run sharing the machine for its first 20 minutes | 30 minutes |
+
+Commit e1cdb94 added the 19 `route_part` proof tasks, about 1,000 s of
+proofs, to the content of caad11d. The list schedule expects the two-core
+run of e1cdb94 at about 75 minutes (`make ci-expect`); that run was not made.
 
 `make regress`, which is run before each release, holds the release-size
 forms of the compact sets (`NAME_release`, the same test module on the
