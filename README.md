@@ -98,9 +98,10 @@ sets miss (doc/testplan.rst, CI and regress runs, and Coverage runs).
 | `.ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` (make -j2) | 2 | caad11d | 66.5 minutes (3,987 s), passed | 90 minutes |
 | the same on every core (make -j8) | 8 | e1cdb94 | 25.9 minutes (1,552 s), passed, with a layout run sharing the machine for its first 20 minutes | 30 minutes |
 
-Commit e1cdb94 added the 19 `route_part` proof tasks, about 1,000 s of
-proofs, to the content of caad11d. The list schedule expects the two-core
-run of e1cdb94 at about 75 minutes (`make ci-expect`); that run was not made.
+Between caad11d and e1cdb94 the slot writer's select copies, two mutant
+rows and the 19 `route_part` proof tasks (about 1,000 s of proofs) joined
+`make ci`. The list schedule expects the two-core run of e1cdb94 at about 75
+minutes (`make ci-expect`). That run was not made.
 
 `make regress`, which is run before each release, holds the release-size
 forms of the compact sets (`NAME_release`, the same test module on the
@@ -109,10 +110,11 @@ release model, and the proof tasks whose names end in `_long`. `make
 coverage-release` then reports the coverage of `make ci` and `make regress`
 together, which is the release coverage figure.
 
-`make regress` has not been run as a whole on this release. Each release
-form was run once, alone and passing, on the commits of this round that gave
-the test modules their compact forms (the RTL of 10cc9f1), and the proof
-tasks of `make regress` were run one at a time (formal rows below). The
+`make regress` has not been run as a whole on this release. Each of the 16
+release forms was run once, alone and passing, on the commits of this round
+that gave the test modules their compact forms (the RTL of 10cc9f1), and
+the proof tasks of `make regress` were run one at a time (formal rows
+below). `top_router_sizes` was last run on commit 5944bd8. The
 coverage runs of the release forms and `make coverage-release` were not run,
 so the release coverage figure below is that of `make ci` alone.
 
