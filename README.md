@@ -114,8 +114,8 @@ together, which is the release coverage figure.
 release forms was run once, alone and passing, on the commits of this round
 that gave the test modules their compact forms (the RTL of 10cc9f1), and
 the proof tasks of `make regress` were run one at a time (formal rows
-below). `top_router_sizes` was last run on commit 5944bd8. The
-coverage runs of the release forms and `make coverage-release` were not run,
+below). `top_router_sizes` was not run in this round, and its figures
+below are those of the round before. The coverage runs of the release forms and `make coverage-release` were not run,
 so the release coverage figure below is that of `make ci` alone.
 
 Other targets: `make synth`, `make pnr` (layout, proofs and netlist runs of
