@@ -155,71 +155,165 @@ commands and versions are in tools/README.rst.
 
 ## Known issues
 
-No known issue corrupts a lookup answer or hangs a port. Each line gives its
-effect on traffic and the reason it stays.
+No known issue corrupts a lookup answer or hangs a port. Each entry gives its
+effect on traffic and the reason it stays. Every target figure of the
+requirements that was measured is met (Measured results). The requirements
+are missed in three places, each listed below: the CAO_OPT distance
+invariant lapses in a few cases, the route engine's completion bound is
+not proved in full, and the release coverage figure was not taken.
+
+### Behaviour seen by traffic
 
 - The CAO_OPT distance bound (every prefix within D/2 chain members of the
   pool) is kept for the chains an insert shifts and restored by at most one
   hop after a delete. It lapses in three cases (doc/placement.rst, Known
   conflicts): a delete of an ancestor shared by several chains (S2: in a
-  5-bit space insert /0, 0/1, 000/3, 001/3, 010/3, 011/3, 0000/4, 0010/4,
-  0100/4, 0110/4, 00000/5, 00100/5, 01000/5, 01100/5, then delete /0 and
-  0/1), an insert of a new short prefix above several chains (the same
-  prefixes inserted longest first), and a violator whose hop source is not
-  next to the pool. Lookups never see it, and the move cap of L moves per
-  update always holds, so update latency keeps its bound. It stays because
-  a full restore needs more than the one hop per delete of the plan.
-- The side choice counts LC(q) rather than LC(x), which loses the balance in
-  some Case II inserts (doc/design_review.rst, U3). Later updates of the
-  chain may need more moves, still within the cap. Counting LC(x) needs a
-  walk of a trie that does not exist yet.
+  5-bit space with 16 slots, insert /0, 0/1, 000/3, 001/3, 010/3, 011/3,
+  0000/4, 0010/4, 0100/4, 0110/4, 00000/5, 00100/5, 01000/5, 01100/5, then
+  delete /0 and 0/1), an insert of a new short prefix above several chains
+  (the same prefixes inserted longest first), and a violator whose hop
+  source is not next to the pool. Lookups never see it, and the move cap of
+  L moves per update always holds, so update latency keeps its bound. The
+  latency runs of `make ci` leave no prefix over the bound, and the S2 test
+  of `top_route` leaves 4 prefixes over it by one (commit caad11d). It
+  stays because a full restore needs more than the one hop per delete of
+  the plan.
+- The side choice of a Case II insert counts LC(q) rather than LC(x)
+  (doc/design_review.rst, U3), so an insert can leave a prefix over the
+  distance bound where counting LC(x) keeps it (a six-slot sequence ends
+  with /0 over the bound). Answers are not affected, and later updates of
+  the chain stay within the cap of L moves. Counting LC(x) needs a walk of
+  a trie that does not exist yet.
 - A table freezes even when the move that failed after its check was the
   command's first write, so nothing had changed (doc/design_review.rst,
-  B5). Lookups keep their answers, and updates of that table are refused
-  until TABLE_MODE raw or reset. The way back to a managed table goes
-  through invalidating every entry and inserting it again (C2, C3). The
-  engines have already issued the rest of the chain when the answer
-  arrives, so they cannot take the command back.
+  B5). Lookups keep their answers, and updates, queries and bank moves of
+  that table are refused until TABLE_MODE raw or reset. The way back to a
+  managed table invalidates every entry and inserts it again (C2, C3), so
+  a lookup of that table misses from the invalidation of its entry until
+  the entry is inserted again. A freeze needs two upsets of one shadow
+  word within one command. It stays because the engines have already
+  issued the rest of the chain when the failed move is answered, so they
+  cannot take the command back.
 - A BANK_MOVE whose slide source is uncorrectable fails with SHADOW_ERROR,
   even when the other side of the pool could have slid (B10). The command
-  changes nothing, and software can retry after a scrub or move another
-  bank.
-- The route engine's completion bound (300 cycles on the longest path of a
-  delete, doc/placement.rst, Proof size) is proved by phases from any start
-  and command stream, but the phase limits rest on shape counts (at most six
-  descent levels, five chain members, five CHECKs and seven operations) that
-  are proved only to 80 cycles (`route_part_shape_long`). The edge check, the
-  move checks and the hop's CHECK are proved at the fast writer's pace only,
-  because PDR did not close them at the writer's own figures in 2,400 s. The
-  other route properties are bounded at 22 to 30 cycles from any start, and
-  along the two scripts from the zero start. Along the scripts the distance
-  invariant is checked only when the engine is quiet, which skips the states
-  after the rewrite and after the delete of /0 (doc/placement.rst, Proof
-  size). Every simulation of the engine runs the same properties as
-  assertions. This touches no traffic.
-- The trie's register path stack and the move list are sized for the
-  longest IPv6 path and chain, about 5,300 flops at the release size. This
-  costs area only.
-- The reference model predicts SHADOW_ERROR of a managed ACL table only
-  where no move reads a faulty word, so that case is tested in the ACL
-  engine's unit testbench alone.
-- The layout build is laid out unit by unit (`make pnr`), because it is far
-  above 40,000 cells. A path between two units is timed as two halves under
-  the port budgets of syn/sol_tcam.sdc, and only `make synth` times the
-  slot writer to bank write decode to bank path whole.
+  changes nothing and lookups are not affected. We left it because software
+  can retry after a scrub or move another bank.
+- A BANK_MOVE that joins or leaves a managed ACL table, even an empty one,
+  and TABLE_MODE raw of a frozen ACL table complete only after the ACL
+  engine has scanned its rule map. The scan takes one cycle per rule id
+  and one more per live id, so 4,096 to about 6,150 cycles at the release
+  size. We measured about 4,110 cycles for TABLE_MODE raw of A4 (commit
+  48f7567, `make regress`, top_frozen_recovery_release), 4,155 cycles for
+  an A4 BANK_MOVE on the compact build (caad11d, `make ci`, top_bankmove)
+  and a scan of 6,017 cycles with 1,920 A4 rules (48f7567, `make
+  regress`, plo_release). The route tables scan two cycles per trie node
+  ever handed out, at most 16,384 cycles at the release size. The switch
+  commits first, within 75 cycles of the last beat in every measured move,
+  and lookups are not affected. The command port holds the next command's
+  last beat until the completion, so updates wait behind the scan for up
+  to about 15 us (ACL) or 41 us (route) at 400 MHz. It stays because every
+  stored position must be renumbered before the next command reads one.
+
+### Verification gaps
+
+- The route engine's completion bound (303 cycles, `route_done_bound`) is
+  proved in parts (doc/placement.rst, Completion by parts). Every phase
+  limit and forward exit is proved unbounded by PDR from any start and
+  command stream (19 `route_part` tasks of `make formal`, commit c5503b2),
+  but the limits rest on shape counts (at most six descent levels, five
+  chain members, five CHECKs and seven operations) that
+  `route_part_shape_long` checks only to 80 cycles (`make regress`, 3,819 s
+  on c5503b2). The parts also assume a writer that takes an operation
+  within one cycle and answers within three. At the writer's own figures
+  (30 and 12 cycles) the same path is 1,169 cycles at the proof size. The
+  move issue and the writer waits are proved at those figures (four
+  `route_part_writer_*_long` tasks, c620bf3), but the edge check, the move
+  checks and the hop's CHECK are not, because PDR was still open after
+  2,400 s and 1,200 s. The other route properties are bounded at 22 to 30
+  cycles from any start in `make formal`, and at 56 and 64 cycles in `make
+  regress`. Every simulation of the engine runs the same properties as
+  assertions. This touches no traffic, and the commit latency targets are
+  measured with the RTL writer (Measured results).
+- The distance invariant of the route script proofs (`route_distance`) is
+  checked only in a quiet cycle, with the engine idle, nothing in flight
+  and a pool in the table. Along a script such a cycle comes only after a
+  command that walks the trie after its completion, and at the end. The
+  states after the rewrite of 000/3 and after the delete of /0 in the move
+  script, and the last two states of the fill script, are therefore not
+  checked (doc/placement.rst, Proof size). Of these only the delete of /0
+  leaves a new array with a pool, and the placement rules put every prefix
+  of it within the bound. This touches no traffic, because the bound never
+  changes an answer.
+- The reference model does not place ACL rules, so it cannot tell whether
+  an uncorrectable shadow word is a move source of an ACL insert or delete.
+  The SHADOW_ERROR that such a command gives at its move checks is tested
+  only in the ACL engine's unit testbench (`plo`, test_shadow_error).
+  Traffic is not affected.
+- Where a BANK_MOVE takes a bank out of a managed table that holds entries
+  and owns more than one bank, the reference model cannot tell from its
+  rule set whether that bank is empty. On its own it accepts either OK or
+  reason 12. The top-level testbench gives it the valid rows that the
+  bank-write monitor has seen, which makes the check exact but takes the
+  answer from rows the design wrote. Reason 16 is reserved
+  (doc/interface.rst, Checks), and neither the model nor the design gives
+  it. Traffic is not affected.
+- Rows B5 and C5 of doc/design_review.rst have no top-level test. B5 is
+  tested in the command unit's testbench with a scripted chain only (`cmd`,
+  test_engine_squash), and C5 is settled by the specification alone.
+  Traffic is not affected.
+- No test slides a full half bank in one BANK_MOVE. The compact form of
+  `top_bankmove` slides at most 14 of the 16 entries that an R4 bank
+  allows, and the release form up to 58 of the 64 of an A4 bank (commit
+  48f7567). The slide logic is the same for every count, and traffic is
+  not affected.
+- Some cases of the test plan are reached by no test (doc/testplan.rst,
+  Not covered yet). Among them are a scrub repair of an ACL rule that the
+  ACL engine is moving (the route case and the bank move slides are
+  covered), an uncorrectable shadow word met by an associated-data
+  refresh, a restore hop refused by the move cap, and sequence numbers
+  past 2^32, which traffic reaches every 10.7 s at one lookup per cycle.
+  At that wrap the command checker's commit-order assertion
+  (`a_commit_order`) compares plain magnitudes and would fail although the
+  order is right. The design only increments sequence numbers and never
+  compares two, so traffic is not affected.
+<!-- RESULT: regress -->
 - `make regress` has not been run as a whole on this release, and with it
   the release coverage (`make coverage-release`, the coverage of `make ci`
-  and `make regress` together) was not taken. Each release form was run
-  alone and passed, and each proof task of `make regress` was run alone
-  (formal rows above). This touches no traffic.
+  and `make regress` together) was not taken. The best figure is that of
+  `make ci` alone, 99.9% of lines and 98.8% of branches against 90%
+  (commit caad11d). Each release form was run alone and passed on the RTL
+  of 10cc9f1, before the slot writer's select copies, the key builder's
+  increment register and the defined defaults of the move walk and the
+  trie. `top_router_sizes` was not run in this round, and each proof task
+  of `make regress` was run alone (formal rows above). This touches no
+  traffic.
 - The coverage drop list was judged on the coverage data of commit a41d781
   (the RTL of 10cc9f1). The slot writer's select copies, the key builder's
   increment register and the defined defaults of the move walk and the trie
   came after it. The coverage of `make ci` on caad11d still meets every
   threshold, and the list was not judged again. Traffic is not affected.
-- Rows C5 and B5 of doc/design_review.rst have no top-level test: C5 is
-  settled by the specification alone, and B5 is tested in the command
-  unit's testbench with a scripted chain only.
-- No test slides a full half bank in one BANK_MOVE on the compact build
-  (the most is 14 of 16 rows). The release form slides up to 58 of 128.
-  The slide logic is the same for every count.
+
+### Implementation and process
+
+- The layout build is laid out unit by unit (`make pnr`), because it is far
+  above 40,000 cells. A path between two units is timed as two halves under
+  the port budgets of syn/sol_tcam.sdc, and only `make synth` times the
+  path from the slot writer through the bank write decode into a bank
+  whole, and its worst estimated slack for the layout build is +48 ps at
+  400 MHz (commit d973066). Traffic is not affected at the timed figures.
+- The slot writer has the smallest hold slack of the layout, 8.5 ps at BC
+  from the shadow write stage to the write data of a shadow macro (`make
+  pnr`, commit d973066), 3.5 ps above the repair margin. No slack is
+  negative, so traffic is not affected at the signed-off corners. This is
+  the first path to check when the flow or the writer changes.
+- The trie's register path stack and the move list are sized for the
+  longest IPv6 path and chain, about 5,300 flops at the release size. This
+  costs area only.
+- The mutant runner (dv/mutants/run.py) ends a killed row's test by killing
+  the process group of its make. The simulator runs under `timeout`, which
+  puts itself in a process group of its own, so it is left running until
+  it finishes its remaining cases or reaches the row's limit of 300 s (plus
+  10 s before the hard kill). It can therefore still run after `make ci`
+  has ended, taking a core from the next job on the machine and writing
+  into build/mutants. The row's outcome is already recorded, and the
+  product is not affected.
