@@ -280,10 +280,9 @@ the codes for one cycle in a write stage (``sol_writer_stage``) in front of
 its RAMs. The RAMs are written at the end of the cycle after the commit, the
 cycle of the bank write, so the SECDED encoder and the fan-out of the write
 data to the shadow macros (16 at the release size) are in different cycles.
-Only the shadow RAM write moves. The bank write,
-the associated-data write, the hit-bit operation, the stamp and the answer
-keep their cycles, and so do the squash, the repair pacing and the
-initialization sweep.
+The bank write, the associated-data write, the hit-bit operation, the stamp
+and the answer are timed from the commit as if the stage were not there, and
+so are the squash, the repair pacing and the initialization sweep.
 
 .. list-table::
    :header-rows: 1
@@ -325,10 +324,10 @@ writes included and after the squash gating, and is reset with it. A bound
 assertion checks that no shadow read is enabled while it is set, and another
 that it follows the request of the cycle before.
 
-A read that depends on the previous operation issues one cycle later than
-without the stage. Any read can now wait up to 4 cycles in the read stage
-(3 before), because the writes of the operations ahead of it take the port
-one cycle later. A stream of MOVEs on separate words keeps its pace of one
+A read that depends on the previous operation issues one cycle after that
+operation's bank write. Any read can wait up to 4 cycles in the read stage,
+because the writes of the operations ahead of it take the port in the
+cycle after their commits. A stream of MOVEs on separate words keeps its pace of one
 every two cycles, because each MOVE takes the port twice, once to read and
 once to write. Groups never cross a quad, because the capture aligns every
 group to its width, so one quad address and four lane enables describe any

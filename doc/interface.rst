@@ -73,10 +73,62 @@ register port follows AXI4-Lite.
      - out
      - 128
      - completion
-   * - ``s_axil_*``
-     - 
-     - 
-     - AXI4-Lite slave, 16-bit address, 32-bit data (AW, W, B, AR, R)
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+     - register write address handshake
+   * - ``s_axil_awaddr``
+     - in
+     - 16
+     - register write address
+   * - ``s_axil_awprot``
+     - in
+     - 3
+     - ignored
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+     - register write data handshake
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - register write data
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - byte strobes, only 0xF writes (see Registers)
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1
+     - register write response handshake
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - OKAY (0) or SLVERR (2)
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1
+     - register read address handshake
+   * - ``s_axil_araddr``
+     - in
+     - 16
+     - register read address
+   * - ``s_axil_arprot``
+     - in
+     - 3
+     - ignored
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1
+     - register read data handshake
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - register read data
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - OKAY (0) or SLVERR (2)
    * - ``irq``
      - out
      - 1
@@ -99,9 +151,10 @@ high. During reset and until E3 every ready and valid output is low.
   ``s_axis_cmd_tready`` follows one cycle later.
 
 Reset empties every table: every bank is unassigned, every table is raw,
-every row is invalid, all configuration registers, counters and hit bits are
-zero, the sequence counter restarts at 0, and every lookup and command in
-flight is dropped without a result or completion.
+every row is invalid, every configuration register but SCRUB_CTRL (0x3),
+every counter and every hit bit is zero, the sequence counter restarts at 0,
+and every lookup and command in flight is dropped without a result or
+completion.
 
 Lookups
 -------
@@ -768,11 +821,12 @@ write clearing it (reads never clear).
    * - 0x0040 + 4k
      - BANK_MAP[k]
      - RO
-     - byte ``i`` describes bank ``4k+i``: [7] assigned, [6:5] table, [3:0] rank
+     - byte ``i`` of word ``k`` (0 to 3) describes bank ``4k+i``: [7]
+       assigned, [6:5] table, [3:0] rank
    * - 0x0080 + 4b
      - VALID_COUNT[b]
      - RO
-     - [8:0] valid rows in bank ``b``
+     - [8:0] valid rows in bank ``b`` (0 to 15)
    * - 0x0100 + 16t
      - LOOKUP_CNT[t]
      - WC
@@ -824,8 +878,11 @@ write clearing it (reads never clear).
    * - 0x1000 + 4k
      - HIT[k]
      - W1C
-     - bit ``j`` is the hit bit of flat row ``32k + j``, where flat row is
-       ``bank * BANK_ROWS + row``
+     - bit ``j`` of word ``k`` (0 to 127) is the hit bit of flat row
+       ``32k + j``, where flat row is ``bank * BANK_ROWS + row``
+
+In a smaller build, BANK_MAP, VALID_COUNT and HIT end at the build's own
+banks and rows, and the words past them are outside the map.
 
 ID, CONFIG and VERSION identify the block. ID is the same in every build,
 CONFIG tells the builds apart by their size, and VERSION gives the release.
