@@ -5,7 +5,7 @@ Solstice-TCAM is a route and ACL lookup block for the packet processor of a
 answers one lookup per cycle, a route result and an ACL result, exactly 16
 cycles after each request. Updates arrive as commands and become visible at
 an exact lookup sequence number, so traffic never sees a stall or a state
-between two commands.
+between two commands. This is release 1.0.
 
 ```
  s_axis_req ──► sol_keybld ──► sol_tcam_bank x16 ──► sol_prio ──► sol_adram ──► sol_result ──► m_axis_res
@@ -26,13 +26,15 @@ between two commands.
 
 ## Features
 
+Release 1.0 has these features:
+
 - One lookup per cycle with no stall, result 16 cycles after the request.
 - Profile-driven key builder: 16 profiles, 32 L4 port range comparators
   that feed range bits into the ACL key, byte crossbar for a 160-bit route key
   and a 320-bit ACL key.
 - Four tables (IPv4 and IPv6 routes, IPv4 and IPv6 ACLs) with 1, 2 or 4 rows
-  per entry, banks assigned to tables at run time by BANK_MOVE, also to and
-  from managed tables that hold entries: the bank is spliced next to the
+  per entry. BANK_MOVE assigns banks to tables at run time, also to and from
+  managed tables that hold entries. There the bank is spliced next to the
   free pool, at most half a bank of entries slides across it, and the
   engine renumbers its stored positions.
 - Ordered commands with a commit sequence number in every completion:
@@ -53,12 +55,15 @@ between two commands.
   (lookups still answered, updates refused) until TABLE_MODE raw or reset.
 - Background scrub of every bank row's parity and of every shadow word.
 - Identification registers that tell the block, the build and the release
-  apart: ID (block code), CONFIG (banks and rows of the build) and VERSION
-  (1.0).
+  apart. ID reads 0x534F4C54 in every build, CONFIG gives the banks, rows per
+  bank and row width of the build, and VERSION reads 0x00000100 (major 1 in
+  [15:8], minor 0 in [7:0], from `VERSION_MAJOR` and `VERSION_MINOR` in
+  rtl/sol_pkg.sv).
 
-The ports, registers and command formats are in doc/interface.rst. The units
-and the pipe are in doc/architecture.rst. The register header is
-sw/sol_tcam_regs.h.
+The ports, registers and command formats are in the Solstice-TCAM interface
+specification (doc/interface.rst). The units and the pipe are in the
+Solstice-TCAM architecture note (doc/architecture.rst). The register header
+is sw/sol_tcam_regs.h.
 
 ## Use
 
@@ -78,20 +83,22 @@ given, from the expected seconds in dv/ci_seconds.txt, and a coverage run
 waits for its model. The log ends with the lint, proof, coverage and mutant
 results, the ten slowest jobs and the test count.
 
-The sixteen-bank top-level sets and the `cao` and `plo` unit sets run in
+Most sixteen-bank top-level sets, and the `cao` and `plo` unit sets, run in
 `make ci` on the compact build, a simulation build of the testbench with
 sixteen banks of 32 rows from the same RTL. The release build runs
 `top_smoke`, `top_latency`, `top_tables`, `top_acl_fill` and
-`top_wide_last_quad_release` in `make ci`, and the layout build runs the
-layout sets. A set's coverage run is left out only where the coverage data
-showed that it reaches no line, branch or cover point bin that the other
-sets miss (doc/testplan.rst, CI and regress runs, and Coverage runs).
+`top_wide_last_quad_release` in `make ci`. The layout size runs the sets
+whose names end in `_layout`, `top_route_fill`, `top_route_repair` and
+`top_wide_last_quad`. A set's coverage run is left out only where the
+coverage data showed that it reaches no line, branch or cover point bin that
+the other sets miss (top-level test plan, CI and regress runs, and Coverage
+runs, in doc/testplan.rst).
 
 | build | file list | size | use |
 |---|---|---|---|
-| release | rtl/sol_tcam.f | 16 banks x 256 rows x 80 bits | shipped; lint, elaboration, `make synth`, five sets of `make ci`, the release forms of `make regress` |
-| layout | rtl/sol_tcam_layout.f | 2 banks x 64 rows x 80 bits | shipped; lint, elaboration, `make synth`, `make pnr`, the layout sets |
-| compact | dv/top/tb_compact.f | 16 banks x 32 rows x 80 bits | testbench only; the sixteen-bank sets of `make ci` |
+| release | rtl/sol_tcam.f | 16 banks x 256 rows x 80 bits | shipped; lint, elaboration, `make synth`, five sets of `make ci`, every set of `make regress` |
+| layout | rtl/sol_tcam_layout.f | 2 banks x 64 rows x 80 bits | shipped; lint, elaboration, `make synth`, `make pnr`, the layout-size sets of `make ci` |
+| compact | dv/top/tb_compact.f | 16 banks x 32 rows x 80 bits | testbench only; the other sixteen-bank sets of `make ci` |
 
 | run | cores | commit | wall time | target |
 |---|---|---|---|---|
@@ -105,23 +112,26 @@ minutes (`make ci-expect`). That run was not made.
 
 `make regress`, which is run before each release, holds the release-size
 forms of the compact sets (`NAME_release`, the same test module on the
-release build), `top_router_sizes`, the coverage runs of all of these on the
-release model, and the proof tasks whose names end in `_long`. `make
-coverage-release` then reports the coverage of `make ci` and `make regress`
-together, which is the release coverage figure.
+release build), `top_router_sizes`, the coverage runs of these and of the
+five release-build sets of `make ci` on the release model, and the proof
+tasks whose names end in `_long`. `make coverage-release` then reports the
+coverage of `make ci` and `make regress` together, which is the release
+coverage figure.
 
-`make regress` has not been run as a whole on this release. Each of the 16
-release forms was run once, alone and passing, on the commits of this round
-that gave the test modules their compact forms (the RTL of 10cc9f1), and
-the proof tasks of `make regress` were run one at a time (formal rows
-below). `top_router_sizes` was not run in this round, and its figures
-below are those of the round before. The coverage runs of the release forms and `make coverage-release` were not run,
-so the release coverage figure below is that of `make ci` alone.
+Before the release commit, `make regress` had not been run as a whole. Each
+of the 16 release forms was run once, alone and passing, on the commits that
+gave the test modules their compact forms (the RTL of 10cc9f1), and the
+proof tasks of `make regress` were run one at a time (formal rows below).
+`top_router_sizes` was not run on those commits, and its figures below are
+those of an earlier round. The coverage runs of the release forms and `make
+coverage-release` were not run on those commits either. The run of `make
+regress` on the release commit daa4bec is reported under Measured results.
 
 Other targets: `make synth`, `make pnr` (layout, proofs and netlist runs of
 the layout build, see syn/README.rst), `make model` (the Murphi ordering
 models), `make ci-expect` (the time the list schedule expects for `make ci`
-on two and eight cores) and `make test-NAME` for one test set. The tool
+on two and eight cores), `make test-list` (the sets of `make test`) and
+`make test-NAME` for one test set, a release form included. The tool
 commands and versions are in tools/README.rst.
 
 ## Measured results
