@@ -6,8 +6,7 @@ a route and an ACL result 16 cycles after each request. Lookups flow through
 a fixed pipe that never stalls. Every change to the array goes through one
 slot writer, which executes slot operations in order and stamps each with
 the sequence number of the first lookup that sees it. The port-level rules
-are in the Solstice-TCAM interface specification. This note covers the
-units, the pipe and the interfaces between units.
+are in the Solstice-TCAM interface specification.
 
 Sizes come from the package ``sol_pkg``. A build define picks the size:
 
@@ -139,8 +138,10 @@ named first:
 
 Shared pieces are the RAM wrappers (``sol_ram_1p``, ``sol_ram_1r1w``), the
 clock-gate wrapper (``sol_clock_gate``), the reset synchronizer
-(``sol_reset_sync``), the SECDED encoder and decoder and a FIFO
-(``sol_fifo``). Each RAM wrapper has a behavioral model for simulation and
+(``sol_reset_sync``), the SECDED encoder and decoder (``sol_secded_enc``,
+``sol_secded_dec``) and a FIFO (``sol_fifo``). Types and encodings shared by
+several modules are in the packages ``sol_pkg``, ``sol_cmd_pkg``,
+``sol_trie_pkg`` and ``sol_cao_pkg``. Each RAM wrapper has a behavioral model for simulation and
 maps to the PDK's macros for synthesis under ``SOL_MACROS``. Assertions sit
 in bound checker modules named after their module with a ``_chk`` suffix.
 

@@ -80,8 +80,8 @@ coverage runs of `make coverage`, every task of `make formal` (SymbiYosys
 proofs at 1 bank of 8 rows of 4 bits) and every row of `make mutants`.
 dv/ci_jobs.py orders the jobs by a list schedule over the cores make is
 given, from the expected seconds in dv/ci_seconds.txt, and a coverage run
-waits for its model. The log ends with the lint, proof, coverage and mutant
-results, the ten slowest jobs and the test count.
+waits for its model. The log ends with the lint and elaboration, proof,
+coverage and mutant results, the ten slowest jobs and the test count.
 
 Most sixteen-bank top-level sets, and the `cao` and `plo` unit sets, run in
 `make ci` on the compact build, a simulation build of the testbench with
