@@ -359,9 +359,9 @@ Commands
 ``sol_cmd`` reassembles beats into a buffer, checks the format, then checks
 the state against the committed map, the valid counts and the table modes.
 It executes one command at a time through the writer or the map unit and
-queues one completion per command. The last beat of a command is held until
-the previous command is finished and the completion queue has room, so the
-command latency is measured from that beat.
+queues one completion per command. No beat is taken until the previous
+command is finished and the completion queue has room, so the command
+latency is measured from the last beat.
 
 ACL engine
 ----------
@@ -572,8 +572,8 @@ Bookkeeping. An insert's completion is queued when its commit is answered,
 and its trie walks follow. A delete's completion waits for its walks and its
 restore hop, because the hop is decided from the rewritten trie and its move
 is counted in the completion. Either way the engine's idle output stays low
-until the last walk has finished, and ``sol_cmd`` holds the next command's
-last beat until then.
+until the last walk has finished, and ``sol_cmd`` takes no beat of the next
+command until then.
 
 Modules. ``sol_cao`` takes the command, decides the case, the side and the
 hop, and returns the result. ``sol_cao_ctrl`` holds the controller state,

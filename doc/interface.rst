@@ -346,8 +346,8 @@ MALFORMED with reason 2.
 
 Commands execute one at a time in arrival order. Each produces exactly one
 completion, and completions leave in command order. ``m_axis_cpl`` follows
-TREADY normally. A full completion queue holds the next command's last beat,
-and a completion is never dropped.
+TREADY normally. A full completion queue holds every beat of the next
+command, and a completion is never dropped.
 
 Beat 0
 ~~~~~~
@@ -682,8 +682,8 @@ pool, the ripple chain and the checks of its sources, so its latency grows
 with the depth of the trie (two cycles per level). The trie
 bookkeeping of an insert runs after its completion is queued, while a
 delete's completion follows its bookkeeping and restore hop. The next
-command's last beat waits for the bookkeeping either way
-(``s_axis_cmd_tready`` stays low).
+command waits for the bookkeeping either way (``s_axis_cmd_tready`` stays
+low).
 
 Frozen tables
 ~~~~~~~~~~~~~
