@@ -881,8 +881,9 @@ write clearing it (reads never clear).
      - bit ``j`` of word ``k`` (0 to 127) is the hit bit of flat row
        ``32k + j``, where flat row is ``bank * BANK_ROWS + row``
 
-In a smaller build, BANK_MAP, VALID_COUNT and HIT end at the build's own
-banks and rows, and the words past them are outside the map.
+In a smaller build, the words of BANK_MAP, VALID_COUNT and HIT past the
+build's own banks and rows, up to the release extent above, read 0 and
+ignore writes. Their response is free (OKAY or SLVERR).
 
 ID, CONFIG and VERSION identify the block. ID is the same in every build,
 CONFIG tells the builds apart by their size, and VERSION gives the release.
