@@ -480,8 +480,9 @@ through ``sol_cmd`` to the writer, with the same engine interface as
 ``sol_plo``. Like the ACL engine it works in entry positions of its table
 and turns a position into a slot through the committed bank map when it
 issues an operation. Each route table keeps ``pool_first`` and ``pool_end``
-in registers, reset to the whole table whenever the map of the table
-changes.
+in registers. A bank that joins or leaves the table moves ``pool_end`` by
+one bank of entries and leaves ``pool_first`` (see Bank moves in managed
+tables), and a drop sets both to zero.
 
 The trie. ``sol_trie`` holds one path-compressed binary trie per route table
 in one node store, a one-port RAM of ``2 * NUM_ROWS`` nodes (8,192 at the
