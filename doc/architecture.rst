@@ -141,9 +141,10 @@ clock-gate wrapper (``sol_clock_gate``), the reset synchronizer
 (``sol_reset_sync``), the SECDED encoder and decoder (``sol_secded_enc``,
 ``sol_secded_dec``) and a FIFO (``sol_fifo``). Types and encodings shared by
 several modules are in the packages ``sol_pkg``, ``sol_cmd_pkg``,
-``sol_trie_pkg`` and ``sol_cao_pkg``. Each RAM wrapper has a behavioral model for simulation and
-maps to the PDK's macros for synthesis under ``SOL_MACROS``. Assertions sit
-in bound checker modules named after their module with a ``_chk`` suffix.
+``sol_trie_pkg`` and ``sol_cao_pkg``. Each RAM wrapper has a behavioral
+model for simulation and maps to the PDK's macros for synthesis under
+``SOL_MACROS``. Assertions sit in bound checker modules named after their
+module with a ``_chk`` suffix.
 
 
 Lookup pipe
@@ -282,8 +283,8 @@ its RAMs. The RAMs are written at the end of the cycle after the commit, the
 cycle of the bank write, so the SECDED encoder and the fan-out of the write
 data to the shadow macros (16 at the release size) are in different cycles.
 The bank write, the associated-data write, the hit-bit operation, the stamp
-and the answer are timed from the commit as if the stage were not there, and
-so are the squash, the repair pacing and the initialization sweep.
+and the answer do not wait for the stage, and neither do the squash, the
+repair pacing and the initialization sweep.
 
 .. list-table::
    :header-rows: 1
@@ -328,11 +329,11 @@ that it follows the request of the cycle before.
 A read that depends on the previous operation issues one cycle after that
 operation's bank write. Any read can wait up to 4 cycles in the read stage,
 because the writes of the operations ahead of it take the port in the
-cycle after their commits. A stream of MOVEs on separate words keeps its pace of one
-every two cycles, because each MOVE takes the port twice, once to read and
-once to write. Groups never cross a quad, because the capture aligns every
-group to its width, so one quad address and four lane enables describe any
-staged write.
+cycle after their commits. A stream of MOVEs on separate words keeps its
+pace of one every two cycles, because each MOVE takes the port twice, once
+to read and once to write. Groups never cross a quad, because the capture
+aligns every group to its width, so one quad address and four lane enables
+describe any staged write.
 
 The special cases follow from this rule:
 
