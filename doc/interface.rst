@@ -949,8 +949,9 @@ Interrupt causes (bit of IRQ_STATUS, IRQ_ENABLE and IRQ_TEST):
      - a shadow word was corrected and written back (scrub, refresh or a
        command's source check)
 
-``irq`` is high while any cause is set and enabled. A cause set and cleared
-in the same cycle stays set.
+``irq`` is a register. It is high in the cycle after any cause is set and
+enabled in IRQ_STATUS and IRQ_ENABLE, and low in the cycle after none is. A
+cause set and cleared in the same cycle stays set.
 
 Scrub
 -----
