@@ -6,8 +6,7 @@ a route and an ACL result 16 cycles after each request. Lookups flow through
 a fixed pipe that never stalls. Every change to the array goes through one
 slot writer, which executes slot operations in order and stamps each with
 the sequence number of the first lookup that sees it. The port-level rules
-are in the Solstice-TCAM interface specification. This note covers the
-units, the pipe and the interfaces between units.
+are in the Solstice-TCAM interface specification.
 
 Sizes come from the package ``sol_pkg``. A build define picks the size:
 
@@ -139,10 +138,13 @@ named first:
 
 Shared pieces are the RAM wrappers (``sol_ram_1p``, ``sol_ram_1r1w``), the
 clock-gate wrapper (``sol_clock_gate``), the reset synchronizer
-(``sol_reset_sync``), the SECDED encoder and decoder and a FIFO
-(``sol_fifo``). Each RAM wrapper has a behavioral model for simulation and
-maps to the PDK's macros for synthesis under ``SOL_MACROS``. Assertions sit
-in bound checker modules named after their module with a ``_chk`` suffix.
+(``sol_reset_sync``), the SECDED encoder and decoder (``sol_secded_enc``,
+``sol_secded_dec``) and a FIFO (``sol_fifo``). Types and encodings shared by
+several modules are in the packages ``sol_pkg``, ``sol_cmd_pkg``,
+``sol_trie_pkg`` and ``sol_cao_pkg``. Each RAM wrapper has a behavioral
+model for simulation and maps to the PDK's macros for synthesis under
+``SOL_MACROS``. Assertions sit in bound checker modules named after their
+module with a ``_chk`` suffix.
 
 
 Lookup pipe
@@ -280,10 +282,9 @@ the codes for one cycle in a write stage (``sol_writer_stage``) in front of
 its RAMs. The RAMs are written at the end of the cycle after the commit, the
 cycle of the bank write, so the SECDED encoder and the fan-out of the write
 data to the shadow macros (16 at the release size) are in different cycles.
-Only the shadow RAM write moves. The bank write,
-the associated-data write, the hit-bit operation, the stamp and the answer
-keep their cycles, and so do the squash, the repair pacing and the
-initialization sweep.
+The bank write, the associated-data write, the hit-bit operation, the stamp
+and the answer do not wait for the stage, and neither do the squash, the
+repair pacing and the initialization sweep.
 
 .. list-table::
    :header-rows: 1
@@ -325,14 +326,14 @@ writes included and after the squash gating, and is reset with it. A bound
 assertion checks that no shadow read is enabled while it is set, and another
 that it follows the request of the cycle before.
 
-A read that depends on the previous operation issues one cycle later than
-without the stage. Any read can now wait up to 4 cycles in the read stage
-(3 before), because the writes of the operations ahead of it take the port
-one cycle later. A stream of MOVEs on separate words keeps its pace of one
-every two cycles, because each MOVE takes the port twice, once to read and
-once to write. Groups never cross a quad, because the capture aligns every
-group to its width, so one quad address and four lane enables describe any
-staged write.
+A read that depends on the previous operation issues one cycle after that
+operation's bank write. Any read can wait up to 4 cycles in the read stage,
+because the writes of the operations ahead of it take the port in the
+cycle after their commits. A stream of MOVEs on separate words keeps its
+pace of one every two cycles, because each MOVE takes the port twice, once
+to read and once to write. Groups never cross a quad, because the capture
+aligns every group to its width, so one quad address and four lane enables
+describe any staged write.
 
 The special cases follow from this rule:
 
@@ -359,9 +360,9 @@ Commands
 ``sol_cmd`` reassembles beats into a buffer, checks the format, then checks
 the state against the committed map, the valid counts and the table modes.
 It executes one command at a time through the writer or the map unit and
-queues one completion per command. The last beat of a command is held until
-the previous command is finished and the completion queue has room, so the
-command latency is measured from that beat.
+queues one completion per command. No beat is taken until the previous
+command is finished and the completion queue has room, so the command
+latency is measured from the last beat.
 
 ACL engine
 ----------
@@ -480,8 +481,9 @@ through ``sol_cmd`` to the writer, with the same engine interface as
 ``sol_plo``. Like the ACL engine it works in entry positions of its table
 and turns a position into a slot through the committed bank map when it
 issues an operation. Each route table keeps ``pool_first`` and ``pool_end``
-in registers, reset to the whole table whenever the map of the table
-changes.
+in registers. A bank that joins or leaves the table moves ``pool_end`` by
+one bank of entries and leaves ``pool_first`` (see Bank moves in managed
+tables), and a drop sets both to zero.
 
 The trie. ``sol_trie`` holds one path-compressed binary trie per route table
 in one node store, a one-port RAM of ``2 * NUM_ROWS`` nodes (8,192 at the
@@ -572,8 +574,8 @@ Bookkeeping. An insert's completion is queued when its commit is answered,
 and its trie walks follow. A delete's completion waits for its walks and its
 restore hop, because the hop is decided from the rewritten trie and its move
 is counted in the completion. Either way the engine's idle output stays low
-until the last walk has finished, and ``sol_cmd`` holds the next command's
-last beat until then.
+until the last walk has finished, and ``sol_cmd`` takes no beat of the next
+command until then.
 
 Modules. ``sol_cao`` takes the command, decides the case, the side and the
 hop, and returns the result. ``sol_cao_ctrl`` holds the controller state,
