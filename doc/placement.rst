@@ -295,15 +295,20 @@ Proof size
 ~~~~~~~~~~
 
 The route proofs run the engine on one bank of eight R4 slots, with a trie
-key of one VRF bit and four address bits. A root path then holds at most six
+key of one VRF bit and four address bits. The harness keeps every command in
+VRF 0. A root path then holds at most six
 nodes (``d = 6``) and a chain at most five prefixes (/0 to /4), so
 ``h + w <= 10`` and ``k <= 5``. The writer model takes an operation after at
 most one cycle of waiting and answers it within three cycles of taking it,
 which gives ``R = 4`` (Writer pace below).
 
-The completion budget takes the commit latency formulas of the architecture
-note (Route engine) at these values, with every descent counted at three
-cycles a level, and adds the bookkeeping that a delete waits for.
+The completion budget follows the commit latency formulas of the
+architecture note (Route engine) at these values, with every descent counted
+at three cycles a level, both delete forms summed into one and the
+bookkeeping that a delete waits for added. The note's formulas are
+approximate, and the budget's constants (10 and 20) are one or two cycles
+below the note's, so the budget is a chosen figure rather than a derived
+bound. The phase limits below show that the longest command fits in it.
 
 =====================================================  ======
 term                                                   cycles
@@ -311,16 +316,18 @@ term                                                   cycles
 insert commit, ``3d + 5(h + w) + 2k + R + 10``         92
 delete commit, both forms, ``6d + 6k + 2R + 20``       94
 two trie walks of 8 cycles a level                     96
-restore chain read, ``3d + 5`` per chain member        43
+restore chain read, ``3d + 5k``                        43
 restore hop, ``3R``, one walk and 10                   70
 =====================================================  ======
 
-An insert completes when its commit is answered, within 92 cycles. A delete
-completes after its walks and its hop, within 94 + 96 + 43 + 70 = 303 cycles.
-Every accepted route command is held to the larger figure
-(``route_done_bound``). The CI tasks check that assertion only to 22 to 30
-cycles and the script tasks only along the two scripts, so we prove the
-bound in parts.
+An insert completes when its commit is answered, and a delete after its
+walks and its hop, which gives 94 + 96 + 43 + 70 = 303 cycles. Every accepted
+route command is held to that figure (``route_done_bound``). The insert term
+of 92 cycles is not checked on its own, and the phase limits below allow an
+insert up to 141 cycles. The bounded tasks check ``route_done_bound`` only to
+28 cycles from any start (``route_done``), to 56 and 64 cycles on a narrowed
+stream (``route_stream_long``, ``route_script_long``) and along the two
+scripts from the zero start, so we prove the bound in parts.
 
 Completion by parts
 ^^^^^^^^^^^^^^^^^^^
@@ -478,7 +485,8 @@ task                         phases                                     seconds
 ``route_part_check``         move checks                                70
 ``route_part_issue``         move issue                                 158
 ``route_part_drain``         wait for the writer                        28
-``route_part_steps``         pool, finish, hop decision, delete finish  22
+``route_part_steps``         pool, finish, hop decision, hop pool,      22
+                             hop finish, delete finish
 ``route_part_walk``          walk up, hop walk                          37
 ``route_part_restore``       restore chain read                         64
 ``route_part_hop_check``     hop checks                                 124
@@ -547,6 +555,9 @@ figures. PDR was still open after 2,400 s (edge check and move checks) and
 their tasks are not kept. With ``T = 30`` and ``R = 42`` the path above grows
 to 1,169 cycles at the proof size.
 
+Shape counts
+^^^^^^^^^^^^
+
 The limits rest on counts that follow from the shape of the stored trie:
 at most six levels in a descent, five members in a chain, five CHECKs, seven
 operations and seven in flight. The checkers assert them
@@ -554,13 +565,16 @@ operations and seven in flight. The checkers assert them
 every simulation of the engine runs them. They are not proved unbounded,
 because they hold only for the trie contents that the engine writes. PDR
 ran out of 900 s on them, and so did k-induction at depth 40 in its
-induction step after its base case had passed. ``route_part_shape_long`` of ``make regress`` checks them
-by bmc from any command stream, with the fast writer, to 80 cycles, which is
-a few commands. A run of the same check to that depth took 3,819 s on commit
-c5503b2, about half of the time that ``make regress`` gives a task. This is the gap in the completion
-bound. The bound is proved unbounded for every command whose chain, descent
+induction step after its base case had passed. ``route_part_shape_long`` of
+``make regress`` checks them by bmc from any command stream, with the fast
+writer, to 80 cycles, which is a few commands. A run of the same check to
+that depth took 3,819 s on commit c5503b2, about half of the time that
+``make regress`` gives a task. This is the gap in the completion bound. The bound is proved unbounded for every command whose chain, descent
 and operation counts stay within the shape, and those counts are proved only
 to that depth.
+
+Deep proofs
+^^^^^^^^^^^
 
 The deep proofs narrow the command stream, and every bounded task states its
 depth in the proof report. The constraints are:
@@ -648,9 +662,140 @@ break the bound.
 
 Two properties are proved unbounded by PDR from any command stream and any
 start: ``route_op_form`` (``route_form``, in ``make formal``) and
-``route_move_count`` (``route_count_long``, 4,690 s of CPU and 7,194 s of
-wall clock on a loaded machine, so ``make regress`` gives it 14,400 s). A PDR run on
-``route_commit_once`` did not converge in ten minutes and is not kept.
+``route_move_count`` (``route_count_long``). Run alone on a loaded machine,
+as recorded with commit 599d78b, ``route_count_long`` took 7,194 s of wall
+clock and 4,690 s of CPU, so ``make regress`` gives it 14,400 s. A PDR run
+on ``route_commit_once`` did not converge in ten minutes and is not kept.
+
+Route proof tasks
+^^^^^^^^^^^^^^^^^
+
+Every route task of ``dv/formal/proofs.sby`` is listed below. Tasks whose
+names end in ``_long`` run in ``make regress``, and the others in ``make
+formal`` and ``make ci``. Any stream means any sequence of inserts, deletes,
+HIT_QUERYs and resets after a reset at the start, with the registers that
+have no reset free at power-up. The fast writer takes each operation at once
+and answers it in the next cycle. The harness model's own pace is ``T = 1``,
+``A = 3`` and the writer's figures are ``T = 30``, ``A = 12`` (Writer pace).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 17 27 30
+
+   * - task
+     - engine, depth
+     - commands, writer, start
+     - assertions or covers
+   * - ``route_order``
+     - ``abc bmc3``, 30
+     - any stream, fast writer
+     - ``route_chain_order``
+   * - ``route_keep``
+     - ``abc bmc3``, 24
+     - any stream, fast writer
+     - ``route_no_loss``, ``route_no_ghost``, ``route_one_copy``
+   * - ``route_commit``
+     - ``abc bmc3``, 30
+     - any stream, fast writer
+     - ``route_op_form``, ``route_commit_once``, ``route_status``,
+       ``route_move_count``
+   * - ``route_move_cap``
+     - ``abc bmc3``, 28
+     - any stream, fast writer
+     - ``route_move_cap``
+   * - ``route_done``
+     - ``abc bmc3``, 28
+     - any stream, fast writer
+     - ``route_done_bound``
+   * - ``route_idle``
+     - ``abc bmc3``, 26
+     - any stream, fast writer
+     - ``route_pool_run``, ``route_distance``
+   * - ``route_fail``
+     - ``abc bmc3``, 22
+     - any stream, model pace, any CHECK may fail
+     - every assertion but ``route_done_bound`` and ``route_distance``
+   * - ``route_cover``
+     - ``smtbmc yices`` cover, 20
+     - any stream, fast writer
+     - ``cover_insert_done``, ``cover_missing_done``
+   * - ``route_form``
+     - ``abc pdr``, unbounded
+     - any stream, fast writer
+     - ``route_op_form``
+   * - ``route_part_*`` (19 tasks)
+     - ``abc pdr``, unbounded
+     - any stream, model pace
+     - the limit and forward exit of each phase (Completion by parts)
+   * - ``route_count_long``
+     - ``abc pdr``, unbounded
+     - any stream, fast writer
+     - ``route_move_count``
+   * - ``route_part_writer_*_long`` (4 tasks)
+     - ``abc pdr``, unbounded
+     - any stream, writer's figures
+     - move issue, wait for the writer, hop issue, hop wait
+   * - ``route_part_shape_long``
+     - ``abc bmc3``, 80
+     - any stream, fast writer
+     - ``route_chain_steps``, ``route_op_steps``, ``trie_descent_levels``
+   * - ``route_stream_long``
+     - ``abc bmc3``, 56
+     - nine-prefix stream, fast writer
+     - every route assertion
+   * - ``route_script_long``
+     - ``abc bmc3``, 64
+     - move script, model pace
+     - every route assertion
+   * - ``route_moves_long``, ``route_fill_long``
+     - ``btor btormc``, 520 and 410
+     - move and fill script, fast writer, zero start
+     - ``route_op_form``, ``route_commit_once``, ``route_status``,
+       ``route_move_cap``, ``route_move_count``, ``route_done_bound``
+   * - ``route_moves_table_long``, ``route_fill_table_long``
+     - ``btor btormc``, 520 and 410
+     - move and fill script, fast writer, zero start
+     - ``route_chain_order``, ``route_no_loss``, ``route_no_ghost``,
+       ``route_one_copy``, ``route_pool_run``
+   * - ``route_moves_distance_long``, ``route_fill_distance_long``
+     - ``abc bmc3``, 520 and 410
+     - move and fill script, fast writer, zero start
+     - ``route_distance``
+   * - ``route_cover_moves_long``, ``route_cover_fill_long``
+     - ``btor btormc`` cover, 530 and 420
+     - move and fill script, fast writer, zero start
+     - the covers of each script (trace lengths above)
+
+What is not proved
+^^^^^^^^^^^^^^^^^^
+
+These gaps remain in the route proofs. The phase limits and shape counts
+are also concurrent assertions of the route checkers, which every simulation
+of the engine runs, and the harness properties run as assertions in the
+harness's own simulation (set ``fv_route``).
+
+- The shape counts (six descent levels, five chain members, five CHECKs,
+  seven operations, seven in flight) are checked by bmc to 80 cycles only
+  (``route_part_shape_long``). The completion bound of 303 cycles is proved
+  unbounded only for commands that stay within these counts.
+- The edge check, the move checks and the hop's CHECK are proved at the
+  harness model's pace only. At the writer's own figures PDR did not close
+  them, and they have no task. The other four phases that wait for the
+  writer are proved at both paces.
+- The insert term of the budget (92 cycles) is not checked. Inserts are held
+  to the 303 cycles of ``route_done_bound``.
+- ``route_distance`` is checked only in quiet cycles. Along the scripts
+  these come after a few of the commands only, so the states after the
+  rewrite of 000/3, the delete of /0 and the last two fill commands are not
+  checked. From any start it is checked to 26 cycles (``route_idle``), and
+  on the narrowed stream and the free-pace script to 56 and 64 cycles.
+- Chain order, loss, ghosts, single copies, commit, status, move cap,
+  completion and the pool run are bounded: 22 to 30 cycles from any start,
+  56 and 64 cycles on the narrowed stream and script, and along the two
+  scripts from the zero start. Only ``route_op_form`` and
+  ``route_move_count`` are proved unbounded.
+- Neither script reaches the known conflicts below, where the distance
+  invariant lapses by design.
 
 ACL classes
 -----------
@@ -707,7 +852,11 @@ Model runs
 ----------
 
 ``python -m pytest dv/placement -q`` from the repository root runs every check
-in about 90 seconds.
+below, and ``make test-run-pymodel`` (part of ``make test`` and ``make ci``)
+runs the same files with the model and generator tests. The tests assert
+the outcomes but not the counts. The counts of the first table were taken
+on commit 13dd09a and those of the hardware mode on commit c39b70a, and
+``dv/placement`` has not changed since c39b70a.
 
 =====================================================  ============================
 run                                                    result
