@@ -58,8 +58,9 @@ A managed ACL table is held as a set of rules with no placement. A lookup
 may return the action of any matching rule of the best matching class, so the
 generator gives every rule an action of its own and the result names the rule
 that won, whose hit bit the model then sets. Where the specification leaves a
-completion field open (the moves of an update, reason 12 or 16 for a bank of a
-managed table with rules), the model takes the value seen if it is allowed.
+completion field open (the moves of an update, or whether a BANK_MOVE of a
+bank of a managed table with rules fails with reason 12), the model takes the
+value seen if it is allowed.
 
 The scrub runs on its own, so the model keeps every fault planted with
 ``ERR_INJECT`` as an open event until a read shows it found. A read may show
@@ -141,10 +142,11 @@ readings.
   in a managed table, whose moves would use the armed fields.
 - A bank that joins an empty managed table takes its rank as in a raw table.
 - When a managed table with rules owns several banks, a BANK_MOVE of one of
-  them fails with reason 12 or 16 depending on where the rules sit, and
-  either is accepted. For the same reason ``VALID_COUNT`` of such a bank is
-  checked only as a sum over the table's banks, and HIT words are compared
-  only on rows of raw tables.
+  them fails with reason 12 when the bank holds rules and goes ahead when it
+  is empty, which depends on where the rules sit. Unless the bank-write
+  monitor reports the bank's valid rows, either outcome is accepted. For the
+  same reason ``VALID_COUNT`` of such a bank is checked only as a sum over
+  the table's banks, and HIT words are compared only on rows of raw tables.
 - A HIT_QUERY on a managed ACL table always takes the rule-id form, so reason
   10 cannot arise for it. A HIT register clear of a managed row leaves the hit
   bit of every rule of that table open until a HIT_QUERY reads it.
@@ -155,119 +157,125 @@ readings.
 Tests
 -----
 
+Each set runs the module ``dv/top/test_<set>.py``. The sets
+``top_route_latency_layout`` and ``top_wide_last_quad_release`` run the
+module of the set they are named after on another build, as do the release
+forms of ``make regress`` (CI and regress runs).
+
 .. list-table::
    :header-rows: 1
    :widths: 22 18 60
 
    * - test
-     - module
+     - set
      - content
    * - ``smoke``
-     - ``test_top_smoke``
+     - ``top_smoke``
      - reset, ID and CONFIG, one profile, a bank moved into R4 and A4,
        SLOT_WRITE, hits, misses and defaults, counters
    * - ``fixed_latency``
-     - ``test_top_latency``
+     - ``top_latency``
      - 4,000 lookups in consecutive cycles while random SLOT_WRITE,
        BANK_MOVE and HIT_QUERY commands run and completions are held back
        70% of the time
    * - ``commit_alignment``
-     - ``test_top_latency``
+     - ``top_latency``
      - a lookup every cycle on one key while its winning entry is written,
        rewritten and invalidated, for every entry width, with the entry in
        the last aligned group of its bank, then an empty bank moved ahead of
        the others and written
    * - ``table_order``
-     - ``test_top_tables``
+     - ``top_tables``
      - copies of one entry in banks of permuted rank in all four tables,
        removed one by one, an empty bank spliced in at rank 0, lookups that
        search two tables
    * - ``keys``
-     - ``test_top_tables``
+     - ``top_tables``
      - every ACL byte selector 0 to 63, mutations of each byte source, route
        keys with fields at the end of the header, /0, /32 and /128,
        comparator edges including ``lo > hi``, a profile switched 16 times
        under a lookup every cycle where a mix of old and new fields would
        give a third answer
    * - ``malformed``
-     - ``test_top_errors``
+     - ``top_errors``
      - every reachable reason code, the lowest of several, early and late
        TLAST, over-long commands, the two-command sequences of SLOT_WRITE and
        BANK_MOVE in both orders, state unchanged afterwards, TABLE_MODE raw on
        a table without banks
    * - ``hit_bits``
-     - ``test_top_errors``
+     - ``top_errors``
      - 160 HIT_QUERY commands against sparse hits, HIT register read and
        clear, a clear that meets hits, the clear by SLOT_WRITE
    * - ``ad_errors``
-     - ``test_top_errors``
+     - ``top_errors``
      - corrected and uncorrectable associated-data errors on route and ACL
        entries, counters, ``AD_ERR_SLOT``, interrupt, repair by the refresh
    * - ``ad_error_code_bit1``
-     - ``test_top_errors``
+     - ``top_errors``
      - ``ERR_INJECT[1:0] = 2`` gives a corrected error
    * - ``registers``
-     - ``test_top_regs``
+     - ``top_regs``
      - reset values, read-back of every RW register, partial strobes,
        unmapped addresses, read-only writes, counters read twice and cleared,
        a write and a read offered together, LOOKUP_CNT and SEQ read under
        traffic within the bounds of the AR and R cycles
    * - ``interrupts``
-     - ``test_top_regs``
+     - ``top_regs``
      - IRQ_TEST, IRQ_ENABLE, IRQ_STATUS clear and the ``irq`` level, cause 3
        from a refused command
    * - ``reset_in_traffic``
-     - ``test_top_reset``
+     - ``top_reset``
      - three resets with lookups, a command burst and held completions in
        flight, then a request at E3, a register read from E3 and a command
        after ``init_done``, everything cleared, banks reassigned and found
        empty
    * - ``random_seed1``, ``random_seed2``
-     - ``test_top_random``
+     - ``top_random``
      - 3,000 lookups each under random raw-table command streams, 5% request
        gaps and 50% completion backpressure
    * - ``random_from_random_state``
-     - ``test_top_random_init``
+     - ``top_random_init``
      - 2,000 random lookups on a design whose flops start from random values
    * - ``layout_smoke``, ``layout_random``
-     - ``test_top_layout``
+     - ``top_layout``
      - the smoke and random tests on the 2 x 64 build
    * - ``scrub_parity``
-     - ``test_top_scrub``
+     - ``top_scrub``
      - a parity error planted on an R4 and on an A4 entry while a lookup
        every cycle hits them, found within the bound, ``PARITY_ERR_CNT``,
        ``PARITY_ERR_SLOT``, cause 4, hit bits kept, count and cause cleared
    * - ``scrub_control``
-     - ``test_top_scrub``
+     - ``top_scrub``
      - the bank sweep stopped for 3,000 cycles with a parity error planted
        (``SCRUB_PASSES`` and ``PARITY_ERR_CNT`` unchanged), then resumed, the
        error found and ``SCRUB_PASSES`` counting again
    * - ``scrub_repair_in_traffic``
-     - ``test_top_scrub``
+     - ``top_scrub``
      - parity repairs of an A4 and an R4 entry while SLOT_WRITEs to other
        entries of the same banks and a lookup every cycle run, with 30%
        completion backpressure
    * - ``scrub_shadow``
-     - ``test_top_scrub_shadow``
+     - ``top_scrub_shadow``
      - a correctable shadow word (cause 5) and an uncorrectable one (cause 2,
        ``SHADOW_ERR_CNT``, ``SHADOW_ERR_SLOT``) on every row of a shadow
        quad in the compact build, each found within one shadow pass. The
        release form (``top_scrub_shadow_release``) takes the first row
        only, because a pass there is about 16,400 cycles
    * - ``layout_scrub_*``
-     - ``test_top_scrub_layout``
+     - ``top_scrub_layout``
      - the four scrub tests on the 2 x 64 build, with shadow faults on every
        row of a shadow quad, a fresh write that ends the repeated finds of an
        uncorrectable word, and the shadow sweep stopped and resumed as well
    * - ``acl_commands``
-     - ``test_top_acl``
-     - TABLE_MODE on all four tables, bank moves of empty managed tables,
-       TABLE_FULL with no bank, reasons 6, 7, 10, 12, 13, 14 and 16,
+     - ``top_acl``
+     - TABLE_MODE on all four tables, bank moves of empty managed tables and
+       of tables that hold rules, TABLE_FULL with no bank, reasons 2, 6, 7,
+       10, 12, 13 and 14,
        KEY_MISSING for dead ids and ids of the other table, HIT_QUERY by rule
        id with and without clear, replace clearing the hit bit, tables
        emptied and their banks given back, under a lookup every cycle
    * - ``acl_fill_a6``, ``acl_fill_a4``
-     - ``test_top_acl``, ``test_top_acl_fill``
+     - ``top_acl``, ``top_acl_fill``
      - inserts of overlapping rules to 95% of one bank (60 A6 or 121 A4
        rules) with a lookup in about one cycle of five, then with a lookup
        every cycle random inserts, deletes, replaces and queries at that
@@ -277,94 +285,97 @@ Tests
        classes, so that lookups often meet several rules of one class, and A4
        rules take all 64, so that inserts cross many classes
    * - ``layout_acl_fill_a4``, ``layout_acl_fill_a6``
-     - ``test_top_acl_layout``
+     - ``top_acl_layout``
      - the fill test on the 2 x 64 build, A4 over both banks
 
    * - ``route_full_table``, ``route_corner_lengths``
-     - ``test_top_route``
+     - ``top_route``
      - a table filled to its last entry, an insert that finds it full with
        no moves, a rewrite in the full table; /0, /32, /128 and a /0 per
        VRF as the default route
    * - ``route_delete_next_to_pool``, ``route_r8``, ``route_s2``, ``route_t2``
-     - ``test_top_route``
+     - ``top_route``
      - the delete of the prefix next to the pool on the longest chain, the
        R8 sequence with its restore hop, the S2 sequence with its distance
        lapse reported, and the T2 sequence with no stale copy answering
    * - ``route_same_key_back_to_back``, ``route_hit_query_after_move``
-     - ``test_top_route``
+     - ``top_route``
      - insert and delete of one key in consecutive commands, HIT_QUERY of a
        route that moved between its hits
    * - ``route_shadow_error``, ``route_reset_mid_command``
-     - ``test_top_route``
+     - ``top_route``
      - SHADOW_ERROR on a move source with nothing changed, a reset while a
        route command runs and an access on every port in the first cycle
        after it
    * - ``route_random_trace``
-     - ``test_top_route``
+     - ``top_route``
      - a generated BGP-like trace on IPv4 and IPv6 tables of several VRFs
    * - ``route_fill_orders``, ``route_fill_short_prefix_last``, ``route_flap``
-     - ``test_top_route_fill``
+     - ``top_route_fill``
      - R4 and R6 filled to every entry shortest first, longest first and at
        random, a last insert of a short prefix over several chains, and
        insert and delete of sibling /32s 2,000 times at 95% full
    * - ``route_latency``
-     - ``test_top_route_latency``
+     - ``top_route_latency``, ``top_route_latency_layout``
      - generated tables 95% full with chains up to six, IPv4 and IPv6, ACL
        updates interleaved, completions held back, a lookup every cycle;
        commit latency against 256 and 640 cycles, moves and distance lapses
        reported
    * - ``scrub_repair_of_moving_route``, ``refresh_of_rippling_route``
-     - ``test_top_route_repair``
+     - ``top_route_repair``
      - a parity repair of a route that an insert is moving, an
        associated-data refresh of a route that a delete's ripple moves
    * - ``shadow_error_on_restore_hop``
-     - ``test_top_route_repair``
+     - ``top_route_repair``
      - an uncorrectable shadow word on the restore hop's source: the delete
        completes OK, the hop is skipped and the error reported
    * - ``deep_trie_delete_latency_r4``, ``deep_trie_delete_latency_r6``
-     - ``test_top_route_repair``
+     - ``top_route_repair``
      - deletes in tries 45 and 52 levels deep, with the depth and latency
        reported against the targets
    * - ``bankmove_grow_r4``, ``bankmove_grow_r6``, ``bankmove_grow_a4``,
        ``bankmove_grow_a6``
-     - ``test_top_bankmove``
+     - ``top_bankmove``
      - a managed table 95% full of one bank grows by a bank with the pool at
        the splice boundary, then with an up slide and a down slide, and is
        filled to every entry; BANK_MOVE commit latency and completion time
        reported
    * - ``bankmove_across``
-     - ``test_top_bankmove``
+     - ``top_bankmove``
      - emptied banks moved route to ACL, R6 to R4, ACL to route and A4 to A6
        while both tables hold entries, a rank change within a managed table
        that holds entries, route and ACL updates between the moves
    * - ``upset_acl_insert``, ``upset_acl_delete``, ``upset_route_insert``,
        ``upset_route_delete``, ``upset_bank_move_slide``,
        ``upset_bank_move_down_slide``
-     - ``test_top_bankmove_errors``
+     - ``top_bankmove_errors``
      - a move source made uncorrectable between its check and its move
        (two flips planted in its check write-back): SHADOW_ERROR with
        detail[16], counter, capture and interrupt, the frozen bit, every
        later command of the table refused, the other table of the engine
        still working, and the copies of each entry counted
    * - ``bank_move_bad_source``
-     - ``test_top_bankmove_errors``
+     - ``top_bankmove_errors``
      - an uncorrectable slide source fails the BANK_MOVE with no switch and
        no moves
    * - ``repairs_meet_slides``
-     - ``test_top_bankmove_errors``
+     - ``top_bankmove_errors``
      - parity repairs and associated-data refreshes on rows that slides are
        copying, under lookups
    * - ``reset_inside_bank_move``
-     - ``test_top_bankmove_errors``
+     - ``top_bankmove_errors``
      - reset during the checks, the slides and the renumber, then an access
        on every port at the first edge the interface allows
-   * - frozen recovery tests
-     - ``test_top_frozen_recovery``
-     - TABLE_MODE raw of a frozen A4, R4 and R6, the invalidation, bank moves
-       and re-insertion that follow, and the other table of the engine
-       filled to every entry with the freed rule ids and trie nodes
+   * - ``acl_insert_frozen_recovery``, ``route_delete_frozen_recovery``,
+       ``slide_frozen_recovery``
+     - ``top_frozen_recovery``, ``top_frozen_recovery_nodes``
+     - TABLE_MODE raw of an A4 frozen by an insert, an R4 frozen by a delete
+       ripple and an R6 frozen by a slide, the invalidation, bank moves and
+       re-insertion that follow, and the other table of the engine filled to
+       every entry with the freed rule ids and trie nodes (R4 over fifteen
+       banks after the R6 case)
    * - ``wide_last_quad``, ``wide_last_quad_lower``
-     - ``test_top_wide_last_quad``
+     - ``top_wide_last_quad``, ``top_wide_last_quad_release``
      - A6 rules moved into the last aligned quad of a bank, rows 60 to 63
        in the 2 x 64 build (set ``top_wide_last_quad``) and rows 252 to 255
        in the release build (set ``top_wide_last_quad_release``): the first
@@ -378,7 +389,7 @@ Tests
        completion, a lookup is accepted in every cycle and each one is aimed
        at the moving rule, which must answer every one of them
    * - ``router_sizes_r4``, ``router_sizes_r6``, ``router_sizes_acl``
-     - ``test_top_router_sizes``
+     - ``top_router_sizes``
      - tables of router size in the release build at 95%: R4 over eight
        banks and R6 over four with chains up to six, A4 and A6 over two
        banks each. A lookup every cycle, completions held back, both sweeps
@@ -391,7 +402,9 @@ Tests
        (``top_router_sizes``) runs in ``make regress`` and not in CI
 
 The router-size set gave the figures below (``make test-run-top_router_sizes``
-with ``SOL_REGRESS=1``, as ``make regress`` runs it). Latency is counted from
+with ``SOL_REGRESS=1``, as ``make regress`` runs it). They were recorded
+with commit bf2e8c5, in the round before the release, and have not been
+taken again since. Latency is counted from
 the edge that takes a command's last beat to its commit write, over the OK
 inserts and deletes of the update phase, rewrites and replacements included.
 Entries are those held after the fill, out of the table's capacity. Trie
@@ -538,21 +551,28 @@ property is one assertion of the harness ``dv/formal/sol_fv_route.sv``:
      - when quiet, the free slots form one run and every route meets the
        distance invariant
 
-The CI tasks take any command stream from any power-up state.
-``route_form`` proves the operation form unbounded, and the others stop at
-22 to 30 cycles, about one command. The ``route_part_*`` tasks prove by PDR,
+The route tasks of ``make formal`` take any command stream from any
+power-up state. ``route_form`` proves the operation form unbounded, and the
+other assertions of the table are bounded at 22 to 30 cycles, about one
+command. The ``route_part_*`` tasks prove by PDR,
 also from any state and command stream, that every phase of a route command
 in the engine and the trie ends within its own limit and is left only
 forward. Their sum along the longest path is the completion bound of the
 placement note (Proof size), and their concurrent forms in the route
-checkers run in every simulation of the engine. The ``_long`` tasks of ``make regress``
-narrow the commands to a stream of nine prefixes or to two scripts, and
-their cover tasks give the trace length of each move, ripple, hop, rewrite
-and full-table point. The placement note (Proof size) lists the constraints,
-depths and what is left unproved.
+checkers run in every simulation of the engine. Of the ``_long`` tasks of
+``make regress``, ``route_count_long`` proves the move count unbounded,
+four ``route_part_writer_*`` tasks prove the phases that wait for the
+writer at the writer's own figures, and ``route_part_shape_long`` checks the
+counts that the phase limits rest on to 80 cycles. The others narrow the
+commands to a stream of nine prefixes or to two scripts, and their cover
+tasks give the trace length of each move, ripple, hop, rewrite and
+full-table point. The placement note (Proof size) lists every route task
+with its engine and depth, the constraints and what is left unproved.
 
 The model and generator have their own unit tests (``dv/model/test_*.py``
-and ``dv/gen/test_gen.py``), run with pytest.
+and ``dv/gen/test_gen.py``). They run with pytest, together with the
+placement model's tests, as the ``pymodel`` job of ``make test`` and
+``make ci``.
 
 CI and regress runs
 -------------------
@@ -571,7 +591,8 @@ from the same RTL:
    * - release
      - 16 banks of 256 rows
      - ``dv/top/tb.f``
-     - five sets in ``make ci``, the release forms in ``make regress``
+     - five sets in ``make ci``, the release forms and
+       ``top_router_sizes`` in ``make regress``
    * - compact
      - 16 banks of 32 rows
      - ``dv/top/tb_compact.f`` (define ``SOL_CFG_COMPACT``)
@@ -585,8 +606,9 @@ The compact build is a test build only. The release and layout builds are
 the shipped ones, and ``make ci`` keeps their lint and elaboration. The
 ``cao`` and ``plo`` unit sets take the compact size by the same define.
 
-``make ci`` runs every test set, the coverage runs that the drop list below
-keeps, every proof task and every mutant row as the jobs of one make. The
+``make ci`` runs lint and elaboration of the two shipped builds, every test
+set, the coverage runs that the drop list below keeps, every proof task of
+``make formal`` and every mutant row as the jobs of one make. The
 expected seconds of each job are kept in ``dv/ci_seconds.txt``, which
 ``dv/ci_jobs.py table build/ci`` writes again from the times of a run.
 ``dv/ci_jobs.py order`` turns them into a start order by a list schedule over
@@ -609,11 +631,13 @@ Kills count only when the same set passes on the unchanged RTL, and in
 ``make ci`` that clean run is the test job of the set itself, with the same
 seed.
 
-``make regress`` runs the release forms below, with ``SOL_REGRESS=1``, and
-the proof tasks whose names end in ``_long``, which ``make ci`` and ``make
-formal`` leave out. A release form (``NAME_release`` in ``dv/tests.mk``)
-runs the test module of its compact set on the release build. It fails on
-any failed case, proof or coverage run.
+``make regress`` runs the release forms below and ``top_router_sizes``, the
+coverage runs of the release-size models (Coverage runs) and the proof
+tasks whose names end in ``_long``, which ``make ci`` and ``make formal``
+leave out. Every job gets ``SOL_REGRESS=1``, and the run fails on any
+failed case, proof or coverage run. A release form (``NAME_release`` in
+``dv/tests.mk``) runs the test module of its compact set on the release
+build.
 
 .. list-table::
    :header-rows: 1
@@ -711,7 +735,11 @@ stage, each from ``make coverage-run-<set> COV_DROPPED=`` on that commit, and
 every run passed. It found that each dropped set reaches no line, branch or
 cover point bin under ``rtl/`` that the 20 kept sets do not also reach. We
 dropped them one at a time, the most expensive first by the expected seconds
-in ``dv/ci_seconds.txt``, and counted again after each drop.
+in ``dv/ci_seconds.txt``, and counted again after each drop. The slot
+writer's commit stage, the shadow store and its write stage, the key
+builder, the bank-move walk of the command unit and the trie's node count
+changed after a41d781, and the list has not been judged again since
+(``COV_UNJUDGED`` is empty).
 
 Over those files, ``make coverage-report`` gives the same figures with and
 without the dropped sets:
@@ -729,9 +757,9 @@ without the dropped sets:
    * - cover points
      - 32 points, 231 of 231 bins
 
-These are the figures of the coverage runs of ``make ci`` only. No release
-coverage figure (``make coverage-release``) has been taken on this commit,
-because ``make regress`` has not been run on it.
+These are the figures of the coverage runs of ``make ci`` only. The release
+coverage figure (``make coverage-release``) needs the coverage files of a
+whole ``make regress`` run in the same tree, and none is given here.
 
 Cover points
 ------------
