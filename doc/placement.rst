@@ -296,11 +296,10 @@ Proof size
 
 The route proofs run the engine on one bank of eight R4 slots, with a trie
 key of one VRF bit and four address bits. The harness keeps every command in
-VRF 0. A root path then holds at most six
-nodes (``d = 6``) and a chain at most five prefixes (/0 to /4), so
-``h + w <= 10`` and ``k <= 5``. The writer model takes an operation after at
-most one cycle of waiting and answers it within three cycles of taking it,
-which gives ``R = 4`` (Writer pace below).
+VRF 0. A root path then holds at most six nodes (``d = 6``) and a chain at
+most five prefixes (/0 to /4), so ``h + w <= 10`` and ``k <= 5``. The writer
+model takes an operation after at most one cycle of waiting and answers it
+within three cycles of taking it, which gives ``R = 4`` (Writer pace below).
 
 The completion budget follows the commit latency formulas of the
 architecture note (Route engine) at these values, with every descent counted
@@ -558,20 +557,20 @@ to 1,169 cycles at the proof size.
 Shape counts
 ^^^^^^^^^^^^
 
-The limits rest on counts that follow from the shape of the stored trie:
-at most six levels in a descent, five members in a chain, five CHECKs, seven
+The limits rest on counts that follow from the shape of the stored trie: at
+most six levels in a descent, five members in a chain, five CHECKs, seven
 operations and seven in flight. The checkers assert them
 (``route_chain_steps``, ``route_op_steps``, ``trie_descent_levels``), and
 every simulation of the engine runs them. They are not proved unbounded,
-because they hold only for the trie contents that the engine writes. PDR
-ran out of 900 s on them, and so did k-induction at depth 40 in its
-induction step after its base case had passed. ``route_part_shape_long`` of
-``make regress`` checks them by bmc from any command stream, with the fast
-writer, to 80 cycles, which is a few commands. A run of the same check to
-that depth took 3,819 s on commit c5503b2, about half of the time that
-``make regress`` gives a task. This is the gap in the completion bound. The bound is proved unbounded for every command whose chain, descent
-and operation counts stay within the shape, and those counts are proved only
-to that depth.
+because they hold only for the trie contents that the engine writes. PDR ran
+out of 900 s on them, and so did k-induction at depth 40 in its induction
+step after its base case had passed. ``route_part_shape_long`` of ``make
+regress`` checks them by bmc from any command stream, with the fast writer,
+to 80 cycles, which is a few commands. A run of the same check to that depth
+took 3,819 s on commit c5503b2, about half of the time that ``make regress``
+gives a task. This is the gap in the completion bound. The bound is proved
+unbounded for every command whose chain, descent and operation counts stay
+within the shape, and those counts are proved only to that depth.
 
 Deep proofs
 ^^^^^^^^^^^
