@@ -551,23 +551,23 @@ property is one assertion of the harness ``dv/formal/sol_fv_route.sv``:
      - when quiet, the free slots form one run and every route meets the
        distance invariant
 
-The route tasks of ``make formal`` take any command stream from any
-power-up state. ``route_form`` proves the operation form unbounded, and the
-other assertions of the table are bounded at 22 to 30 cycles, about one
-command. The ``route_part_*`` tasks prove by PDR,
-also from any state and command stream, that every phase of a route command
-in the engine and the trie ends within its own limit and is left only
-forward. Their sum along the longest path is the completion bound of the
-placement note (Proof size), and their concurrent forms in the route
-checkers run in every simulation of the engine. Of the ``_long`` tasks of
-``make regress``, ``route_count_long`` proves the move count unbounded,
-four ``route_part_writer_*`` tasks prove the phases that wait for the
-writer at the writer's own figures, and ``route_part_shape_long`` checks the
-counts that the phase limits rest on to 80 cycles. The others narrow the
-commands to a stream of nine prefixes or to two scripts, and their cover
-tasks give the trace length of each move, ripple, hop, rewrite and
-full-table point. The placement note (Proof size) lists every route task
-with its engine and depth, the constraints and what is left unproved.
+The route tasks of ``make formal`` take any command stream from any power-up
+state. ``route_form`` proves the operation form unbounded, and the other
+assertions of the table are bounded at 22 to 30 cycles, about one command.
+The ``route_part_*`` tasks prove by PDR, also from any state and command
+stream, that every phase of a route command in the engine and the trie ends
+within its own limit and is left only forward. Their sum along the longest
+path, 300 cycles, lies within the completion bound of 303 cycles (placement
+note, Proof size), and their concurrent forms in the route checkers run in
+every simulation of the engine. Of the ``_long`` tasks of ``make regress``,
+``route_count_long`` proves the move count unbounded, four
+``route_part_writer_*`` tasks prove the phases that wait for the writer at
+the writer's own figures, and ``route_part_shape_long`` checks the counts
+that the phase limits rest on to 80 cycles. The others narrow the commands
+to a stream of nine prefixes or to two scripts, and their cover tasks give
+the trace length of each move, ripple, hop, rewrite and full-table point.
+The placement note (Proof size) lists every route task with its engine and
+depth, the constraints and what is left unproved.
 
 The model and generator have their own unit tests (``dv/model/test_*.py``
 and ``dv/gen/test_gen.py``). They run with pytest, together with the
