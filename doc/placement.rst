@@ -722,7 +722,7 @@ and answers it in the next cycle. The harness model's own pace is ``T = 1``,
      - ``abc pdr``, unbounded
      - any stream, fast writer
      - ``route_op_form``
-   * - ``route_part_*`` (19 tasks)
+   * - ``route_part_*`` (the 19 tasks without ``_long``)
      - ``abc pdr``, unbounded
      - any stream, model pace
      - the limit and forward exit of each phase (Completion by parts)
