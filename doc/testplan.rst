@@ -838,3 +838,39 @@ Not covered yet
 - Sequence numbers past 2\ :sup:`32`.
 - Reads of ``BANK_MAP``, ``VALID_COUNT`` and ``TABLE_MODES`` while commands
   run.
+
+A read of the top-level testbench against the interface specification
+found these checks missing. The block's behaviour in each case is not
+known to be wrong, but a fault there would pass the sets above.
+
+- The distance bound and the tighter move limit. The route monitor counts
+  prefixes over the bound after every route command but only logs them, and
+  the model checks a route command's moves against ``L``, never against
+  ``floor(L/2) + 1`` (plus one restore hop) when the bound held before.
+  The placement model checks both (``pymodel``), the RTL is not.
+- The moves field of a completion. The model takes the block's own count,
+  capped at its bound, except in the bank move sets, ``top_route_repair``,
+  ``top_wide_last_quad`` and ``top_bankmove_errors``. An engine that
+  under-reports its moves would pass ``top_route``, ``top_acl`` and
+  ``top_router_sizes``, and the moves figures of those sets are the
+  block's own.
+- ACL placement and ACL commit timing. No monitor checks class order and a
+  single copy of each rule after an ACL write, the ACL latency figures come
+  from the completion's commit sequence number rather than from the commit
+  write seen on the bank-write bus, and lookups are never aimed at a rule
+  just deleted.
+- A HIT clear against hits in flight. The model applies the clear when its
+  write is taken, and no test places aimed hits around the write, so the
+  rule of the Hit bits section is not checked at its edges.
+- A hit bit carried across a move. No test queries hits of an entry that
+  was hit while it moved.
+- Profile and range writes under traffic. The model lets a lookup accepted
+  up to two cycles before the write take the new profile, which is wider
+  than the specification, and no RANGE write meets ACL lookups that use
+  the comparator.
+- Register map edges: unaligned addresses, profile words 14 and 15, and
+  array registers past the size of a smaller build. The model marks them
+  unknown and no test issues them.
+- Leaving the frozen state in the model. The model never clears a freeze
+  and does not apply the exception to reason 13, so the frozen sets check
+  against expectations written in the tests.

@@ -286,6 +286,16 @@ not proved in full, and the release coverage figure was not taken.
   (`a_commit_order`) compares plain magnitudes and would fail although the
   order is right. The design only increments sequence numbers and never
   compares two, so traffic is not affected.
+- A read of the top-level testbench against the interface specification
+  found checks that are missing (doc/testplan.rst, Not covered yet). The
+  largest are these: the distance bound and the tighter move limit of
+  `floor(L/2) + 1` are logged but not checked at the top level, the moves
+  field of a completion is taken from the block except in the bank move
+  and repair sets, ACL placement order and ACL commit writes have no
+  monitor, and HIT clears, profile and range writes are not checked at the
+  edges of their timing rules. No fault is known in these places, but a
+  fault there would pass `make ci` and `make regress`, and the moves and
+  ACL latency figures of Measured results rest on the block's own numbers.
 <!-- RESULT: regress -->
 - `make regress` has not been run as a whole on this release, and with it
   the release coverage (`make coverage-release`, the coverage of `make ci`
