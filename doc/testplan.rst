@@ -847,7 +847,8 @@ known to be wrong, but a fault there would pass the sets above.
   prefixes over the bound after every route command but only logs them, and
   the model checks a route command's moves against ``L``, never against
   ``floor(L/2) + 1`` (plus one restore hop) when the bound held before.
-  The placement model checks both (``pymodel``), the RTL is not.
+  The placement model is checked against both in ``pymodel``, but the RTL
+  is not.
 - The moves field of a completion. The model takes the block's own count,
   capped at its bound, except in the bank move sets, ``top_route_repair``,
   ``top_wide_last_quad`` and ``top_bankmove_errors``. An engine that
