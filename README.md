@@ -224,6 +224,31 @@ not proved in full, and the release coverage figure was not taken.
   to about 15 us (ACL) or 41 us (route) at 400 MHz. It stays because every
   stored position must be renumbered before the next command reads one.
 
+- A planted parity error (`ERR_INJECT[4]`) inverts the parity of every row
+  of a pair or quad entry, where the interface asks for its first row only
+  (rtl/sol_tcam_bank.sv). The parity sweep then reports whichever of the
+  rows it meets first, so `PARITY_ERR_SLOT` can name a later row of the
+  entry. The count and the repair of the whole entry are as specified, and
+  the stored X and Y bits are untouched, so lookups are not affected. The
+  random seed of `top_scrub: scrub_parity` plants a row the sweep meets
+  first, and another seed could fail there. It stays in this release
+  because the fix changes the bank and the release runs were made on the
+  RTL as it is.
+- The associated-data refresh queue merges a request only with the last
+  one its side pushed, not with every waiting one, counts one drop when a
+  route and an ACL request are dropped in the same cycle, and after a
+  route-only refresh can send the ACL request of the next double failure
+  first (rtl/sol_adram.sv). Under a steady run of associated-data errors
+  on alternating winners, `REFRESH_DROP_CNT`, `SHADOW_ERR_CNT` and
+  `SHADOW_ERR_SLOT` can differ from the interface's rules. Answers carry
+  the same data and error flags either way. It stays for the same reason
+  as the entry above.
+- A command of a frozen table that also fails a state check (reason 4, 5,
+  8, 11 or 12) gets that MALFORMED reason, not the frozen refusal
+  (rtl/sol_cmd.sv). The interface orders only the format checks before
+  the freeze, and the reference model accepts either answer. The command
+  is refused either way.
+
 ### Verification gaps
 
 - The route engine's completion bound (303 cycles, `route_done_bound`) is
@@ -326,6 +351,18 @@ not proved in full, and the release coverage figure was not taken.
   pnr`, commit d973066), 3.5 ps above the repair margin. No slack is
   negative, so traffic is not affected at the signed-off corners. This is
   the first path to check when the flow or the writer changes.
+- The read path of the associated-data RAMs, from the macro through the
+  bank select and the SECDED decode into the error registers, is the worst
+  path of the release build by the ideal clock (syn/README.rst). It is
+  timed only by `make synth`, with the macros' one library corner, because
+  the layout build keeps these RAMs in flops and `make pnr` never lays out
+  a macro of the release build. Its slack is positive at that corner.
+- The style of the RTL is not uniform. `sol_tcam_top.sv` and `sol_csr.sv`
+  keep hand-aligned port lists that a formatter would change, `sol_csr.sv`
+  decodes addresses with bare bit slices, `sol_pkg.sv` holds a few stage
+  and width constants that no build reads (the lint waiver of unused
+  parameters covers the whole package), and the scrub unit's shadow pass
+  pulse is not used at the top. Traffic is not affected.
 - The trie's register path stack and the move list are sized for the
   longest IPv6 path and chain, about 5,300 flops at the release size. This
   costs area only.
