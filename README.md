@@ -229,9 +229,11 @@ not proved in full, and the release coverage figure was not taken.
   (rtl/sol_tcam_bank.sv). The parity sweep then reports whichever of the
   rows it meets first, so `PARITY_ERR_SLOT` can name a later row of the
   entry. The count and the repair of the whole entry are as specified, and
-  the stored X and Y bits are untouched, so lookups are not affected. The
-  random seed of `top_scrub: scrub_parity` plants a row the sweep meets
-  first, and another seed could fail there. It stays in this release
+  the stored X and Y bits are untouched, so lookups are not affected.
+  `top_scrub: scrub_parity` plants an A4 pair and expects its first row.
+  It passes with its fixed seed, and a sweep that reaches the second row
+  first would make it fail. It
+  stays in this release
   because the fix changes the bank and the release runs were made on the
   RTL as it is.
 - The associated-data refresh queue merges a request only with the last
