@@ -9,31 +9,54 @@ written (D1 to D10). The ordering model found the cases M1 to M5. Every
 finding below was checked against the plan, and the plan now carries its fix
 or the reason for none.
 
-Tests are named as ``set: test``, with the set as declared in
-``dv/tests.mk``. Notes on the naming:
+The release runs of 1.0, all on commit daa4bec, include every test, proof
+task and model named below: ``make ci`` (timed on two and on eight cores),
+``make regress``, ``make formal``, ``make model`` and ``make synth``.
 
-- A sixteen-bank top-level set runs on the compact build (16 banks of 32
-  rows) in ``make ci``, and its release form ``set_release`` runs the same
-  tests at the release size in ``make regress``.
+<!-- RESULT: release runs -->
+
+Tests are named as ``set: test``, with the set as declared in
+``dv/tests.mk``, and the last column gives the make targets that run them.
+Notes on the naming:
+
+- The sixteen-bank top-level sets and the ``cao`` and ``plo`` unit sets run
+  on the compact build (16 banks of 32 rows) in ``make ci``. Each has a
+  release form ``set_release``, named in the last column, that runs the
+  same tests at the release size in ``make regress``. Every other set runs
+  in ``make ci`` only.
 - ``cao`` runs only its four release cases in ``make ci``. The other route
   engine cases are named by ``cao_layout``, which runs all 24 of them in
-  ``make ci``.
-- The placement model checks are pytest cases of the ``pymodel`` set.
+  ``make ci``, and ``cao_release`` runs all 24 in ``make regress``.
+- The placement model checks are pytest cases of the ``pymodel`` set, which
+  runs in ``make ci``.
 - A ``make formal`` entry names the proof task of ``dv/formal/proofs.sby``
-  and, in parentheses, the property.
+  and, in parentheses, the property. The tasks named here also run in
+  ``make ci``.
+- A checker module named with its assertions in parentheses is bound in
+  every simulation that holds its unit, in ``make ci`` and ``make regress``
+  alike. Mutant rows run in ``make ci``.
+- ``make model`` and ``make synth`` run outside CI.
+
+Rows that name only a unit set, the ordering model, the placement model or
+a proof (R7, S1, D3, D4, D6, D8, D10, M2 to M5, E1, E7, P3, P4, U1, U3, U4,
+B1, B5, B8, B9, F1, F2 and W1 to W4) have no top-level test built for their
+case. Random and fill traffic at the top level can reach some of these
+cases, where the scoreboard checks every answer, but the rows do not count
+that as cover.
 
 Architecture
 ------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 9 36 28 22
+   :widths: 5 8 31 25 19 12
 
    * - id
      - severity
      - failing case
      - fix
      - covered by
+     - runs in
    * - R1
      - serious
      - A lookup searches the old row in the cycle of a bank write, then reads
@@ -44,6 +67,7 @@ Architecture
        by ``AD_WRITE_DELAY`` (4).
      - ``top_latency: commit_alignment``, ``writer: stamp_against_search_collisions``,
        ``make model`` (M1)
+     - make ci, make model
    * - R2
      - serious
      - An empty bank at the pool's edge leaves a managed table while the pool
@@ -52,6 +76,7 @@ Architecture
      - ``top_acl: acl_commands`` (empty managed tables take and lose banks,
        then fill), ``top_bankmove: bankmove_across`` (tables that hold
        entries take and lose banks)
+     - make ci, make regress (``top_acl_release``, ``top_bankmove_release``)
    * - R3
      - serious
      - A move chain stops halfway on an uncorrectable shadow source and
@@ -60,6 +85,8 @@ Architecture
        corrected source is written back (M5).
      - ``writer: injected_shadow_errors``, ``make model`` (M5),
        ``cao_layout: test_shadow_errors``, ``top_route: route_shadow_error``
+     - make ci, make regress (``cao_release``, ``top_route_release``),
+       make model
    * - R4
      - serious
      - A reset with live ACL rules leaves the rule map valid, so a later
@@ -68,6 +95,7 @@ Architecture
        cycles at full size), and the rule map with them.
      - ``top_reset: reset_in_traffic``, ``writer: init_sweep_and_no_early_service``,
        ``top_route: route_reset_mid_command``
+     - make ci, make regress (``top_reset_release``, ``top_route_release``)
    * - R5
      - serious
      - SLOT_WRITE into an empty bank and BANK_MOVE of that bank, both checked
@@ -75,6 +103,7 @@ Architecture
      - Intake checks the format only. Mode, ownership, valid counts and
        presence are checked at dispatch.
      - ``top_errors: malformed`` (both orders)
+     - make ci, make regress (``top_errors_release``)
    * - R6
      - serious
      - A burst of commands measured from its own acceptance misses the
@@ -83,6 +112,7 @@ Architecture
        acceptance starts execution.
      - ``cmd: test_busy_holds_last_beat``, ``top_route_latency: route_latency``,
        ``top_acl_fill: acl_fill_a4``
+     - make ci, make regress (``top_route_latency_release``)
    * - R7
      - moderate
      - The old copy of a moved entry keeps winning, so a hit bit copied at
@@ -90,41 +120,47 @@ Architecture
      - The retiring write carries the copy's slot and merges the retired
        bit into it.
      - ``csr: hit_ordering``, ``make model`` (M3)
+     - make ci, make model
    * - R8
      - serious
      - Deleting P8 then P16 leaves P28 over the distance bound.
      - The engine restores the bound after the ripple with one hop across
        the pool (Placement, Restore).
      - ``top_route: route_r8``, ``cao_layout: test_r8_hop``
+     - make ci, make regress (``top_route_release``, ``cao_release``)
    * - R9
      - moderate
      - An update of a present route in a full table fails TABLE_FULL.
      - Presence is decided before free space.
      - ``top_route: route_full_table``, ``cao_layout: test_full_table``,
        ``top_acl_fill: acl_fill_a4``
+     - make ci, make regress (``top_route_release``, ``cao_release``)
    * - R10
      - moderate
      - Sixteen profiles as a RAM would need a second read port.
      - The profile table is configuration flops read once per lookup.
      - ``keybld: test_profile_change_at_read``, ``top_tables: keys``
+     - make ci
    * - R11
      - moderate
      - A load mux on every stored bit adds about 655,000 cells.
      - Rows are written through per-row clock gates.
      - every ``tcam_bank`` test, ``make synth``
+     - make ci, make synth
 
 Second review
 -------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 9 36 28 22
+   :widths: 5 8 31 25 19 12
 
    * - id
      - severity
      - failing case
      - fix
      - covered by
+     - runs in
    * - S1
      - serious
      - The scrub reads a shadow word with a flipped bit, a move writes
@@ -133,6 +169,7 @@ Second review
      - A shadow correction is one writer operation (SHADOW_FIX). The scrub
        passes only the address.
      - ``writer: shadow_fix_racing_move``, ``make model`` (M4)
+     - make ci, make model
    * - S2
      - serious
      - Deleting a /8 and then a /12 above 256 separate chains leaves every
@@ -144,6 +181,7 @@ Second review
      - ``top_route: route_s2`` (lapse reported),
        ``pymodel: test_s2_delete_within_bound`` (expected failure),
        ``pymodel: test_hardware_s2_counts_one_hop``
+     - make ci, make regress (``top_route_release``)
    * - S3
      - moderate
      - Software cannot tell which route or rule a hit bit belongs to, and a
@@ -152,31 +190,36 @@ Second review
        commands.
      - ``top_errors: hit_bits`` (raw form), ``top_acl: acl_commands``
        (rule-id form), ``top_route: route_hit_query_after_move`` (route form)
+     - make ci, make regress (``top_errors_release``, ``top_acl_release``,
+       ``top_route_release``)
    * - S4
      - moderate
      - An uncorrectable associated-data word is never repaired although the
        shadow copy is good.
      - Every error seen by a lookup queues a refresh.
      - ``top_errors: ad_errors``
+     - make ci, make regress (``top_errors_release``)
    * - S5
      - serious
      - Dropping a result while TREADY is low breaks the AXI4-Stream rule
        that TVALID holds until taken.
      - The result stream has no TREADY, and the receiver takes every result.
      - ``top_latency: fixed_latency``
+     - make ci
 
 Specification changes
 ---------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 9 36 28 22
+   :widths: 5 8 31 25 19 12
 
    * - id
      - severity
      - failing case
      - fix
      - covered by
+     - runs in
    * - D1
      - serious
      - A command of eight beats fills the seven-beat buffer and hangs the
@@ -184,6 +227,7 @@ Specification changes
      - Beats past the seventh are accepted and dropped until TLAST, and the
        command fails with reason 2.
      - ``cmd: test_beat_counts``, ``top_errors: malformed``
+     - make ci, make regress (``top_errors_release``)
    * - D2
      - moderate
      - HIT_QUERY without a bank write had no defined boundary and could miss
@@ -191,101 +235,117 @@ Specification changes
      - Every operation has a stamp cycle, and its hit-bit and
        associated-data work trails it by ``AD_WRITE_DELAY``.
      - ``top_errors: hit_bits``, ``writer: every_operation``
+     - make ci, make regress (``top_errors_release``)
    * - D3
      - moderate
      - One bad word seen by a burst of lookups queues a refresh per lookup.
      - Repeated requests for a waiting slot are merged.
      - ``adram: test_repeated_failures_merge``
+     - make ci
    * - D4
      - moderate
      - A refresh from an uncorrectable shadow word had no outcome.
      - It writes nothing and reports the word.
      - ``writer: injected_shadow_errors``
+     - make ci
    * - D5
      - moderate
      - The profile and comparator read points were not stated at the ports.
      - Stated by acceptance edge against the W and B transfers.
      - ``keybld: test_profile_change_at_read``, ``top_tables: keys``
+     - make ci
    * - D6
      - moderate
      - The HIT register clear was defined in internal cycles.
      - Stated by acceptance edge against the W and B transfers.
      - ``csr: hit_ordering``
+     - make ci
    * - D7
      - minor
      - The result timing read as 17 edges.
      - The result is transferred 16 edges after its request.
      - ``top_latency: fixed_latency``
+     - make ci
    * - D8
      - minor
      - Command TREADY depended on TLAST through logic, a port-to-port path.
      - TREADY is a register, high only while idle.
      - every ``cmd`` test (the testbench checks TREADY in every cycle)
+     - make ci
    * - D9
      - minor
      - "RC" read as clear on read.
      - Access type WC: any write clears, reads never do.
      - ``top_regs: registers``
+     - make ci, make regress (``top_regs_release``)
    * - D10
      - minor
      - The refresh wait bound left out the shadow-fix turn.
      - A refresh waits at most eight command operations while a command
        runs.
      - ``writer: arbiter_bound_under_stream``
+     - make ci
 
 Ordering model
 --------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 9 36 28 22
+   :widths: 5 8 31 25 19 12
 
    * - id
      - severity
      - failing case
      - fix
      - covered by
+     - runs in
    * - M1
      - serious
      - With an associated-data delay of 3, a lookup that searched the moved
        entry's old row reads the next entry's word.
      - ``AD_WRITE_DELAY`` is the search-to-read distance plus one.
      - ``make model``, ``top_latency: commit_alignment``
+     - make ci, make model
    * - M2
      - serious
      - A lookup set applied before the writer's merge in the same cycle
        moves the new entry's hit onto the old one.
      - The writer's hit operation applies first.
      - ``make model``, ``csr: hit_ordering``
+     - make ci, make model
    * - M3
      - moderate
      - A hit bit copied at the move loses hits of the old copy.
      - Merge at retirement (R7).
      - ``make model``, ``csr: hit_ordering``
+     - make ci, make model
    * - M4
      - serious
      - The scrub's own write-back (S1).
      - SHADOW_FIX.
      - ``make model``, ``writer: shadow_fix_racing_move``
+     - make ci, make model
    * - M5
      - serious
      - A CHECK passes a word with one flipped bit, a second upset follows
        before the move, and the chain stops halfway.
      - A CHECK writes a corrected word back.
      - ``make model``, ``writer: check_writes_back_corrected_source``
+     - make ci, make model
 
 ACL engine
 ----------
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 9 36 28 22
+   :widths: 5 8 31 25 19 12
 
    * - id
      - severity
      - failing case
      - fix
      - covered by
+     - runs in
    * - E1
      - serious
      - An insert into class 31 with nothing between it and the pool wrote at
@@ -293,6 +353,7 @@ ACL engine
      - The new rule goes to the old end of its class plus one (upper half)
        or the old start minus one (lower half), kept as class boundaries.
      - ``plo: test_edge_classes``
+     - make ci, make regress (``plo_release``)
    * - E2
      - serious
      - With a refresh after every writer operation the worst insert commits
@@ -301,6 +362,7 @@ ACL engine
        eight engine operations.
      - ``plo_writer: test_latency_with_writer``,
        ``writer: arbiter_bound_under_stream``, ``top_acl_fill: acl_fill_a4``
+     - make ci
    * - E3
      - serious
      - A full managed ACL table cannot gain a bank without deleting its
@@ -309,6 +371,7 @@ ACL engine
        ``E / 2`` entries when the pool lies inside one bank (Bank move
        review).
      - ``top_bankmove: bankmove_grow_a4``, ``top_bankmove: bankmove_grow_a6``
+     - make ci, make regress (``top_bankmove_release``)
    * - E4
      - serious
      - BANK_MOVE of an empty bank within a managed table re-ranks the table
@@ -317,6 +380,7 @@ ACL engine
        clamped to the boundaries that touch the pool, so no stored position
        changes. Reason 16 is retired.
      - ``cmd: test_move_rank_clamp``, ``top_bankmove: bankmove_across``
+     - make ci, make regress (``top_bankmove_release``)
    * - E5
      - moderate
      - A second upset between a source's CHECK and its MOVE leaves the
@@ -327,6 +391,7 @@ ACL engine
        (Bank move review, B2 to B5).
      - ``writer: move_source_upset_squash``,
        ``top_bankmove_errors: upset_acl_insert`` and the other upset tests
+     - make ci, make regress (``top_bankmove_errors_release``)
    * - E6
      - moderate
      - The replace of a live rule differed from the interface's present-key
@@ -335,12 +400,14 @@ ACL engine
        at one commit and clears the hit bit.
      - ``plo: test_full_table``, ``plo: test_hit_query``,
        ``top_acl: acl_fill_a6`` (replaces in a full table)
+     - make ci, make regress (``plo_release``, ``top_acl_release``)
    * - E7
      - minor
      - A delete with no moves issued a second INVALIDATE.
      - The final INVALIDATE is issued only when there were moves.
      - ``plo: test_delete_positions`` (the testbench counts the operations
        of every command)
+     - make ci, make regress (``plo_release``)
 
 Placement model
 ---------------
@@ -351,20 +418,24 @@ mode.
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 9 36 28 22
+   :widths: 5 8 31 25 19 12
 
    * - id
      - severity
      - failing case
      - fix
      - covered by
+     - runs in
    * - P1
      - serious
      - S2 at small scale: after 14 inserts over a 5-bit space, deleting /0
        and then 0/1 needs 4 restore hops and 6 moves against a bound of 3.
      - None. The requirements' two bounds conflict.
      - ``pymodel: test_s2_restore_cost``,
-       ``pymodel: test_s2_delete_within_bound`` (expected failure)
+       ``pymodel: test_s2_delete_within_bound`` (expected failure),
+       ``top_route: route_s2`` (the same deletes at the route key, lapse
+       reported)
+     - make ci, make regress (``top_route_release``)
    * - P2
      - serious
      - A new root inserted over several chains leaves it 3 members from the
@@ -372,19 +443,23 @@ mode.
      - None yet.
      - ``pymodel: test_root_over_many_chains_measured``,
        ``pymodel: test_root_over_many_chains_keeps_distance`` (expected
-       failure)
+       failure), ``top_route_fill: route_fill_short_prefix_last`` (the same
+       inserts at the route key, the root last, lapse reported)
+     - make ci
    * - P3
      - moderate
      - A restore hop that starts away from the pool needs its own ripple, 4
        moves against a bound of 3.
      - None yet.
      - ``pymodel: test_random_invariants`` (expected failure, seed 0)
+     - make ci
    * - P4
      - minor
      - An ACL delete can move 32 entries, one more than an insert.
      - The CHECK set of a delete covers 32 sources, and the bound is stated
        per command type.
      - ``plo: test_worst_case_latency``
+     - make ci, make regress (``plo_release``)
 
 Route engine review
 -------------------
@@ -398,13 +473,14 @@ edge) were then reviewed the same way (U1 to U6).
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 9 36 28 22
+   :widths: 5 8 31 25 19 12
 
    * - id
      - severity
      - failing case
      - fix
      - covered by
+     - runs in
    * - T1
      - serious
      - A delete frees only a branch node with no prefix and no children. A
@@ -415,6 +491,7 @@ edge) were then reviewed the same way (U1 to U6).
        store holds at most 2n - 1 nodes. The checker asserts the bound.
      - ``cao_layout: test_route_flap``, ``cao_layout: test_node_store_fill``,
        ``top_route_fill: route_flap``, ``sol_cao_chk`` (a_node_bound)
+     - make ci, make regress (``cao_release``)
    * - T2
      - serious
      - 5-bit keys, 8 slots. Insert 00000/5 to 0/1, delete the /5 and then
@@ -425,6 +502,7 @@ edge) were then reviewed the same way (U1 to U6).
        on both sides of the pool.
      - ``cao_layout: test_t2_no_stale_copy``, ``top_route: route_t2``,
        ``pymodel: test_hardware_t2_hop_leaves_no_stale_copy``
+     - make ci, make regress (``cao_release``, ``top_route_release``)
    * - T3
      - serious
      - An insert fills the last free slot and leaves a prefix over the
@@ -433,6 +511,7 @@ edge) were then reviewed the same way (U1 to U6).
      - No restore hop while the pool is empty, and no insert restores.
      - ``top_route_fill: route_fill_short_prefix_last``,
        ``cao_layout: test_fill_orders``
+     - make ci, make regress (``cao_release``)
    * - T4
      - serious
      - Checking every move source of a delete before its commit puts the
@@ -444,6 +523,7 @@ edge) were then reviewed the same way (U1 to U6).
      - ``cao_layout: test_shadow_errors``,
        ``top_route_repair: shadow_error_on_restore_hop``,
        ``top_route_repair: deep_trie_delete_latency_r4``
+     - make ci, make regress (``cao_release``)
    * - T5
      - serious
      - A rank change of an empty bank in a managed table can put the free
@@ -453,6 +533,7 @@ edge) were then reviewed the same way (U1 to U6).
        the pool.
      - ``top_bankmove: bankmove_across`` (a rank change within A6, then a
        fill to every entry), ``cmd: test_move_rank_clamp``
+     - make ci, make regress (``top_bankmove_release``)
    * - U1
      - serious
      - In a path-compressed trie no node may stand at ``q``. Insert 01/2
@@ -462,6 +543,7 @@ edge) were then reviewed the same way (U1 to U6).
        choice start from ``n`` (``n`` itself when it is a prefix). The result
        is MOVE(3, 2), then WRITE(3, /0).
      - ``cao_layout: test_insert_cases`` (Case II over 0/1)
+     - make ci, make regress (``cao_release``)
    * - U2
      - moderate
      - A delete whose hole is below the pool descends to ``q`` and then to
@@ -471,6 +553,7 @@ edge) were then reviewed the same way (U1 to U6).
        IPv4 delete inside 256 cycles. The tests report the trie depth with
        the latency.
      - ``top_route_repair: deep_trie_delete_latency_r4``
+     - make ci
    * - U3
      - moderate
      - Counting ``LC(q)`` misses ``x`` in Case II. A six-slot sequence ends
@@ -479,6 +562,7 @@ edge) were then reviewed the same way (U1 to U6).
        exist yet. The lapse never changes an answer, and the tests count it.
      - ``pymodel: test_hardware_side_choice_counts_lc_of_new_key``, lapse
        counts of the ``pymodel`` hardware-mode runs
+     - make ci
    * - U4
      - moderate
      - With the shadow word of the pool-edge route uncorrectable, every
@@ -487,6 +571,7 @@ edge) were then reviewed the same way (U1 to U6).
      - When the deleted route is the edge, the engine skips the edge check,
        and a delete never fails on its own entry's word.
      - ``cao_layout: test_shadow_errors`` (own word at the pool edge)
+     - make ci, make regress (``cao_release``)
    * - U5
      - moderate
      - A managed route table that holds one route cannot give away a bank
@@ -496,6 +581,7 @@ edge) were then reviewed the same way (U1 to U6).
        review).
      - ``top_bankmove: bankmove_grow_r4``, ``top_bankmove: bankmove_grow_r6``,
        ``top_bankmove: bankmove_across``
+     - make ci, make regress (``top_bankmove_release``)
    * - U6
      - minor
      - After a delete ripples 01/2 into the slot of 00/2, HIT_QUERY of 01/2
@@ -504,6 +590,7 @@ edge) were then reviewed the same way (U1 to U6).
        every WRITE, first MOVE and INVALIDATE, and ORs in a retired source's
        bit.
      - ``top_route: route_hit_query_after_move``
+     - make ci, make regress (``top_route_release``)
 
 Bank move review
 ----------------
@@ -517,13 +604,14 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 9 36 28 22
+   :widths: 5 8 31 25 19 12
 
    * - id
      - severity
      - failing case
      - fix
      - covered by
+     - runs in
    * - B1
      - moderate
      - The bounds move at the renumber pulse. A scan that compares stored
@@ -532,6 +620,7 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
        invalidates a free row while the rule keeps answering.
      - The scan compares with the pool end latched before the pulse.
      - ``plo: test_renumber``, ``cao: test_renumber`` (store check)
+     - make ci, make regress (``plo_release``, ``cao_release``)
    * - B2
      - moderate
      - A frozen insert still marks its rule id live in the shared rule map,
@@ -539,6 +628,7 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
      - An insert whose commit WRITE was answered SKIPPED leaves the rule
        map unchanged.
      - ``top_bankmove_errors: upset_acl_insert`` (the id goes into A6)
+     - make ci, make regress (``top_bankmove_errors_release``)
    * - B3
      - moderate
      - A delete that commits and then freezes had no defined commit
@@ -550,6 +640,7 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
        has committed.
      - ``top_bankmove_errors: upset_route_delete``,
        ``top_bankmove_errors: upset_acl_delete``
+     - make ci, make regress (``top_bankmove_errors_release``)
    * - B4
      - moderate
      - Only a reset, which empties all four tables, leaves the frozen state.
@@ -557,14 +648,18 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
        the table and its rows stay as a raw table.
      - ``top_frozen_recovery: acl_insert_frozen_recovery``,
        ``top_frozen_recovery: route_delete_frozen_recovery``
+     - make ci, make regress (``top_frozen_recovery_release``)
    * - B5
      - minor
      - A table freezes even when the failed MOVE was the first write of an
        insert, so nothing was written.
      - None. The engines have already issued the rest of the chain and its
        bookkeeping when the answer arrives.
-     - ``cmd: test_engine_squash`` (a command whose first MOVE fails
-       freezes its table with no moves), listed in the README known issues
+     - ``cmd: test_engine_squash`` (an A6 delete whose first MOVE fails
+       completes with no moves and freezes A6), listed in the README known
+       issues. Every top-level upset test fails the second source, so no
+       test makes the first move fail at the ports.
+     - make ci
    * - B6
      - minor
      - The order of the frozen refusal against the MALFORMED reasons was not
@@ -572,6 +667,7 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
      - Every MALFORMED reason wins. TABLE_MODES shows a freeze from the
        cycle its completion is queued.
      - ``top_bankmove_errors: upset_acl_insert`` (class 64 on frozen A4)
+     - make ci, make regress (``top_bankmove_errors_release``)
    * - B7
      - minor
      - The duplicate left by a freeze is not always next to its source in
@@ -581,13 +677,18 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
        data, which keeps every answer right.
      - ``top_bankmove_errors: upset_acl_insert`` and the other upset tests
        (copies counted)
+     - make ci, make regress (``top_bankmove_errors_release``)
    * - B8
      - minor
      - A failed slide must not stop the renumber of the table the bank
        left.
      - The renumber pulse follows the switch, before the slides, whatever
        they do.
-     - ``cmd: test_slide_failure_freezes``
+     - ``cmd: test_slide_failure_freezes`` (the renumber pulse follows a
+       failed slide). There, as in every top-level test with a failing
+       slide, the bank comes from no table, so no test fails a slide of a
+       bank that left a managed table.
+     - make ci
    * - B9
      - minor
      - A scan of the whole node store reads nodes never written and free
@@ -596,6 +697,7 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
        prefix nodes and ``hcld_pos`` only of present children, and never
        touches a free node.
      - ``cao: test_renumber`` (store check)
+     - make ci, make regress (``cao_release``)
    * - B10
      - minor
      - An uncorrectable source on the chosen slide side fails the BANK_MOVE
@@ -604,6 +706,7 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
        software can retry after a scrub or move another bank.
      - ``top_bankmove_errors: bank_move_bad_source``, listed in the README
        known issues
+     - make ci, make regress (``top_bankmove_errors_release``)
    * - C1
      - serious
      - If a freed trie node kept its prefix flag or its second child, the
@@ -614,6 +717,8 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
        trie checker asserts it.
      - ``cao: test_drop``, ``top_frozen_recovery: route_delete_frozen_recovery``,
        ``top_frozen_recovery_nodes: slide_frozen_recovery``
+     - make ci, make regress (``cao_release``, ``top_frozen_recovery_release``,
+       ``top_frozen_recovery_nodes_release``)
    * - C2
      - moderate
      - After TABLE_MODE raw the host does not know where the engine placed
@@ -623,6 +728,7 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
        miss while the table is emptied.
      - ``top_frozen_recovery: acl_insert_frozen_recovery``,
        ``top_frozen_recovery: route_delete_frozen_recovery``
+     - make ci, make regress (``top_frozen_recovery_release``)
    * - C3
      - moderate
      - The way back to a managed table passes through an empty table, so
@@ -631,13 +737,19 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
        the outage is limited to the frozen table. Listed in the README.
      - ``top_frozen_recovery`` (both tests return through an empty table),
        listed in the README known issues
+     - make ci, make regress (``top_frozen_recovery_release``)
    * - C4
      - minor
      - The engines' renumber port allowed a pulse only after a map switch.
      - A drop pulse may follow a TABLE_MODE raw while the engine is idle.
        Drop and renumber of one table never come together.
      - ``cmd: test_frozen_table_raw``, ``plo: test_drop_table``,
-       ``cao: test_drop``
+       ``cao: test_drop``,
+       ``top_frozen_recovery: acl_insert_frozen_recovery`` and
+       ``top_frozen_recovery: route_delete_frozen_recovery`` (a drop of
+       each engine's table at the top level)
+     - make ci, make regress (``plo_release``, ``cao_release``,
+       ``top_frozen_recovery_release``)
    * - C5
      - minor
      - The texts on the freeze, TABLE_MODE and reason 13 contradicted the
@@ -645,7 +757,16 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
      - The interface states the exception to reason 13, the commit point and
        when TABLE_MODES changes. A lookup searches raw and managed tables
        alike, so the mode never changes an answer.
-     - Specification text
+     - ``cmd: test_frozen_table_raw``,
+       ``top_frozen_recovery: acl_insert_frozen_recovery``,
+       ``top_frozen_recovery: route_delete_frozen_recovery`` (reason 13 and
+       its exception, no answer changed by the switch). The commit sequence
+       number is checked only to lie between the command's acceptance and
+       its completion. The ``cmd`` testbench checks in every cycle that
+       TABLE_MODES changes within the same span, and the top-level tests
+       read it only after the command. No answer shows the exact points,
+       because the mode changes none.
+     - make ci, make regress (``top_frozen_recovery_release``)
 
 Proofs
 ------
@@ -655,19 +776,21 @@ arbiter, both fixed in the RTL.
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 9 36 28 22
+   :widths: 5 8 31 25 19 12
 
    * - id
      - severity
      - failing case
      - fix
      - covered by
+     - runs in
    * - F1
      - moderate
      - With the engine streaming and every repair port asking again after
        each grant, the shadow fix waited more than 24 engine operations.
      - The repair ports go round robin among themselves.
      - ``make formal``, task ``writer_progress`` (writer_repair_wait_ops)
+     - make ci, make formal
    * - F2
      - serious
      - With the engine idle, a scrub refresh that asks again after every
@@ -676,6 +799,7 @@ arbiter, both fixed in the RTL.
        operation take turns outside a command.
      - ``make formal``, task ``writer_progress``
        (writer_repair_wait_quiet), ``fv_writer``
+     - make ci, make formal
 
 Writer stage review
 -------------------
@@ -685,13 +809,14 @@ The shadow write stage of the slot writer was reviewed from its plan
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 9 36 28 22
+   :widths: 5 8 31 25 19 12
 
    * - id
      - severity
      - failing case
      - fix
      - covered by
+     - runs in
    * - W1
      - moderate
      - The last initialization quad is in the stage when the first operation
@@ -705,6 +830,7 @@ The shadow write stage of the slot writer was reviewed from its plan
      - ``writer: stage_first_read_after_init``,
        ``sol_slot_writer_commit_chk`` (shadow_one_port,
        shadow_busy_of_request), mutant M050 (``writer_layout``)
+     - make ci
    * - W2
      - minor
      - ERR_INJECT is armed and the next commit writes no shadow word (a
@@ -714,6 +840,7 @@ The shadow write stage of the slot writer was reviewed from its plan
        request, as before, and the plan now states it. The interface
        specification already ties the report to a write.
      - ``writer: stage_inject_waits_for_write``
+     - make ci
    * - W3
      - minor
      - A pair at rows 3 and 4 would span two quads, so one staged quad
@@ -723,6 +850,7 @@ The shadow write stage of the slot writer was reviewed from its plan
        quad. The plan now states it.
      - ``writer: stage_pairs_back_to_back``, ``sol_slot_writer_chk``
        (op_aligned)
+     - make ci
    * - W4
      - minor
      - Four WRITEs ahead of a CHECK of another word hold it in the read
@@ -734,6 +862,7 @@ The shadow write stage of the slot writer was reviewed from its plan
      - ``writer: stage_read_wait_bound``, ``writer: move_chain_throughput``,
        ``fv_writer``, ``make formal``, task ``writer_order``
        (writer_effect_bound)
+     - make ci, make formal
 
 The failing case of W1 cannot occur in the RTL as built. The first
 operation is taken in the cycle after the last quad's request, while the
