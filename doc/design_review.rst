@@ -13,7 +13,8 @@ The release runs of 1.0, all on commit daa4bec, include every test, proof
 task and model named below: ``make ci`` (timed on two and on eight cores),
 ``make regress``, ``make formal``, ``make model`` and ``make synth``.
 
-<!-- RESULT: release runs -->
+Each of these runs passed as a whole, so every test, proof task and model
+run that a row names passed in release 1.0 (README, Measured results).
 
 Tests are named as ``set: test``, with the set as declared in
 ``dv/tests.mk``, and the last column gives the make targets that run them.

@@ -471,7 +471,8 @@ exit of its phases. ``route_part_steps`` also proves that a command returns
 to idle only after its done pulse (``route_idle_after_done``), so the finish
 lies on the path of every command. The times are those of
 ``make formal-task-<task>`` on commit c5503b2, two or three tasks at a time
-on shared cores.
+on shared cores. In the two-core ``make ci`` of release 1.0 (commit
+daa4bec) each task passed in 19 to 257 s.
 
 ===========================  =========================================  =======
 task                         phases                                     seconds
@@ -537,7 +538,8 @@ behind the shadow write stage. ``T = 30`` and ``A = 12`` are the route
 checker's figures in every simulation. The ``route_part_writer_*`` tasks of
 ``make regress`` run the phases that wait for the writer with the model at
 these figures, so that the two proofs join there. The times are those of
-``make formal-task-<task>`` on commit c620bf3:
+``make formal-task-<task>`` on commit c620bf3, and in the ``make regress``
+run of release 1.0 (commit daa4bec) the four passed in 104 to 297 s:
 
 ====================================  ===================  =============
 task                                  phase                result
@@ -567,8 +569,9 @@ out of 900 s on them, and so did k-induction at depth 40 in its induction
 step after its base case had passed. ``route_part_shape_long`` of ``make
 regress`` checks them by bmc from any command stream, with the fast writer,
 to 80 cycles, which is a few commands. A run of the same check to that depth
-took 3,819 s on commit c5503b2, about half of the time that ``make regress``
-gives a task. This is the gap in the completion bound. The bound is proved
+took 3,819 s on commit c5503b2, and 4,472 s in the ``make regress`` run of
+release 1.0 (commit daa4bec), under the 7,200 s that ``make regress`` gives
+a task. This is the gap in the completion bound. The bound is proved
 unbounded for every command whose chain, descent and operation counts stay
 within the shape, and those counts are proved only to that depth.
 
@@ -633,6 +636,8 @@ distance tasks run in bmc3 and pass at their full depth as well, in 792 s
 (``route_moves_distance_long``) and 404 s (``route_fill_distance_long``).
 Each was run as ``make formal-task-NAME`` with the timeout of
 ``make regress`` on commit 58e7b11, while other jobs shared the cores. In
+the ``make regress`` run of release 1.0 (commit daa4bec) they passed in
+564 s and 303 s. In
 btormc, which the other script tasks use, the move script's distance task
 took 2,900 s on commit 10cc9f1. btormc spends that time building its frames,
 each slower than the last, and almost none in the solver.
@@ -663,7 +668,9 @@ Two properties are proved unbounded by PDR from any command stream and any
 start: ``route_op_form`` (``route_form``, in ``make formal``) and
 ``route_move_count`` (``route_count_long``). Run alone on a loaded machine,
 as recorded with commit 599d78b, ``route_count_long`` took 7,194 s of wall
-clock and 4,690 s of CPU, so ``make regress`` gives it 14,400 s. A PDR run
+clock and 4,690 s of CPU, so ``make regress`` gives it 14,400 s. In the
+``make regress`` run of release 1.0 (commit daa4bec) it passed in 416 s.
+A PDR run
 on ``route_commit_once`` did not converge in ten minutes and is not kept.
 
 Route proof tasks

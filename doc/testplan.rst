@@ -402,9 +402,8 @@ forms of ``make regress`` (CI and regress runs).
        (``top_router_sizes``) runs in ``make regress`` and not in CI
 
 The router-size set gave the figures below (``make test-run-top_router_sizes``
-with ``SOL_REGRESS=1``, as ``make regress`` runs it). They were recorded
-with commit bf2e8c5, in the round before the release, and have not been
-taken again since. Latency is counted from
+with ``SOL_REGRESS=1``, as ``make regress`` runs it), in the ``make
+regress`` run of release 1.0 on commit daa4bec. Latency is counted from
 the edge that takes a command's last beat to its commit write, over the OK
 inserts and deletes of the update phase, rewrites and replacements included.
 Entries are those held after the fill, out of the table's capacity. Trie
@@ -618,8 +617,8 @@ has to carry this, because make puts off a job whose prerequisite is still
 running to the end of its list. A coverage run that is reached early waits
 for the time file of its build. ``make ci-expect`` prints the time that the
 schedule expects on two and on eight cores, about 75 and 19 minutes on commit
-e1cdb94. ``.ci/run`` on a clean clone took 66.5 minutes on two cores
-(commit caad11d) and 25.9 minutes on eight (commit e1cdb94).
+daa4bec. The release runs of that commit timed ``.ci/run`` on a clean clone
+(README, Measured results).
 
 A job never stops make. Its output and wall time are kept in ``build/ci``,
 and the checks at the end decide the result. The log closes with the lint
@@ -757,9 +756,15 @@ without the dropped sets:
    * - cover points
      - 32 points, 231 of 231 bins
 
-These are the figures of the coverage runs of ``make ci`` only. The release
-coverage figure (``make coverage-release``) needs the coverage files of a
-whole ``make regress`` run in the same tree, and none is given here.
+These are the figures of the coverage runs of ``make ci`` only. On the
+release commit daa4bec the same runs gave 3,330 of 3,332 lines and 1,300 of
+1,316 branches, with every bin hit. The release coverage figure (``make
+coverage-release``) needs the coverage files of a whole ``make regress`` run
+in the same tree. For release 1.0 the coverage files of the two-core
+``.ci/run`` were copied into the tree of the ``make regress`` run, with their
+source paths rewritten to that tree, and the merge gave the same figures as
+``make ci`` alone: the release-size runs reach no line or branch that the
+compact, layout and unit runs miss.
 
 Cover points
 ------------
