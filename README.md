@@ -100,15 +100,11 @@ runs, in doc/testplan.rst).
 | layout | rtl/sol_tcam_layout.f | 2 banks x 64 rows x 80 bits | shipped; lint, elaboration, `make synth`, `make pnr`, the layout-size sets of `make ci` |
 | compact | dv/top/tb_compact.f | 16 banks x 32 rows x 80 bits | testbench only; the other sixteen-bank sets of `make ci` |
 
-| run | cores | commit | wall time | target |
-|---|---|---|---|---|
-| `.ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` (make -j2) | 2 | caad11d | 66.5 minutes (3,987 s), passed | 90 minutes |
-| the same on every core (make -j8) | 8 | e1cdb94 | 25.9 minutes (1,552 s), passed, with a layout run sharing the machine for its first 20 minutes | 30 minutes |
-
-Between caad11d and e1cdb94 the slot writer's select copies, two mutant
-rows and the 19 `route_part` proof tasks (about 1,000 s of proofs) joined
-`make ci`. The list schedule expects the two-core run of e1cdb94 at about 75
-minutes (`make ci-expect`). That run was not made.
+`.ci/run` must end within 90 minutes on two cores and aims at 30 minutes on
+eight. The times of the release runs are under Measured results, and `make
+ci-expect` prints the time that the list schedule expects from
+dv/ci_seconds.txt (about 75 minutes on two cores and 19 on eight for the
+release commit).
 
 `make regress`, which is run before each release, holds the release-size
 forms of the compact sets (`NAME_release`, the same test module on the
@@ -117,15 +113,6 @@ five release-build sets of `make ci` on the release model, and the proof
 tasks whose names end in `_long`. `make coverage-release` then reports the
 coverage of `make ci` and `make regress` together, which is the release
 coverage figure.
-
-Before the release commit, `make regress` had not been run as a whole. Each
-of the 16 release forms was run once, alone and passing, on the commits that
-gave the test modules their compact forms (the RTL of 10cc9f1), and the
-proof tasks of `make regress` were run one at a time (formal rows below).
-`top_router_sizes` was not run on those commits, and its figures below are
-those of an earlier round. The coverage runs of the release forms and `make
-coverage-release` were not run on those commits either. The run of `make
-regress` on the release commit daa4bec is reported under Measured results.
 
 Other targets: `make synth`, `make pnr` (layout, proofs and netlist runs of
 the layout build, see syn/README.rst), `make model` (the Murphi ordering
@@ -136,41 +123,60 @@ commands and versions are in tools/README.rst.
 
 ## Measured results
 
+Release 1.0 is commit daa4bec. Its release runs were all made on that
+commit, on a clean clone, on one eight-core machine (later commits change
+only documents):
+
+| run | cores | wall time | result |
+|---|---|---|---|
+| `.ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` (make -j2), with `make regress` on the other six cores | 2 | 85.3 minutes (5,117 s; target 90) | passed: lint and elaboration of both builds, 520 tests passed and 3 placement model cases skipped (the known conflicts of doc/placement.rst), 43 proof tasks, coverage, 48 mutants killed and 2 waived of 50 |
+| the same on every core (make -j8), alone on the machine | 8 | 21.5 minutes (1,289 s; aim 30) | passed, with the same results |
+| `make regress`, under `taskset -c 2-7` (make -j6), sharing the machine with the two-core `.ci/run` and later with `make synth` and `make pnr` | 6 | 102.7 minutes (6,162 s) | passed: 88 tests in 17 sets, 22 coverage runs of the release model, 16 long proof tasks |
+| `make coverage-release` over the coverage files of the two-core `.ci/run`, copied into the tree of `make regress` with their source paths rewritten to it | 2 | under a minute | passed |
+| `make synth` | 6 | 9.6 minutes (573 s) | passed |
+| `make pnr`, under `taskset -c 2-7` (two units at a time, three cores each) | 6 | 22.9 minutes (1,371 s) | passed: 14 units routed and proved equal to the RTL, netlist test, reset from X |
+| `make model` (make -j2) | 6 | 73 s | passed |
+
+`make formal` runs the same 43 proof tasks as `make ci`, and its figures
+are those of the two-core run. Every figure below comes from these runs unless the row
+names another commit.
+
 | result | value | measured by |
 |---|---|---|
-| result latency | 16 cycles at one lookup per cycle, under commands | `make test` (top_latency) |
-| initialization clear | 1,024 cycles at the release size | `make test` (writer) |
-| worst ACL insert, 31 moves, repairs waiting | commits 124 cycles after the engine takes it (target 384 from the last beat) | `make test` (plo_writer) |
-| route update latency, generated tables 95% full with chains up to six, lookups every cycle, ACL updates interleaved, completions held back | compact build (commit caad11d), R4 242 routes over 8 banks: worst 74, mean 42.2 cycles (target 256); R6 90 routes over 6 banks: worst 69, mean 37.9 (target 640); worst 3 moves. Release build (commit a0edc4f), R4 in one bank: worst 74, mean 42.1; R6 in two: worst 73, mean 40.9 | `make ci` (top_route_latency); `make regress` (top_route_latency_release) |
+| result latency | 16 cycles at one lookup per cycle, under commands | `make ci` (top_latency) |
+| initialization clear | 1,024 cycles at the release size | `make ci` (writer) |
+| worst ACL insert, 31 moves, repairs waiting | commits 124 cycles after the engine takes it (target 384 from the last beat) | `make ci` (plo_writer) |
+| route update latency, generated tables 95% full with chains up to six, lookups every cycle, ACL updates interleaved, completions held back | compact build, R4 242 routes over 8 banks: worst 74, mean 42.2 cycles (target 256); R6 90 routes over 6 banks: worst 69, mean 37.9 (target 640); worst 3 moves. Release build, R4 243 routes in one bank: worst 74, mean 42.1; R6 243 routes in two: worst 73, mean 40.9 | `make ci` (top_route_latency); `make regress` (top_route_latency_release) |
 | route and ACL update latency at router table sizes, 95% full, lookups every cycle, completions held back, scrub on, the other kind's updates interleaved | R4 over 8 banks (1,945 routes): worst 86, mean 49.3 cycles (target 256); R6 over 4 banks (486 routes): worst 80, mean 44.8 (target 640); A4 over 2 banks (243 rules): worst 121, mean 42.5 (target 384); A6 over 2 banks (121 rules): worst 117, mean 43.1 (target 384); route moves worst 3, trie depth 18 (R4) and 15 (R6), no prefix over the distance bound | `make regress` (top_router_sizes) |
-| route delete latency in deep tries | R4 at trie depth 45, the deepest an IPv4 trie can be: worst 206 cycles (target 256); R6 at depth 52: worst 238 cycles (target 640) | `make test` (top_route_repair) |
-| route tables filled through the engine | every entry of an R4 and an R6 table filled in three orders, then TABLE_FULL with no moves | `make test` (top_route_fill) |
-| distance bound over the generated traces | no prefix over the bound in the latency runs; S2 leaves 4 prefixes over it by one (commit caad11d) | `make ci` (top_route_latency, top_route) |
-| BANK_MOVE into and out of managed tables that hold entries, lookups every cycle during the moves (no latency target) | compact build, tables of one bank grown and filled to every entry (commit caad11d): worst commit 21 cycles after the last beat (R4, 8 slides), A4 19, R6 17, A6 16; worst completion 4,155 cycles (A4, the rule-id scan). Release build, tables 95% full of one bank (commit 48f7567, when the set ran at the release size in `make ci`): worst commit 75 cycles (A4, 58 slides), R4 68, R6 45, A6 43 | `make ci` (top_bankmove); `make regress` (top_bankmove_release) |
-| a 320-bit entry moving into the last aligned quad of a bank, lookups every cycle aimed at it | an A6 rule moved by the ACL engine's class shift into rows 252 to 255 and across into the next bank, and one slid there by BANK_MOVE, answer at every sequence number | `make test` (top_wide_last_quad_release, top_wide_last_quad) |
-| renumber scans | ACL engine, release size (commit 48f7567): 6,017 cycles with 1,920 A4 rules (one cycle per rule id, one more per live id); compact size (caad11d): about 4,105 to 4,337 cycles. Route engine: two cycles per trie node ever handed out, so at most 16,384 at the release size (1,188 the longest seen on 48f7567) | `make regress` (plo_release, cao_release); `make ci` (plo, cao) |
-| TABLE_MODE raw of a frozen table, last beat to completion | release size (commit 48f7567): A4 about 4,110 cycles (the rule-id scan), R6 holding 318 routes about 1,170, R4 holding a few routes 28; the compact forms run the same cases with 41 R6 routes | `make regress` (top_frozen_recovery_release, top_frozen_recovery_nodes_release); `make ci` (top_frozen_recovery, top_frozen_recovery_nodes) |
-| bank parity sweep | about 1,016 cycles per pass at the release size, commit 48f7567 (limit 20,000) | `make regress` (top_scrub_release); `make ci` runs the compact form against the limit scaled to 512 rows |
-| synthesis, release, commit d973066 | 1,619,018 cells, 500,947 um2, +72 ps estimated slack at 400 MHz, over the 50 ps margin (+252.4 ps by the ideal clock) | `make synth` |
-| synthesis, layout build, commit d973066 | 213,987 cells, 46,321 um2, +48 ps estimated slack at 400 MHz | `make synth` |
-| layout, layout build by unit, commit d973066 (syn/README.rst, Layout results) | 276,249 cells, 51,869 um2 in 14 units, the bank counted twice, the top's own logic laid out as two units; worst setup slack +516.9 ps at WC (sol_csr), worst hold slack +8.5 ps at BC (sol_slot_writer); every net routed, no router DRC violation | `make pnr` |
-| routed netlists against the RTL, commit d973066 | every unit proved equal, with no x of the RTL left free | `make pnr` |
-| synthesized netlist of the layout build, commit d973066 | `layout_smoke` passes; every control output known from reset on, started from X | `make pnr` |
-| line and branch coverage of rtl/, commit caad11d | 99.9% lines (3,315 of 3,317), 98.8% branches (1,294 of 1,310), every cover point bin hit, over the coverage runs of `make ci` (compact, layout and unit builds); the release coverage of `make regress` plus `make ci` was not taken | `make coverage` (in `make ci`) |
-| mutants, commit caad11d | 46 killed, 2 waived of 48 rows: drawn rows and directed rows at the trie scan and drop, the writer squash, the shadow write stage and the move list; rows M051 and M052 (the writer's select copies and lane rotation) added after it, killed in their own runs | `make mutants` (in `make ci`) |
-| formal proofs, every unit but the route engine | bank and merge, result latency and writer progress proved unbounded; writer ordering, bank contents, associated data and the squash after an uncorrectable move source bounded at 14 to 30 cycles with the shadow write stage in; lookup path and shadow store bounded at 10 to 32 cycles | `make formal` |
-| formal proofs, route engine | operation form proved unbounded (route_form); every phase of a route command in the engine and the trie bounded by its own limit and left only forward, proved unbounded by PDR from any start and command stream (19 `route_part` tasks, 22 to 158 s each on commit c5503b2), the limits summing to 300 cycles on the longest path against the 303 budget; every other route property bounded at 22 to 30 cycles | `make formal` |
-| formal proofs, route engine, long tasks, each run alone | move count proved unbounded (route_count_long, 7,194 s on a loaded machine, so `make regress` gives it 14,400 s); move issue and writer wait at the writer's own figures proved unbounded (four `route_part_writer_*_long` tasks, c620bf3); shape counts bounded at 80 cycles (route_part_shape_long, 3,819 s on c5503b2); every route property bounded at 56 cycles on a nine-prefix command stream and 64 on a free-pace script; along the move and fill scripts from the zero start every property, the distance invariant included (792 s and 404 s in bmc3 on 58e7b11), holds to 520 and 410 cycles; covers reached: Case I with two moves at 147 cycles, rewrite 199, ripple 358, restore hop 419, Case II 476, table full 401 | `make regress` |
-| ordering models | no error; every naive variant gives its counterexample | `make model` |
+| route delete latency in deep tries | R4 at trie depth 45, the deepest an IPv4 trie can be: worst 206 cycles (target 256); R6 at depth 52: worst 238 cycles (target 640) | `make ci` (top_route_repair) |
+| route tables filled through the engine | every entry of an R4 and an R6 table filled in three orders, then TABLE_FULL with no moves | `make ci` (top_route_fill) |
+| distance bound over the generated traces | no prefix over the bound in the latency and router-size runs; S2 leaves 4 prefixes over it by one | `make ci` (top_route_latency, top_route); `make regress` (top_router_sizes) |
+| BANK_MOVE into and out of managed tables that hold entries, lookups every cycle during the moves (no latency target) | compact build, tables of one bank grown and filled to every entry: worst commit 21 cycles after the last beat (R4, 8 slides), A4 19, R6 17, A6 16; worst completion 4,155 cycles (A4, the rule-id scan). Release build, tables 95% full of one bank: worst commit 75 cycles (A4, 58 slides), R4 68 (51 slides), R6 45, A6 40; worst completion 4,379 cycles (A4) | `make ci` (top_bankmove); `make regress` (top_bankmove_release) |
+| a 320-bit entry moving into the last aligned quad of a bank, lookups every cycle aimed at it | an A6 rule moved by the ACL engine's class shift into rows 252 to 255 and across into the next bank, and one slid there by BANK_MOVE, answer at every sequence number | `make ci` (top_wide_last_quad_release, top_wide_last_quad) |
+| renumber scans | ACL engine, release size: 6,017 cycles with 1,920 A4 rules (one cycle per rule id, one more per live id), about 4,160 to 4,220 cycles with up to 124 rules. Route engine: two cycles per trie node ever handed out, so at most 16,384 at the release size; 11,168 cycles after 5,583 nodes were handed out | `make regress` (plo_release, cao_release) |
+| TABLE_MODE raw of a frozen table, last beat to completion | release size: A4 4,111 cycles (the rule-id scan), R6 holding 318 routes 1,172, R4 holding a few routes 28; the compact forms run the same cases with 41 R6 routes | `make regress` (top_frozen_recovery_release, top_frozen_recovery_nodes_release); `make ci` (top_frozen_recovery, top_frozen_recovery_nodes) |
+| parity and shadow sweeps, release size | a planted parity error found and counted within 828 cycles at worst, a shadow word within 15,866 (limit 20,000) | `make regress` (top_scrub_release, top_scrub_shadow_release); `make ci` runs the compact forms against the limit scaled to 512 rows |
+| synthesis, release | 1,619,018 cells, 500,947 um2, +72 ps estimated slack at 400 MHz, over the 50 ps margin (+252.4 ps by the ideal clock) | `make synth` |
+| synthesis, layout build | 213,987 cells, 46,321 um2, +48 ps estimated slack at 400 MHz (+329.7 ps by the ideal clock) | `make synth` |
+| layout, layout build by unit (syn/README.rst, Layout results) | 249,126 cells, 46,667 um2 in 14 units, the top's own logic laid out as two units; with the bank counted twice, as the build holds it, 276,249 cells and 51,869 um2. Worst setup slack +516.9 ps at WC (sol_csr), worst hold slack +8.5 ps at BC (sol_slot_writer); every net routed, no router DRC violation | `make pnr` |
+| routed netlists against the RTL | every unit proved equal, with no x of the RTL left free | `make pnr` |
+| synthesized netlist of the layout build | `layout_smoke` passes; every control output known from reset on, started from X | `make pnr` |
+| line and branch coverage of rtl/ | 99.9% lines (3,330 of 3,332), 98.8% branches (1,300 of 1,316), every cover point bin hit, over the coverage runs of `make ci` (compact, layout and unit builds). The release coverage, which adds the 22 coverage runs of `make regress` on the release model, gives the same figures | `make coverage` (in `make ci`); `make coverage-release` |
+| mutants | 48 killed, 2 waived of 50 rows: drawn rows and directed rows at the trie scan and drop, the writer squash, the shadow write stage, the move list and the writer's select copies | `make mutants` (in `make ci`) |
+| formal proofs, every unit but the route engine | bank and merge, result latency and writer progress proved unbounded; writer ordering, bank contents, associated data and the squash after an uncorrectable move source bounded at 14 to 30 cycles with the shadow write stage in; lookup path and shadow store bounded at 10 to 32 cycles | `make formal` (in `make ci`) |
+| formal proofs, route engine | operation form proved unbounded (route_form); every phase of a route command in the engine and the trie bounded by its own limit and left only forward, proved unbounded by PDR from any start and command stream (19 `route_part` tasks, 19 to 257 s each), the limits summing to 300 cycles on the longest path against the 303 budget; every other route property bounded at 22 to 30 cycles | `make formal` (in `make ci`) |
+| formal proofs, route engine, long tasks | move count proved unbounded (route_count_long, 416 s); move issue and writer wait at the writer's own figures proved unbounded (four `route_part_writer_*_long` tasks, 104 to 297 s); shape counts bounded at 80 cycles (route_part_shape_long, 4,472 s); every route property bounded at 56 cycles on a nine-prefix command stream and 64 on a free-pace script; along the move and fill scripts from the zero start every property, the distance invariant included (564 s and 303 s in bmc3), holds to 520 and 410 cycles; covers reached: Case I with two moves at 147 cycles, rewrite 199, ripple 358, restore hop 419, Case II 476, table full 401 | `make regress` |
+| ordering models | no error (69,940 and 1,852,668 states); every naive variant gives its counterexample | `make model` |
 
 ## Known issues
 
 No known issue corrupts a lookup answer or hangs a port. Each entry gives its
 effect on traffic and the reason it stays. Every target figure of the
 requirements that was measured is met (Measured results). The requirements
-are missed in three places, each listed below: the CAO_OPT distance
-invariant lapses in a few cases, the route engine's completion bound is
-not proved in full, and the release coverage figure was not taken.
+are missed in two places, each listed below: the CAO_OPT distance
+invariant lapses in a few cases, and the route engine's completion bound is
+not proved in full. Figures without a commit are from the release runs of
+daa4bec (Measured results).
 
 ### Behaviour seen by traffic
 
@@ -185,7 +191,7 @@ not proved in full, and the release coverage figure was not taken.
   source is not next to the pool. Lookups never see it, and the move cap of
   L moves per update always holds, so update latency keeps its bound. The
   latency runs of `make ci` leave no prefix over the bound, and the S2 test
-  of `top_route` leaves 4 prefixes over it by one (commit caad11d). It
+  of `top_route` leaves 4 prefixes over it by one. It
   stays because a full restore needs more than the one hop per delete of
   the plan.
 - The side choice of a Case II insert counts LC(q) rather than LC(x)
@@ -212,15 +218,15 @@ not proved in full, and the release coverage figure was not taken.
   and TABLE_MODE raw of a frozen ACL table complete only after the ACL
   engine has scanned its rule map. The scan takes one cycle per rule id
   and one more per live id, so 4,096 to about 6,150 cycles at the release
-  size. We measured about 4,110 cycles for TABLE_MODE raw of A4 (commit
-  48f7567, `make regress`, top_frozen_recovery_release), 4,155 cycles for
-  an A4 BANK_MOVE on the compact build (caad11d, `make ci`, top_bankmove)
-  and a scan of 6,017 cycles with 1,920 A4 rules (48f7567, `make
-  regress`, plo_release). The route tables scan two cycles per trie node
+  size. We measured 4,111 cycles for TABLE_MODE raw of A4 (`make
+  regress`, top_frozen_recovery_release), 4,379 cycles for an A4
+  BANK_MOVE at the release size (`make regress`, top_bankmove_release)
+  and a scan of 6,017 cycles with 1,920 A4 rules (`make regress`,
+  plo_release). The route tables scan two cycles per trie node
   ever handed out, at most 16,384 cycles at the release size. The switch
   commits first, within 75 cycles of the last beat in every measured move,
-  and lookups are not affected. The command port holds the next command's
-  last beat until the completion, so updates wait behind the scan for up
+  and lookups are not affected. The command port holds the next command
+  until the completion, so updates wait behind the scan for up
   to about 15 us (ACL) or 41 us (route) at 400 MHz. It stays because every
   stored position must be renumbered before the next command reads one.
 
@@ -256,15 +262,15 @@ not proved in full, and the release coverage figure was not taken.
 - The route engine's completion bound (303 cycles, `route_done_bound`) is
   proved in parts (doc/placement.rst, Completion by parts). Every phase
   limit and forward exit is proved unbounded by PDR from any start and
-  command stream (19 `route_part` tasks of `make formal`, commit c5503b2),
+  command stream (19 `route_part` tasks of `make formal`),
   but the limits rest on shape counts (at most six descent levels, five
   chain members, five CHECKs and seven operations) that
-  `route_part_shape_long` checks only to 80 cycles (`make regress`, 3,819 s
-  on c5503b2). The parts also assume a writer that takes an operation
+  `route_part_shape_long` checks only to 80 cycles (`make regress`, 4,472
+  s). The parts also assume a writer that takes an operation
   within one cycle and answers within three. At the writer's own figures
   (30 and 12 cycles) the same path is 1,169 cycles at the proof size. The
   move issue and the writer waits are proved at those figures (four
-  `route_part_writer_*_long` tasks, c620bf3), but the edge check, the move
+  `route_part_writer_*_long` tasks of `make regress`), but the edge check, the move
   checks and the hop's CHECK are not, because PDR was still open after
   2,400 s and 1,200 s. The other route properties are bounded at 22 to 30
   cycles from any start in `make formal`, and at 56 and 64 cycles in `make
@@ -294,14 +300,17 @@ not proved in full, and the release coverage figure was not taken.
   answer from rows the design wrote. Reason 16 is reserved
   (doc/interface.rst, Checks), and neither the model nor the design gives
   it. Traffic is not affected.
-- Rows B5 and C5 of doc/design_review.rst have no top-level test. B5 is
-  tested in the command unit's testbench with a scripted chain only (`cmd`,
-  test_engine_squash), and C5 is settled by the specification alone.
+- Rows B5 and B8 of doc/design_review.rst are tested only in the command
+  unit's testbench with scripted engine answers (`cmd`, test_engine_squash
+  and test_slide_failure_freezes). No test makes the first move of an
+  insert fail, or fails the slide of a bank that leaves a managed table.
+  Of row C5 the reason 13 exception is tested at the top level, but the
+  commit point of TABLE_MODE and the change of TABLE_MODES are only
+  checked to fall between the command's acceptance and its completion.
   Traffic is not affected.
 - No test slides a full half bank in one BANK_MOVE. The compact form of
   `top_bankmove` slides at most 14 of the 16 entries that an R4 bank
-  allows, and the release form up to 58 of the 64 of an A4 bank (commit
-  48f7567). The slide logic is the same for every count, and traffic is
+  allows, and the release form up to 58 of the 64 of an A4 bank. The slide logic is the same for every count, and traffic is
   not affected.
 - Some cases of the test plan are reached by no test (doc/testplan.rst,
   Not covered yet). Among them are a scrub repair of an ACL rule that the
@@ -323,22 +332,13 @@ not proved in full, and the release coverage figure was not taken.
   edges of their timing rules. No fault is known in these places, but a
   fault there would pass `make ci` and `make regress`, and the moves and
   ACL latency figures of Measured results rest on the block's own numbers.
-<!-- RESULT: regress -->
-- `make regress` has not been run as a whole on this release, and with it
-  the release coverage (`make coverage-release`, the coverage of `make ci`
-  and `make regress` together) was not taken. The best figure is that of
-  `make ci` alone, 99.9% of lines and 98.8% of branches against 90%
-  (commit caad11d). Each release form was run alone and passed on the RTL
-  of 10cc9f1, before the slot writer's select copies, the key builder's
-  increment register and the defined defaults of the move walk and the
-  trie. `top_router_sizes` was not run in this round, and each proof task
-  of `make regress` was run alone (formal rows above). This touches no
-  traffic.
 - The coverage drop list was judged on the coverage data of commit a41d781
   (the RTL of 10cc9f1). The slot writer's select copies, the key builder's
   increment register and the defined defaults of the move walk and the trie
-  came after it. The coverage of `make ci` on caad11d still meets every
-  threshold, and the list was not judged again. Traffic is not affected.
+  came after it. The coverage of `make ci` on the release commit still
+  meets every threshold, and the list was not judged again, so a set that
+  was dropped for reaching nothing new may reach something new in that
+  logic. Traffic is not affected.
 
 ### Implementation and process
 
@@ -347,18 +347,22 @@ not proved in full, and the release coverage figure was not taken.
   the port budgets of syn/sol_tcam.sdc, and only `make synth` times the
   path from the slot writer through the bank write decode into a bank
   whole, and its worst estimated slack for the layout build is +48 ps at
-  400 MHz (commit d973066). Traffic is not affected at the timed figures.
+  400 MHz. Traffic is not affected at the timed figures.
 - The slot writer has the smallest hold slack of the layout, 8.5 ps at BC
   from the shadow write stage to the write data of a shadow macro (`make
-  pnr`, commit d973066), 3.5 ps above the repair margin. No slack is
+  pnr`), 3.5 ps above the repair margin. No slack is
   negative, so traffic is not affected at the signed-off corners. This is
   the first path to check when the flow or the writer changes.
-- The read path of the associated-data RAMs, from the macro through the
-  bank select and the SECDED decode into the error registers, is the worst
-  path of the release build by the ideal clock (syn/README.rst). It is
-  timed only by `make synth`, with the macros' one library corner, because
-  the layout build keeps these RAMs in flops and `make pnr` never lays out
-  a macro of the release build. Its slack is positive at that corner.
+- The associated-data macros of the release build are never laid out. The
+  layout build's associated-data RAMs are under the size at which a macro
+  is used, so `make pnr` lays out the shadow store and node store macros
+  but builds these RAMs from flops, and the release build's 32
+  associated-data macros are timed only by `make synth`, at the macros' one
+  library corner. The worst path of the
+  release build by the ideal clock starts at the read enable register of
+  one of these RAMs and runs through the output select, the bank select
+  and the SECDED decode into the error slot register (+252.4 ps by the
+  ideal clock, +72 ps estimated for the whole build, syn/README.rst).
 - The style of the RTL is not uniform. `sol_tcam_top.sv` and `sol_csr.sv`
   keep hand-aligned port lists that a formatter would change, `sol_csr.sv`
   decodes addresses with bare bit slices, `sol_pkg.sv` holds a few stage
