@@ -372,6 +372,12 @@ daa4bec (Measured results).
 - The trie's register path stack and the move list are sized for the
   longest IPv6 path and chain, about 5,300 flops at the release size. This
   costs area only.
+- The two-core `.ci/run` of the release took 85.3 minutes against the 90
+  of its target, while `make regress` ran on the other six cores. The list
+  schedule expects 75 minutes from the job times of an earlier two-core
+  run, and a two-core run of the release with the rest of the machine idle
+  was not made. A slower two-core machine could pass 90 minutes. This
+  touches no traffic.
 - The mutant runner (dv/mutants/run.py) ends a killed row's test by killing
   the process group of its make. The simulator runs under `timeout`, which
   puts itself in a process group of its own, so it is left running until
