@@ -107,8 +107,9 @@ Running the models
 set to true in a copy under ``build/``) and requires a counterexample. The
 target runs outside CI. The figures below are from ``make model`` on commit
 ef366c8 with rumur 2025.02.02, pinned to two cores. The models have not
-changed since, and the run of release 1.0 on commit daa4bec gave the same
-state and rule counts and a counterexample from every naive variant.
+changed since. The run of release 1.0 on commit daa4bec gave the same
+state and rule counts for both models, and a counterexample from every
+naive variant after a different number of states.
 
 .. list-table::
    :header-rows: 1
