@@ -877,6 +877,12 @@ known to be wrong, but a fault there would pass the sets above.
 - Register map edges: unaligned addresses, profile words 14 and 15, and
   array registers past the size of a smaller build. The model marks them
   unknown and no test issues them.
+- Other stimulus. The top-level sets take their stimulus seeds from their
+  test code, and ``SIM_SEED`` does not change them, so every run of a set
+  repeats its stimulus. Runs with shifted seeds, outside the suite, failed
+  ``scrub_parity``'s routine for 3 of 70 seeds (the parity planting of a
+  wide entry, README Known issues) and ``scrub_repair_in_traffic`` for 3 of
+  14, where the testbench's neighbour traffic fills a compact bank.
 - Leaving the frozen state in the model. The model never clears a freeze
   and does not apply the exception to reason 13, so the frozen sets check
   against expectations written in the tests.

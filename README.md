@@ -237,8 +237,11 @@ daa4bec (Measured results).
   entry. The count and the repair of the whole entry are as specified, and
   the stored X and Y bits are untouched, so lookups are not affected.
   `top_scrub: scrub_parity` plants an A4 pair and expects its first row.
-  It passes with its fixed seed, and a sweep that reaches the second row
-  first would make it fail. It
+  It passes with its fixed stimulus seed. Run with the stimulus seeds 100
+  to 169 on the compact build, outside the suite, its routine failed for 3
+  of the 70, each time with the sweep on the pair's second row when the
+  write landed (`PARITY_ERR_SLOT` read row 23 for a pair at rows 22 and
+  23). The bank's unit model expects every row inverted, like the RTL. It
   stays in this release
   because the fix changes the bank and the release runs were made on the
   RTL as it is.
@@ -332,6 +335,17 @@ daa4bec (Measured results).
   edges of their timing rules. No fault is known in these places, but a
   fault there would pass `make ci` and `make regress`, and the moves and
   ACL latency figures of Measured results rest on the block's own numbers.
+- Every top-level set draws its stimulus from seeds fixed in its test
+  code. `SIM_SEED` (`make test-NAME SIM_SEED=N`) changes only the
+  simulator's seed and Python's global random module, which these sets do
+  not use, so a run with another `SIM_SEED` repeats the same stimulus. Runs
+  of the compact sets with their test seeds shifted, outside the suite,
+  found the parity planting fault above and one testbench fault: in
+  `top_scrub: scrub_repair_in_traffic` the neighbour traffic can fill a
+  compact bank and then fails to find a free row (`IndexError` in the
+  testbench, 3 of 14 shifted seeds), before the design has done anything
+  wrong. The other nine compact sets passed 14 shifted seeds each. Traffic
+  is not affected.
 - The coverage drop list was judged on the coverage data of commit a41d781
   (the RTL of 10cc9f1). The slot writer's select copies, the key builder's
   increment register and the defined defaults of the move walk and the trie
