@@ -175,8 +175,11 @@ effect on traffic and the reason it stays. Every target figure of the
 requirements that was measured is met (Measured results). The requirements
 are missed in two places, each listed below: the CAO_OPT distance
 invariant lapses in a few cases, and the route engine's completion bound is
-not proved in full. Figures without a commit are from the release runs of
-daa4bec (Measured results).
+not proved in full. The RTL departs from the interface specification in
+three places of error reporting and command status, none of which changes
+an answer: the parity planting of wide entries, the counts of the
+associated-data refresh queue and the frozen refusal order. Figures without
+a commit are from the release runs of daa4bec (Measured results).
 
 ### Behaviour seen by traffic
 
@@ -242,9 +245,8 @@ daa4bec (Measured results).
   of the 70, each time with the sweep on the pair's second row when the
   write landed (`PARITY_ERR_SLOT` read row 23 for a pair at rows 22 and
   23). The bank's unit model expects every row inverted, like the RTL. It
-  stays in this release
-  because the fix changes the bank and the release runs were made on the
-  RTL as it is.
+  stays in this release because the fix changes the bank and the release
+  runs were made on the RTL as it is.
 - The associated-data refresh queue merges a request only with the last
   one its side pushed, not with every waiting one, counts one drop when a
   route and an ACL request are dropped in the same cycle, and after a
