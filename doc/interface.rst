@@ -302,13 +302,27 @@ gaps.
 Associated data is protected by SECDED. A single-bit error is corrected in
 the result and counted. A syndrome that names no code position counts as
 uncorrectable. Any error seen by a lookup, correctable or not,
-raises its interrupt cause and queues a refresh of the entry from the shadow
-store, unless a refresh of the same slot is already waiting. When the route
-and the ACL winner of one lookup both fail, both are counted and both are
-queued, the route one first. When the shadow copy is correctable, lookups that
-win the entry after the refresh has executed get the correct value. When the
-shadow copy is uncorrectable too, the refresh writes nothing and reports an
-uncorrectable shadow word. A refresh leaves the hit bit as it is.
+raises its interrupt cause and requests a refresh of the entry from the
+shadow store. When the route and the ACL winner of one lookup both fail, both
+are counted and both are requested, the route one first. When the shadow copy
+is correctable, lookups that win the entry after the refresh has executed get
+the correct value. When the shadow copy is uncorrectable too, the refresh
+writes nothing and reports an uncorrectable shadow word. A refresh leaves the
+hit bit as it is.
+
+Refresh requests wait in one queue of four places and are executed in queue
+order. The queue follows these rules:
+
+- A lookup accepted at edge ``t`` makes its requests at edge ``t+10``, the
+  route request ahead of the ACL request.
+- A request is compared with the requests in the queue in the cycle before
+  that edge. One whose slot is already there is merged with it and changes
+  nothing. Otherwise it takes the next place, or is dropped and counted in
+  REFRESH_DROP_CNT when every place is taken. Two requests dropped at one
+  edge count two.
+- The writer takes the request at the head of the queue. A request taken at
+  edge ``e`` counts as in the queue for requests made at ``e``, and its place
+  is free for requests made at ``e+1`` and later.
 
 Sequence numbers and commit
 ---------------------------
@@ -317,8 +331,9 @@ Every command that changes what lookups see does so with one write, its
 commit. The commit has a sequence number ``N``, reported in the completion:
 lookups with sequence numbers below ``N`` see the state before the command,
 and lookups ``N`` and later see the state after it. No lookup sees any other
-state. Commits of later commands have equal or larger numbers, and several
-commands commit at the same ``N`` when no request arrives between them.
+state. Commits of later commands have equal or larger numbers, compared
+modulo 2\ :sup:`32` as sequence numbers wrap, and several commands commit at
+the same ``N`` when no request arrives between them.
 
 For a command that changes no lookup-visible state (a failed command,
 TABLE_MODE, HIT_QUERY), ``commit_seq`` is the sequence number of the first
@@ -704,7 +719,10 @@ TABLE_MODES[7:4] shows:
   leave every entry exactly once.
 - Every later ROUTE_*, ACL_* and HIT_QUERY command of the table, and every
   BANK_MOVE that joins or leaves it, completes with SHADOW_ERROR, detail[17]
-  set, and changes nothing. Format checks (MALFORMED) come first.
+  set, and changes nothing. The format checks (MALFORMED reasons 1 to 3, 6,
+  7 and 9, and 4, 5 and 8 where they are format checks) come first, and the
+  freeze comes before every state check, so such a command never reports a
+  state reason.
 - The other tables are not affected.
 
 TABLE_MODE raw clears the freeze of one table, and a reset clears them all.
