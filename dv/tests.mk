@@ -173,6 +173,12 @@ top_regs_F = dv/top/tb_compact.f
 top_regs_MOD = test_top_regs
 top_regs_PYDIR = dv/top
 
+TESTS += top_reg_edges
+top_reg_edges_TOP = sol_tcam_top
+top_reg_edges_F = dv/top/tb_compact.f
+top_reg_edges_MOD = test_top_reg_edges
+top_reg_edges_PYDIR = dv/top
+
 TESTS += top_reset
 top_reset_TOP = sol_tcam_top
 top_reset_F = dv/top/tb_compact.f
@@ -440,5 +446,5 @@ REGRESS_TESTS += top_router_sizes
 # RELEASE FORMS
 # The release build itself keeps top_smoke, top_latency, top_tables,
 # top_acl_fill and top_wide_last_quad_release in make ci.
-COMPACT_TESTS := top_errors top_regs top_reset top_random top_random_init top_scrub top_scrub_shadow top_acl top_route top_route_latency top_bankmove top_bankmove_errors top_frozen_recovery top_frozen_recovery_nodes cao plo
+COMPACT_TESTS := top_errors top_regs top_reg_edges top_reset top_random top_random_init top_scrub top_scrub_shadow top_acl top_route top_route_latency top_bankmove top_bankmove_errors top_frozen_recovery top_frozen_recovery_nodes cao plo
 $(foreach name,$(COMPACT_TESTS),$(eval $(call release_form,$(name))))

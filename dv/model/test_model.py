@@ -189,6 +189,21 @@ def test_hit_bits_and_hit_query(harness):
     assert harness.run(hit_query(9, Table.R4, 1, 4)).hit == 0
 
 
+def test_hit_clear_window(harness):
+    harness.run(bank_move(1, 1, Table.R4, 0))
+    for row in range(3):
+        harness.run(slot_write(2 + row, Table.R4, 1, row, r4_value(5, 0x0A000000 + row), r4_mask(32), 0x42))
+    model = harness.model
+    assert model.write_register(Reg.HIT + 4 * 8, 0x7, w_cycle=110, b_cycle=112) == OKAY
+    for row, cycle in enumerate((102, 103, 113)):
+        harness.cycle = cycle
+        harness.lookup(header_v4(5, 0x0A000000 + row), 0)
+    expect = model.read_register(Reg.HIT + 4 * 8)
+    assert expect.value & 0x5 == 0x4 and expect.care & 0x7 == 0x5
+    model.observe(Reg.HIT + 4 * 8, 0x6, (120, 122))
+    assert harness.run(hit_query(9, Table.R4, 1, 1)).hit == 1
+
+
 def test_malformed_reasons():
     model = TcamModel()
     model.command(bank_move(0, 0, Table.R6, 0), 0)
@@ -273,13 +288,17 @@ def test_registers():
     assert model.read_register(0x0028).resp == SLVERR
     assert model.read_register(0x0028).value == 0
     assert model.read_register(Reg.VERSION).value == 0x00000100
-    assert model.write_register(Reg.VERSION, 0xFFFFFFFF) is None
+    assert model.write_register(Reg.VERSION, 0xFFFFFFFF) == OKAY
     assert model.read_register(Reg.VERSION).value == 0x00000100
     assert model.read_register(0x010C).resp == SLVERR
     assert model.read_register(0x1200).resp == SLVERR
     assert model.write_register(0x0400 + 4, 0xFFFFFFFF) == OKAY
     assert model.read_register(0x0400 + 4).value == 0x1F
-    assert model.is_mapped(0x0400 + 4 * 14) is None
+    assert model.is_mapped(0x0400 + 4 * 14) is True
+    assert model.write_register(0x0400 + 4 * 15, 0xFFFFFFFF) == OKAY
+    assert model.read_register(0x0400 + 4 * 15).value == 0
+    assert model.write_register(0x0201, 0xFFFFFFFF) == SLVERR
+    assert model.read_register(0x0201).resp == SLVERR
     assert model.write_register(0x0200 + 4 * 31, 0xDEADBEEF) == OKAY
     assert model.read_register(0x0200 + 4 * 31).value == 0xDEADBEEF
 
@@ -296,8 +315,8 @@ def test_layout_register_bounds():
 def test_profile_write_window():
     model = TcamModel()
     model.write_register(0x0400 + 8, 0x11, w_cycle=100, b_cycle=104)
-    assert model.config_candidates(97) == [0]
-    assert model.config_candidates(98) == [0, 1]
+    assert model.config_candidates(99) == [0]
+    assert model.config_candidates(100) == [0, 1]
     assert model.config_candidates(104) == [0, 1]
     assert model.config_candidates(105) == [1]
     answers = model.answers(100, 0, 0x00030)

@@ -62,9 +62,7 @@ READY_VALID_OUTPUTS = (
     "s_axil_rvalid",
 )
 
-# Writes the model can place while lookups and commands run. A HIT clear is
-# exact only while the entry keeps being hit, because the stage that sets a
-# hit bit is not stated.
+# Writes the model can place while lookups and commands run
 TRAFFIC_SAFE_WRITES = {Reg.PROFILE, Reg.RANGE, Reg.IRQ_ENABLE, Reg.HIT, Reg.SCRUB_CTRL}
 
 # Writes that only the next command uses, so lookups may be in flight
@@ -150,11 +148,11 @@ class RegisterRead:
 
 
 def register_name(model, addr):
-    name, _ = model.register_at(addr & ~3)
+    name, _ = model.register_at(addr)
     if name is None:
         return "UNMAPPED"
     if name == "?":
-        return None
+        return "PAST_BUILD"
     return Reg(name).name
 
 
@@ -424,7 +422,7 @@ class TcamEnv:
                 self.reads.append(read)
 
     def _apply_write(self, addr, data, strb, w_cycle):
-        write = RegisterWrite(addr & ~3, data, strb, w_cycle)
+        write = RegisterWrite(addr, data, strb, w_cycle)
         self.writes.append(write)
         name = register_name(self.model, addr)
         if name is None:
@@ -432,7 +430,7 @@ class TcamEnv:
             return write
         kind = "write" if strb == 0xF else "partial"
         coverage.register(name, kind)
-        reg, _ = self.model.register_at(addr & ~3)
+        reg, _ = self.model.register_at(addr)
         if reg in COMMAND_SAFE_WRITES:
             safe = self.commands_idle()
         else:
@@ -440,9 +438,12 @@ class TcamEnv:
         if strb == 0xF and reg is not None and not safe:
             self.error(f"write to {name} while lookups or commands are in flight is not modelled")
         versions = len(self.model.config_log)
-        write.expected_resp = self.model.write_register(addr & ~3, data, strb, w_cycle, FOREVER)
+        clears = len(self.model.hit_clears)
+        write.expected_resp = self.model.write_register(addr, data, strb, w_cycle, FOREVER)
         if len(self.model.config_log) > versions:
             write.version = self.model.config_log[-1]
+        elif len(self.model.hit_clears) > clears:
+            write.version = self.model.hit_clears[-1]
         return write
 
     # SCOREBOARD

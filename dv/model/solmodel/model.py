@@ -44,9 +44,9 @@ from .spec import (
 OKAY = 0
 SLVERR = 2
 
-# A lookup reads its profile two cycles after acceptance, so a write whose W
-# transfer is in cycle w can reach lookups accepted from cycle w - 2 on.
-PROFILE_READ_LEAD = 2
+# A HIT clear removes the sets of lookups accepted this many cycles or more
+# before its W transfer.
+HIT_CLEAR_LEAD = 8
 
 # The refresh of a faulty associated-data word has no stated bound. Lookups
 # accepted this many cycles after the detecting one must see it repaired.
@@ -191,6 +191,17 @@ class ConfigVersion:
 
 
 @dataclass
+class HitClear:
+    word: int
+    bits: int
+    w_cycle: int
+    b_cycle: int
+
+    def covers(self, flat_row):
+        return flat_row // 32 == self.word and self.bits >> (flat_row % 32) & 1
+
+
+@dataclass
 class RegExpect:
     """Allowed read values: value to value + slack, any of the alternatives, on the care bits."""
 
@@ -201,7 +212,8 @@ class RegExpect:
     care: int = ALL_BITS
 
     def accepts(self, value, resp):
-        if resp != self.resp:
+        # No response given means OKAY or SLVERR
+        if resp != self.resp and not (self.resp is None and resp in (OKAY, SLVERR)):
             return False
         if self.care != ALL_BITS:
             return ((value ^ self.value) & self.care) == 0
@@ -262,6 +274,8 @@ class TcamModel:
         self.rules = {}
         self.routes = {table: {} for table in ROUTE_TABLES}
         self.hit_bits = bytearray(cfg.total_rows)
+        self.hit_open = set()
+        self.hit_clears = []
         self.irq_status = 0
         self.irq_enable = 0
         self.err_inject = 0
@@ -365,7 +379,7 @@ class TcamModel:
         low = high = None
         for index in range(len(self.config_log) - 1, -1, -1):
             version = self.config_log[index]
-            if high is None and version.w_cycle - PROFILE_READ_LEAD <= cycle:
+            if high is None and version.w_cycle <= cycle:
                 high = index
             if version.b_cycle < cycle:
                 low = index
@@ -498,8 +512,20 @@ class TcamModel:
                 if isinstance(winner.entry, Route) and winner.entry.slot is not None:
                     self._ad_fault(winner, cycle, winner.entry.slot)
                 continue
-            self.hit_bits[self.flat_row(winner.bank, winner.row)] = 1
+            self._set_hit(self.flat_row(winner.bank, winner.row), cycle)
             self._ad_fault(winner, cycle, winner.slot)
+
+    def _set_hit(self, flat_row, cycle):
+        """Set a hit bit, or leave it open or cleared by a HIT clear near the lookup."""
+        self.hit_clears = [clear for clear in self.hit_clears if clear.b_cycle >= cycle]
+        covering = [clear for clear in self.hit_clears if clear.covers(flat_row)]
+        if any(cycle <= clear.w_cycle - HIT_CLEAR_LEAD for clear in covering):
+            return
+        self.hit_bits[flat_row] = 1
+        if covering:
+            self.hit_open.add(flat_row)
+        else:
+            self.hit_open.discard(flat_row)
 
     def _ad_fault(self, winner, cycle, slot):
         entry = winner.entry
@@ -709,7 +735,7 @@ class TcamModel:
             elif opcode == Opcode.HIT_QUERY and self.managed[command.table]:
                 status, hit = self._rule_query(command, seen)
             elif opcode == Opcode.HIT_QUERY:
-                hit = self._hit_query(command)
+                hit = self._hit_query(command, seen)
             elif opcode == Opcode.ACL_INSERT:
                 status = self._acl_insert(command)
             elif opcode == Opcode.ACL_DELETE:
@@ -1200,9 +1226,16 @@ class TcamModel:
 
     def observe(self, addr, value, cycles):
         """Take a read in a quiet state as evidence of which open scrub events have happened."""
-        name, _ = self.register_at(addr)
+        name, index = self.register_at(addr)
         if name == Reg.SCRUB_PASSES:
             self.passes_seen = (value, cycles[0], cycles[1])
+            return
+        if name == Reg.HIT:
+            # A read settles the bits that a HIT clear left open
+            for j in range(32):
+                if 32 * index + j in self.hit_open:
+                    self.hit_open.discard(32 * index + j)
+                    self.hit_bits[32 * index + j] = value >> j & 1
             return
         if name not in (Reg.PARITY_ERR_CNT, Reg.PARITY_ERR_SLOT, Reg.SHADOW_ERR_CNT, Reg.SHADOW_ERR_SLOT,
                         Reg.IRQ_STATUS):
@@ -1259,9 +1292,13 @@ class TcamModel:
             state.rank = rank
         self._touch()
 
-    def _hit_query(self, command):
+    def _hit_query(self, command, seen=None):
         index = self.flat_row(command.bank, command.row)
         bit = self.hit_bits[index]
+        if index in self.hit_open and seen is not None and seen.hit in (0, 1):
+            bit = seen.hit
+        self.hit_bits[index] = bit
+        self.hit_open.discard(index)
         if command.clear:
             self.hit_bits[index] = 0
         return bit
@@ -1269,7 +1306,7 @@ class TcamModel:
     # REGISTERS
 
     def register_at(self, addr):
-        """Name and index of a mapped register, None when unmapped, '?' when unstated."""
+        """Name and index of a mapped register, None outside the map, '?' past the build's arrays."""
         cfg = self.config
         fixed = {
             Reg.ID,
@@ -1295,7 +1332,7 @@ class TcamModel:
             Reg.REFRESH_DROP_CNT,
         }
         if addr % 4:
-            return "?", 0
+            return None, 0
         if addr in fixed:
             return Reg(addr), 0
         if 0x0040 <= addr < 0x0040 + 4 * RELEASE.bank_map_words:
@@ -1311,10 +1348,7 @@ class TcamModel:
         if 0x0200 <= addr < 0x0280:
             return Reg.RANGE, (addr - 0x0200) // 4
         if 0x0400 <= addr < 0x0800:
-            index = (addr - 0x0400) // 4
-            if index % PROFILE_WORDS >= PROFILE_DATA_WORDS:
-                return "?", 0
-            return Reg.PROFILE, index
+            return Reg.PROFILE, (addr - 0x0400) // 4
         if 0x1000 <= addr < 0x1000 + 4 * cfg.hit_words:
             return Reg.HIT, (addr - 0x1000) // 4
         if 0x1000 <= addr < 0x1000 + 4 * RELEASE.hit_words:
@@ -1322,7 +1356,7 @@ class TcamModel:
         return None, 0
 
     def is_mapped(self, addr):
-        """True, False, or None where the specification leaves it open."""
+        """True, False, or None past the build's arrays, where the response is free."""
         name, _ = self.register_at(addr)
         if name == "?":
             return None
@@ -1363,7 +1397,7 @@ class TcamModel:
         care = 0
         for j in range(32):
             bank = (32 * index + j) // self.config.bank_rows
-            if not self.is_managed_bank(bank):
+            if not self.is_managed_bank(bank) and 32 * index + j not in self.hit_open:
                 care |= 1 << j
         return care
 
@@ -1375,7 +1409,7 @@ class TcamModel:
         """
         name, index = self.register_at(addr)
         if name == "?":
-            raise ModelError(f"register 0x{addr:04x} is not defined for this build")
+            return RegExpect(0, None)
         if name is None:
             return RegExpect(0, SLVERR)
         counters = self.counters
@@ -1407,7 +1441,7 @@ class TcamModel:
             Reg.HIT: lambda: self.hit_word(index),
         }
         if name == Reg.IRQ_TEST:
-            raise ModelError("IRQ_TEST is write-only and its read value is not stated")
+            return RegExpect(0)
         if name in (Reg.PARITY_ERR_CNT, Reg.PARITY_ERR_SLOT, Reg.SHADOW_ERR_CNT, Reg.SHADOW_ERR_SLOT,
                     Reg.IRQ_STATUS):
             self.settle_scrub(cycles)
@@ -1427,13 +1461,13 @@ class TcamModel:
         """Apply a register write and return the expected response."""
         name, index = self.register_at(addr)
         if name == "?":
-            raise ModelError(f"register 0x{addr:04x} is not defined for this build")
+            # Ignored, with either response
+            return None
         if name is None or strb != 0xF:
             return SLVERR
         counters = self.counters
         if name in READ_ONLY:
-            # The write is ignored, and its response is not stated.
-            return None
+            return OKAY
         if name == Reg.IRQ_STATUS:
             self._check_scrub_clear(data >> Cause.SCRUB_PARITY & 1, w_cycle, (PARITY,))
             self._check_scrub_clear(data >> Cause.SHADOW_UNCORRECTABLE & 1, w_cycle, (SHADOW_BAD,))
@@ -1486,7 +1520,10 @@ class TcamModel:
             for j in range(32):
                 if data >> j & 1:
                     self.hit_bits[32 * index + j] = 0
+                    self.hit_open.discard(32 * index + j)
                     self._clear_managed_row(32 * index + j)
+            if data:
+                self.hit_clears.append(HitClear(index, data & ones(32), w_cycle, b_cycle))
         return OKAY
 
     def _clear_managed_row(self, flat_row):
