@@ -101,9 +101,10 @@ readings.
 - A request taken in cycle ``t`` has its result valid in cycle ``t + 16``,
   so 16 clock edges pass from the edge that takes the request to the edge
   that takes the result.
-- A lookup reads its profile two cycles after acceptance, so lookups accepted
-  from two cycles before a write's W transfer up to its B response may use
-  either value.
+- A profile or RANGE write is held as one whole-register version. Lookups
+  accepted before the cycle of its W transfer use the old version, those
+  accepted after the cycle of its B transfer the new one, and those at or
+  between the two either version, never a mix of their fields.
 - No bound is stated for the associated-data refresh. Lookups accepted 1,024
   cycles after the lookup that found the error must get the repaired word.
 - ``ERR_INJECT[1:0]`` selects code bits, so one set bit gives a corrected
@@ -120,11 +121,19 @@ readings.
   without banks. An ACL table that is not searched gives ``default_action``.
 - RC counters are cleared by writes only, as the register text says.
 - An unassigned bank reads 0 in ``BANK_MAP``. A write to a read-only register
-  changes nothing, and its response is not checked.
-- HIT registers are compared only when no lookup is in flight, because the
-  stage at which a hit sets its bit is not stated.
-- In the layout build the array registers between the layout size and the
-  release size, and profile words 14 and 15, are never accessed.
+  changes nothing and must return OKAY.
+- A HIT clear removes the set of every lookup accepted eight or more cycles
+  before its W transfer and keeps that of every lookup accepted after its B
+  transfer. A set by a lookup in between leaves the bit open until a HIT read
+  or a HIT_QUERY shows it. HIT registers are compared only when no lookup is
+  in flight.
+- An address that is not a multiple of 4 is outside the map, so a write to
+  it changes nothing, as a partial strobe does. The specification gives only
+  its SLVERR.
+- Profile words 14 and 15 are inside the map, so they read 0 with OKAY and
+  ignore writes. Words of ``BANK_MAP``, ``VALID_COUNT`` and ``HIT`` past the
+  build's own size must read 0 and leave every word of the build unchanged,
+  with OKAY or SLVERR on both reads and writes.
 - The bank sweep bound scales with the row count, so it is 625 cycles in the
   layout build and 2,500 in the compact build. The shadow sweep has no stated bound, and we hold it to the
   bank sweep bound while no command runs.
@@ -223,6 +232,30 @@ forms of ``make regress`` (CI and regress runs).
      - ``top_regs``
      - IRQ_TEST, IRQ_ENABLE, IRQ_STATUS clear and the ``irq`` level, cause 3
        from a refused command
+   * - ``hit_clear_edges``
+     - ``top_reg_edges``
+     - one aimed hit per R4 entry, accepted 9, 8, 7 and 1 cycles before the
+       W transfer of a HIT clear, at W, at B and 1 and 2 cycles after B,
+       with a miss in every other cycle, then the HIT word read back and a
+       HIT_QUERY of each entry
+   * - ``profile_write_edges``
+     - ``top_reg_edges``
+     - a lookup every cycle while profile word 0 moves ``vrf_offset`` and
+       ``addr_offset`` together, and back, so that the old word, the new word
+       and a mix of the two give three different next hops
+   * - ``range_write_edges``
+     - ``top_reg_edges``
+     - a lookup every cycle, on ports that the old and the new comparator
+       judge differently, while the RANGE word that an A4 rule keys on is
+       rewritten, and back
+   * - ``register_map_edges``
+     - ``top_reg_edges``
+     - first, last and one-past words of RANGE, PROFILE, BANK_MAP,
+       VALID_COUNT and HIT, the build's last word and those past it (no
+       aliasing onto set hit bits), profile words 14 and 15, gaps and
+       addresses outside the map, unaligned addresses with full and partial
+       strobes, every partial strobe pattern including 0 on RW, W1C, WO and
+       WC registers, a read of IRQ_TEST, writes to read-only registers
    * - ``reset_in_traffic``
      - ``top_reset``
      - three resets with lookups, a command burst and held completions in
@@ -645,7 +678,7 @@ build.
    * - set
      - ``make ci``
      - ``make regress``
-   * - ``top_errors``, ``top_regs``, ``top_reset``, ``top_random``,
+   * - ``top_errors``, ``top_regs``, ``top_reg_edges``, ``top_reset``, ``top_random``,
        ``top_random_init``, ``top_scrub``, ``top_scrub_shadow``,
        ``top_acl``, ``top_route``, ``top_route_latency``,
        ``top_bankmove``, ``top_bankmove_errors``, ``top_frozen_recovery``,
@@ -865,18 +898,17 @@ known to be wrong, but a fault there would pass the sets above.
   from the completion's commit sequence number rather than from the commit
   write seen on the bank-write bus, and lookups are never aimed at a rule
   just deleted.
-- A HIT clear against hits in flight. The model applies the clear when its
-  write is taken, and no test places aimed hits around the write, so the
-  rule of the Hit bits section is not checked at its edges.
+- A HIT clear whose B transfer is held back by BREADY. ``hit_clear_edges``
+  runs with BREADY high, where B follows W by two cycles.
 - A hit bit carried across a move. No test queries hits of an entry that
   was hit while it moved.
-- Profile and range writes under traffic. The model lets a lookup accepted
-  up to two cycles before the write take the new profile, which is wider
-  than the specification, and no RANGE write meets ACL lookups that use
-  the comparator.
-- Register map edges: unaligned addresses, profile words 14 and 15, and
-  array registers past the size of a smaller build. The model marks them
-  unknown and no test issues them.
+- A mix of the ``lo`` and ``hi`` fields of one RANGE word. One lookup
+  sees one range bit, which a mixed comparator leaves at the old or the new
+  value for any port, so only the lookups outside the write's window can
+  show it.
+- Array registers past the layout build's size. ``top_reg_edges`` runs on
+  the compact build (HIT words 16 to 127) and in its release form, where
+  no array word lies past the build.
 - Other stimulus. The top-level sets take their stimulus seeds from their
   test code, and ``SIM_SEED`` does not change them, so every run of a set
   repeats its stimulus. Runs with shifted seeds, outside the suite, failed

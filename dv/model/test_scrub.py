@@ -1,6 +1,6 @@
 import pytest
 
-from solmodel import LAYOUT, RELEASE, ModelError, Reg, Table, TcamModel, bank_move, slot_write
+from solmodel import LAYOUT, OKAY, RELEASE, ModelError, Reg, Table, TcamModel, bank_move, slot_write
 from solmodel.scrub import CTRL_SETTLE, REPAIR_MARGIN
 
 FULL80 = (1 << 80) - 1
@@ -29,7 +29,7 @@ def test_scrub_registers_reset_and_write():
     assert model.read_register(Reg.SCRUB_CTRL).value == 0x3
     model.write_register(Reg.SCRUB_CTRL, 0xFFFFFFFC)
     assert model.read_register(Reg.SCRUB_CTRL).value == 0
-    assert model.write_register(Reg.PARITY_ERR_SLOT, 1) is None
+    assert model.write_register(Reg.PARITY_ERR_SLOT, 1) == OKAY
     assert model.read_register(Reg.PARITY_ERR_SLOT).value == 0
     assert model.is_mapped(0x003C) and not model.is_mapped(0x002C)
 

@@ -10,7 +10,6 @@ from solmodel import PortRange, Profile, Reg, Table, bank_move, hit_query, slot_
 from solmodel.spec import RELEASE
 
 MISS_VRF = 0x7FF
-HIT_CLEAR_LEAD = 8
 STREAM_LEAD = 24
 
 # Edge cases around a HIT clear: (name, anchor, offset, bit expected after it)
