@@ -442,3 +442,26 @@ REGRESS_TESTS += top_router_sizes
 # top_acl_fill and top_wide_last_quad_release in make ci.
 COMPACT_TESTS := top_errors top_regs top_reset top_random top_random_init top_scrub top_scrub_shadow top_acl top_route top_route_latency top_bankmove top_bankmove_errors top_frozen_recovery top_frozen_recovery_nodes cao plo
 $(foreach name,$(COMPACT_TESTS),$(eval $(call release_form,$(name))))
+
+# SEED FORMS
+# make regress runs every compact top-level set again under four other run
+# seeds. SIM_SEED shifts every stimulus seed of a top-level set
+# (dv/gen/solgen/seeds.py), and its default of 1 keeps the seeds written in
+# the tests, so make ci repeats its stimulus. The seed forms run without
+# coverage.
+SEED_TESTS :=
+REGRESS_SEEDS := 2 3 4 5
+COMPACT_TOP_TESTS = $(filter top_%,$(COMPACT_TESTS))
+
+define seed_form
+REGRESS_TESTS += $(1)_seed$(2)
+SEED_TESTS += $(1)_seed$(2)
+$(1)_seed$(2)_TOP = $$($(1)_TOP)
+$(1)_seed$(2)_F = $$($(1)_F)
+$(1)_seed$(2)_MOD = $$($(1)_MOD)
+$(1)_seed$(2)_PYDIR = $$($(1)_PYDIR)
+$(1)_seed$(2)_DEFS = $$($(1)_DEFS)
+$(1)_seed$(2)_SIM_ARGS = $$($(1)_SIM_ARGS)
+test-run-$(1)_seed$(2): SIM_SEED = $(2)
+endef
+$(foreach name,$(COMPACT_TOP_TESTS),$(foreach seed,$(REGRESS_SEEDS),$(eval $(call seed_form,$(name),$(seed)))))

@@ -75,7 +75,7 @@ COV_UNJUDGED :=
 # under coverage there, beside the release forms.
 COV_RELEASE_LISTS := dv/top/tb.f
 COV_RELEASE_SETS := $(foreach name,$(TESTS),$(if $(filter $(COV_RELEASE_LISTS),$($(name)_F)),$(name)))
-COV_REGRESS_TESTS := $(filter-out fv_%,$(REGRESS_TESTS)) $(COV_RELEASE_SETS)
+COV_REGRESS_TESTS := $(filter-out fv_% $(SEED_TESTS),$(REGRESS_TESTS)) $(COV_RELEASE_SETS)
 coverage-run-top_router_sizes: COV_TIMEOUT = $(ROUTER_SIZES_TIMEOUT)
 
 # The proof harnesses' simulations (fv_*) stay out: Verilator rejects the

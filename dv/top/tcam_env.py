@@ -39,7 +39,7 @@ from solmodel.banks import UP, Placement, Splice, splice  # noqa: E402
 from solmodel.commands import Command  # noqa: E402
 from solmodel.routes import ChainForest, decode_route  # noqa: E402
 from solmodel.spec import ACL_TABLES, DEST_NONE, NUM_CLASSES, ROUTE_TABLES, ROWS_PER_ENTRY, ROW_BITS, ones  # noqa: E402
-from solgen import RawTables, standard_profiles, standard_ranges  # noqa: E402
+from solgen import RawTables, run_seed, standard_profiles, standard_ranges, stimulus_seed  # noqa: E402
 from solmodel.model import OKAY  # noqa: E402
 from solmodel.spec import BUILDS, Reg  # noqa: E402
 
@@ -178,7 +178,9 @@ class TcamEnv:
         self.dut = dut
         self.log = logging.getLogger("cocotb.tb")
         self.config = config or build_config(dut)
-        self.rng = random.Random(seed)
+        self.seed = stimulus_seed(seed)
+        self.rng = random.Random(self.seed)
+        self.log.info("stimulus seed %d (test seed %d, run seed %d)", self.seed, seed, run_seed())
         self.model = TcamModel(self.config)
         self.cycle = 0
         self.errors = []

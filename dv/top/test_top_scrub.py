@@ -43,15 +43,17 @@ class ScrubBench:
         await env.write(Reg.IRQ_ENABLE, 0x3F)
         return bench
 
-    def free_row(self, table, bank, quad_offset=None):
-        """A free aligned row, optionally at a given offset inside its group of four rows."""
+    def free_rows(self, table, bank, quad_offset=None):
+        """Free aligned rows, optionally at a given offset inside their group of four rows."""
         step = ROWS_PER_ENTRY[table]
-        rows = [
+        return [
             row
             for row in range(0, self.env.config.bank_rows, step)
             if (bank, row) not in self.tables.slots and quad_offset in (None, row % QUAD_ROWS)
         ]
-        return self.rng.choice(rows)
+
+    def free_row(self, table, bank, quad_offset=None):
+        return self.rng.choice(self.free_rows(table, bank, quad_offset))
 
     def write(self, table, bank, row):
         value, mask = self.tables.random_entry(table, self.tables.acl_selectors(table))
@@ -248,7 +250,8 @@ async def run_repair_in_traffic(dut, config, seed=74):
                 other_table, other_bank = rng.choice([(Table.R4, R4_BANK), (Table.A4, A4_BANK)])
                 entries = [slot for slot, entry in bench.tables.slots.items()
                            if slot[0] == other_bank and slot != target]
-                if entries and rng.random() < 0.4:
+                # A full bank takes an invalidate, so the neighbour writes never run out of rows
+                if entries and (not bench.free_rows(other_table, other_bank) or rng.random() < 0.4):
                     env.send_command(bench.tables.invalidate(other_table, *rng.choice(entries)))
                 else:
                     env.send_command(bench.write(other_table, other_bank, bench.free_row(other_table, other_bank)))

@@ -15,6 +15,7 @@ from solmodel.spec import Opcode, ones
 
 from .headers import HeaderBuilder
 from .profiles import STANDARD_PAIRS
+from .seeds import stimulus_seed
 
 # Maximal chain lengths of the generated tables. They fall off exponentially
 # as in the routing-table figures of Shah and Gupta, Fast incremental updates
@@ -96,7 +97,7 @@ class RouteTable:
     @classmethod
     def seeded(cls, table, name, **options):
         """A view with a generator of its own, seeded by name, so a run can be repeated exactly."""
-        return cls(table, random.Random(f"routes:{name}"), **options)
+        return cls(table, random.Random(stimulus_seed(f"routes:{name}")), **options)
 
     # VIEW
 
