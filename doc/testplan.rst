@@ -671,6 +671,14 @@ failed case, proof or coverage run. A release form (``NAME_release`` in
 ``dv/tests.mk``) runs the test module of its compact set on the release
 build.
 
+Every top-level set draws its stimulus from seeds written in its tests, and
+``SIM_SEED`` (``make test-NAME SIM_SEED=N``) is the run seed that shifts
+them all (``dv/gen/solgen/seeds.py``). Under its default of 1 each test keeps
+its written seeds, so ``make ci`` repeats its stimulus. Under any other
+value each seed is mixed with the run seed, the generated route tables
+included. ``make regress`` runs every compact top-level set again under the
+run seeds 2 to 5 (``NAME_seedN`` in ``dv/tests.mk``), without coverage.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 35 35
@@ -909,12 +917,6 @@ known to be wrong, but a fault there would pass the sets above.
 - Array registers past the layout build's size. ``top_reg_edges`` runs on
   the compact build (HIT words 16 to 127) and in its release form, where
   no array word lies past the build.
-- Other stimulus. The top-level sets take their stimulus seeds from their
-  test code, and ``SIM_SEED`` does not change them, so every run of a set
-  repeats its stimulus. Runs with shifted seeds, outside the suite, failed
-  ``scrub_parity``'s routine for 3 of 70 seeds (the parity planting of a
-  wide entry, README Known issues) and ``scrub_repair_in_traffic`` for 3 of
-  14, where the testbench's neighbour traffic fills a compact bank.
 - Leaving the frozen state in the model. The model never clears a freeze
   and does not apply the exception to reason 13, so the frozen sets check
   against expectations written in the tests.
