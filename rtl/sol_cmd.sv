@@ -190,11 +190,12 @@ module sol_cmd
         && !table_drop;
   end
 
+  // A frozen table refuses every update, query and bank move once the
+  // command is well formed, ahead of every state check.
   assign state_reason = lowest_reason(state_fail);
-  assign reason = (decoded.format_reason != RSN_NONE) ? decoded.format_reason : state_reason;
+  assign reason = (decoded.format_reason != RSN_NONE) ? decoded.format_reason
+      : frozen_fail ? RSN_NONE : state_reason;
 
-  // A frozen table refuses every update, query and bank move, but only once
-  // the command is well formed.
   assign frozen_fail = (decoded.fields.opcode inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE,
       OP_ACL_INSERT, OP_ACL_DELETE, OP_HIT_QUERY} && table_frozen_q[decoded.fields.table_id])
       || (decoded.fields.opcode == OP_BANK_MOVE

@@ -509,15 +509,16 @@ class CmdModel:
         opcode = bits(b0, 0, 8)
         tag = bits(b0, 16, 16)
         table = bits(b0, 32, 2)
+        # Format checks, then the freeze, then the state checks
         fail = self.format_reasons(beats)
+        if not fail and self.refused_frozen(beats):
+            return Expect(opcode, tag, ST_SHADOW_ERROR, DETAIL_FROZEN, kind="frozen",
+                          modes=self.modes())
         if not fail:
             fail = self.state_reasons(beats)
         if fail:
             reason = min(fail)
             return Expect(opcode, tag, ST_MALFORMED, reason, kind="malformed",
-                          modes=self.modes())
-        if self.refused_frozen(beats):
-            return Expect(opcode, tag, ST_SHADOW_ERROR, DETAIL_FROZEN, kind="frozen",
                           modes=self.modes())
         bank = bits(b0, 40, 4)
         row = bits(b0, 48, 8)

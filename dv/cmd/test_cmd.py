@@ -923,6 +923,106 @@ async def test_frozen_table_raw(dut):
 
 
 @cocotb.test()
+async def test_frozen_before_state_checks(dut):
+    # A frozen ACL table refuses a command that would also fail a state
+    # check, while a format fault still gives its MALFORMED reason.
+    bench = await new_bench(dut, 48)
+    nb = bench.num_banks
+    tag = bench.next_tag
+    bench.mode(cm.A4, 1)
+    bench.move(0, cm.A4, 0)
+    bench.move(1, cm.R4, 0)
+    bench.write(cm.R4, 1, 0, name="a valid row in the raw R4")
+    live = bench.insert(cm.A4, 3, 7, script=EngineScript(ops=[bench.random_op()],
+                                                         used_after={cm.A4: True}),
+                        name="rule 7 of class 3")
+    await bench.drain()
+    assert live.cpl["status"] == cm.ST_OK
+    e = bench.model.entries_per_bank(cm.A4)
+    bench.set_pool(cm.A4, e // 4, e)
+    bench.insert(cm.A4, 5, 9, script=failing_chain(bench, 4, 2), name="freeze A4")
+    await bench.drain()
+    assert int(dut.cmd_csr_table_frozen.value) == 0b0100
+    assert bench.valid_rows[0] and bench.valid_rows[1]
+
+    # Both banks hold valid rows, so either move would fail reason 12.
+    out_beats = cm.bank_move(0, 0, DEST_NONE, 0)
+    in_beats = cm.bank_move(0, 1, cm.A4, 0)
+    assert 12 in bench.model.state_reasons(out_beats)
+    assert 12 in bench.model.state_reasons(in_beats)
+    value, mask = cm.clean_ternary(cm.A4, bench.rng)
+    refused = [
+        bench.insert(cm.A4, 5, 7, name="rule 7 again with class 5"),
+        bench.move(0, DEST_NONE, 0, name="a bank with valid rows out of the frozen A4"),
+        bench.move(1, cm.A4, 1, name="a bank with valid rows into the frozen A4"),
+    ]
+    checked = [
+        (bench.send(cm.acl_insert(tag(), cm.A4, 64, 7, 0, value, mask), "class 64"), 7),
+        (bench.send(cm.acl_insert(tag(), cm.A4, 5, 7, 0, value, mask)[:-1], "one beat short"), 2),
+        (bench.send(cm.route_command(cm.OP_ROUTE_DELETE, tag(), cm.A4, 8, 0, 0), "ROUTE on A4"), 3),
+        (bench.send(cm.bank_move(tag(), 0, 6, 0), "destination 6 from the frozen A4"), 9),
+        (bench.write(cm.A4, 0, 0, name="SLOT_WRITE to the frozen A4"), 10),
+        (bench.mode(cm.A4, 1, name="TABLE_MODE managed of the frozen A4"), 13),
+        (bench.move(1, DEST_NONE, 0, name="a bank with valid rows out of the raw R4"), 12),
+    ]
+    if nb < 16:
+        checked.append((bench.send(cm.bank_move(tag(), nb, cm.A4, 0), "bank outside the array"),
+                        8))
+    await bench.drain()
+    for command in refused:
+        assert (command.cpl["status"], command.cpl["detail"]) == (
+            cm.ST_SHADOW_ERROR, cm.DETAIL_FROZEN), command
+        assert command.engine_req is None and not command.move_taken, command
+    for command, reason in checked:
+        assert (command.cpl["status"], command.cpl["detail"]) == (cm.ST_MALFORMED, reason), (
+            command, command.cpl)
+    assert bench.map.entries()[0].table == cm.A4 and bench.map.entries()[1].table == cm.R4
+    assert int(dut.cmd_csr_table_frozen.value) == 0b0100
+
+
+@cocotb.test()
+async def test_frozen_route_query(dut):
+    # HIT_QUERY of a frozen managed route table is refused ahead of its
+    # prefix checks, which are state checks there. The same prefixes in
+    # ROUTE_* are format faults and stay MALFORMED.
+    bench = await route_bench(dut, 49)
+    tag = bench.next_tag
+    bench.set_used(cm.R4, True)
+    bench.route(cm.OP_ROUTE_INSERT, cm.R4, 24, 1, 0x0A000100, 5,
+                script=failing_chain(bench, 3, 2), name="freeze R4")
+    await bench.drain()
+    assert int(dut.cmd_csr_table_frozen.value) == 0b0001
+
+    long_query = cm.route_query(0, cm.R4, 33, 1, 0, 0)
+    bits_query = cm.route_query(0, cm.R4, 24, 1, 0x0A0001FF, 1)
+    assert bench.model.state_reasons(long_query) == {4}
+    assert bench.model.state_reasons(bits_query) == {5}
+    refused = [
+        bench.route_query(cm.R4, 33, 1, 0, 0, name="query of /33 in the frozen R4"),
+        bench.route_query(cm.R4, 24, 1, 0x0A0001FF, 1, name="query past /24 in the frozen R4"),
+        bench.route_query(cm.R4, 200, 0, 0xFFFFFFFF, 0, name="query of /200 in the frozen R4"),
+        bench.route(cm.OP_ROUTE_DELETE, cm.R4, 24, 1, 0x0A000100, name="delete from the frozen R4"),
+    ]
+    checked = [
+        (bench.route(cm.OP_ROUTE_INSERT, cm.R4, 33, 0, 0, name="insert of /33"), 4),
+        (bench.route(cm.OP_ROUTE_DELETE, cm.R4, 24, 0, 0x0A0000FF, name="delete past /24"), 5),
+        (bench.send(cm.route_query(tag(), cm.R4, 24, 1, 0, 0)[:1], "query one beat short"), 2),
+        (bench.send(cm.acl_delete(tag(), cm.R4, 1), "ACL_DELETE on R4"), 3),
+        (bench.route_query(cm.R6, 129, 0, 0, 0, name="query of /129 in R6"), 4),
+        (bench.route_query(cm.R6, 8, 0, 1, 0, name="query past /8 in R6"), 5),
+    ]
+    await bench.drain()
+    for command in refused:
+        assert (command.cpl["status"], command.cpl["detail"]) == (
+            cm.ST_SHADOW_ERROR, cm.DETAIL_FROZEN), command
+        assert command.engine_req is None, command
+    for command, reason in checked:
+        assert (command.cpl["status"], command.cpl["detail"]) == (cm.ST_MALFORMED, reason), (
+            command, command.cpl)
+    assert int(dut.cmd_csr_table_frozen.value) == 0b0001
+
+
+@cocotb.test()
 async def test_engine_stamps(dut):
     bench = await managed_bench(dut, 36)
     bench.set_used(cm.A4, True)
@@ -1371,3 +1471,4 @@ async def test_random_engine(dut):
     assert len(engine) > 150, "too few engine commands"
     assert len(route) > 50, "too few route engine commands"
     assert bench.renumber_pulses, "no bank move met a managed table"
+
