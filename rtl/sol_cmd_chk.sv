@@ -84,6 +84,7 @@ module sol_cmd_chk
   logic move_op_accept;
   logic seq_seen_q;
   seq_t last_commit_seq_q;
+  seq_t commit_step;  // wrapping distance from the last commit
   logic [NUM_TABLES-1:0] drop_tables;  // tables named by a drop pulse this cycle
   logic [NUM_TABLES-1:0] dropped_q;  // tables the open command dropped
   logic drop_single;
@@ -489,8 +490,13 @@ module sol_cmd_chk
   assert property (cpl_push |-> !op_open_q && !move_open_q && !any_engine_open
       && move_ops_q == '0 && !plo_cmd_renumber_busy && !cao_cmd_renumber_busy);
 
+  // Sequence numbers wrap at 2^32, so the order is the sign of the wrapping
+  // difference. This assumes two completions in a row commit less than 2^31
+  // lookups apart, about 5 s of traffic at one lookup per cycle.
+  assign commit_step = cpl_commit_seq - last_commit_seq_q;
+
   a_commit_order :
-  assert property (cpl_push && seq_seen_q |-> cpl_commit_seq >= last_commit_seq_q);
+  assert property (cpl_push && seq_seen_q |-> !commit_step[SEQ_W-1]);
 
   a_cpl_valid_known :
   assert property (!$isunknown(m_axis_cpl_tvalid));

@@ -15,8 +15,19 @@ CLOCK_NS = 2.5
 CYCLE_LIMIT = 400_000
 CPL_DEPTH = 2
 SEQ_MASK = (1 << 32) - 1
+SEQ_HALF = 1 << 31
 ENGINE_MAX_OPEN = 2  # engine operations awaiting a writer response
 ENGINES = ("plo", "cao")  # the ACL engine and the route engine
+
+
+def seq_within(low, seq, high):
+    # low <= seq <= high along the sequence, across the wrap at 2^32
+    return (seq - low) & SEQ_MASK <= (high - low) & SEQ_MASK
+
+
+def seq_not_before(seq, last):
+    # The wrapping difference is under 2^31 when seq comes at or after last.
+    return (seq - last) & SEQ_MASK < SEQ_HALF
 
 
 def random_pause(rng, rate):
@@ -152,8 +163,9 @@ class CmdBench:
     # every cycle is checked at the edge, on the values the design samples
     # there.
 
-    def __init__(self, dut, seed):
+    def __init__(self, dut, seed, seq_start=0):
         self.dut = dut
+        self.seq_start = seq_start  # search count after each reset
         self.rng = random.Random(seed)
         self.num_banks = num_banks_from_map_width(len(dut.bankmap_cmd_map))
         count_w = len(dut.writer_cmd_valid_count) // self.num_banks
@@ -212,7 +224,7 @@ class CmdBench:
         self.popped = len(self.sent)
         self.epoch = len(self.sent)  # first command after the last reset
         self.beat_index = 0
-        self.search_seq = 0
+        self.search_seq = self.seq_start
         self.init_at = None
         self.busy_due = False
         self.init_seen = False
@@ -786,7 +798,7 @@ class CmdBench:
             else:
                 assert not command.move_taken, f"{name}: switched after a failed check"
                 low, high = command.accept_seq, self.search_seq
-                assert low <= cpl["commit_seq"] <= high, (
+                assert seq_within(low, cpl["commit_seq"], high), (
                     f"{name}: commit {cpl['commit_seq']} outside {low}..{high}")
             assert command.squash_cleared == (plan.slide_error is not None), (
                 f"{name}: squash clear {command.squash_cleared}")
@@ -815,14 +827,15 @@ class CmdBench:
                     f"{name}: completed at cycle {command.cpl_cycle} before the engine's busy "
                     f"flag fell after cycle {command.drop_busy_end}")
             low, high = command.accept_seq, self.search_seq
-            assert low <= cpl["commit_seq"] <= high, (
+            assert seq_within(low, cpl["commit_seq"], high), (
                 f"{name}: commit {cpl['commit_seq']} outside {low}..{high}")
         assert (cpl["status"], cpl["detail"], cpl["hit"], cpl["moves"]) == (
             status, detail, hit, moves), (
             f"{name}: status {cpl['status']} detail {cpl['detail']} hit {cpl['hit']} "
             f"moves {cpl['moves']}, expected {status} {detail} {hit} {moves}")
         if self.last_commit is not None:
-            assert cpl["commit_seq"] >= self.last_commit, f"{name}: commit goes back"
+            assert seq_not_before(cpl["commit_seq"], self.last_commit), (
+                f"{name}: commit {cpl['commit_seq']} before {self.last_commit}")
         self.last_commit = cpl["commit_seq"]
         self.statuses[status] += 1
         if status == cm.ST_MALFORMED:
@@ -1067,7 +1080,7 @@ class CmdBench:
         return length, self.rng.getrandbits(12), address
 
 
-async def new_bench(dut, seed):
-    bench = CmdBench(dut, seed)
+async def new_bench(dut, seed, seq_start=0):
+    bench = CmdBench(dut, seed, seq_start)
     await bench.start()
     return bench

@@ -1431,8 +1431,8 @@ def random_command(bench, acl_rate=0.0):
     return beats, f"{name} with {length} beats"
 
 
-async def run_random(dut, seed, count, acl_rate=0.0, ok_share=3):
-    bench = await new_bench(dut, seed)
+async def run_random(dut, seed, count, acl_rate=0.0, ok_share=3, seq_start=0):
+    bench = await new_bench(dut, seed, seq_start)
     bench.source.set_pause_generator(random_pause(bench.rng, 0.2))
     bench.sink.set_pause_generator(random_pause(bench.rng, 0.3))
     if acl_rate:
@@ -1472,3 +1472,16 @@ async def test_random_engine(dut):
     assert len(route) > 50, "too few route engine commands"
     assert bench.renumber_pulses, "no bank move met a managed table"
 
+
+@cocotb.test()
+async def test_commit_order_wrap(dut):
+    # The lookup count starts just below 2^32, so commands commit on both
+    # sides of the wrap under the checker's commit order assertion.
+    start = (1 << 32) - 600
+    bench = await run_random(dut, 502, 200, acl_rate=0.4, ok_share=5, seq_start=start)
+    commits = [command.cpl["commit_seq"] for command in bench.sent]
+    before = sum(1 for seq in commits if seq >= start)
+    after = sum(1 for seq in commits if seq < start)
+    dut._log.info("commits %d before the wrap, %d after it", before, after)
+    assert bench.search_seq < start, "the lookup count did not wrap"
+    assert before >= 10 and after >= 10, (before, after)
