@@ -20,6 +20,8 @@ MAX_WAIVED = 2
 RUNNING = set()
 CASE_FAILED = re.compile(r"cocotb\.regression\s+\S+ (\x1b\[[0-9;]*m)?failed\b")
 WATCH_SECONDS = 2
+STOP_SECONDS = 30
+POLL_SECONDS = 0.1
 
 
 def first_failure(log):
@@ -38,23 +40,82 @@ def make(targets, timeout, log, watch=None):
         )
         RUNNING.add(process)
         deadline = time.monotonic() + timeout
+        next_watch = time.monotonic() + WATCH_SECONDS
         try:
-            while True:
-                try:
-                    return process.wait(timeout=min(WATCH_SECONDS, max(0.1, deadline - time.monotonic())))
-                except subprocess.TimeoutExpired:
-                    if time.monotonic() >= deadline:
-                        return None
-                    if watch is not None and first_failure(watch):
+            while not exited(process):
+                now = time.monotonic()
+                if now >= deadline:
+                    return None
+                if watch is not None and now >= next_watch:
+                    next_watch = now + WATCH_SECONDS
+                    if first_failure(watch):
                         return 1
+                time.sleep(POLL_SECONDS)
         finally:
             stop(process)
+    return process.returncode
+
+
+def exited(process):
+    """Whether the make has ended, leaving it unreaped so that its pid stays taken"""
+    try:
+        return os.waitid(os.P_PID, process.pid, os.WEXITED | os.WNOHANG | os.WNOWAIT) is not None
+    except ChildProcessError:
+        return True
+
+
+def processes():
+    """(pid, parent, session) of every live process; a zombie has already ended"""
+    table = []
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            stat = Path("/proc", entry, "stat").read_text()
+        except OSError:
+            continue
+        fields = stat[stat.rindex(")") + 2:].split()
+        if fields[0] != "Z":
+            table.append((int(entry), int(fields[1]), int(fields[3])))
+    return table
+
+
+def started_by(process):
+    """Live processes of the make's session and every live descendant of the make"""
+    table = processes()
+    found = {pid for pid, _, session in table if session == process.pid}
+    found.add(process.pid)
+    grown = True
+    while grown:
+        more = {pid for pid, parent, _ in table if parent in found} - found
+        found |= more
+        grown = bool(more)
+    live = {pid for pid, _, _ in table}
+    return sorted(found & live)
 
 
 def stop(process):
-    if process.poll() is None:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
+    # timeout moves the simulator into a process group of its own, so a kill
+    # of the make's group misses it. Every process of the make's session is
+    # killed instead, before the make is reaped, so that its pid and session
+    # id cannot be reused meanwhile.
+    if process.returncode is not None:
+        RUNNING.discard(process)
+        return
+    deadline = time.monotonic() + STOP_SECONDS
+    while True:
+        left = started_by(process)
+        if not left:
+            break
+        if time.monotonic() >= deadline:
+            raise RuntimeError(f"processes {left} of make {process.pid} did not end")
+        for pid in left:
+            try:
+                os.kill(pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+        time.sleep(POLL_SECONDS)
+    process.wait()
     RUNNING.discard(process)
 
 
