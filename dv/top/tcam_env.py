@@ -44,6 +44,7 @@ from solmodel.model import OKAY  # noqa: E402
 from solmodel.spec import BUILDS, Reg  # noqa: E402
 
 import tcam_coverage as coverage  # noqa: E402
+from acl_monitor import AclMonitor  # noqa: E402
 
 CLOCK_NS = 2.5
 FOREVER = 1 << 62
@@ -208,6 +209,7 @@ class TcamEnv:
         )
 
         self.routes = None
+        self.acl_monitor = None
         self._clear_state()
         self.traffic_task = None
         cocotb.start_soon(self._sampler())
@@ -793,7 +795,9 @@ class TcamEnv:
 
     def watch_routes(self):
         """Follow every bank write and check the managed route tables after each one."""
-        self.routes = RouteMonitor(self)
+        if self.routes is None:
+            self.routes = RouteMonitor(self)
+            self.acl_monitor = AclMonitor(self.routes)
         return self.routes
 
     async def finish(self, path="coverage.xml"):
@@ -802,6 +806,9 @@ class TcamEnv:
         await self.cycles(4)
         if self.routes is not None:
             self.routes.flush()
+        if self.acl_monitor is not None:
+            self.acl_monitor.check_model()
+            self.acl_monitor.summary()
         self.summary()
         coverage.export(self.log, path)
         self.raise_errors()
@@ -887,6 +894,7 @@ class RouteMonitor:
         cfg = self.config
         self.row_bits = cfg.row_index_bits
         self.bank_bits = max(1, (cfg.num_banks - 1).bit_length())
+        self.listeners = []
         self.reset()
 
     def reset(self):
@@ -908,6 +916,8 @@ class RouteMonitor:
         self.windows = {}
         self.current = None
         self.closed = -1
+        for listener in self.listeners:
+            listener.reset()
 
     # INPUTS
 
@@ -1079,6 +1089,8 @@ class RouteMonitor:
             rows = self._entry_at(table, bank, row)
             if rows is not None:
                 self.positions[table][position] = rows
+            for listener in self.listeners:
+                listener.acl_write(table, position, cycle)
             return
         old = self.positions[table].pop(position, None)
         if old is not None:
@@ -1173,6 +1185,8 @@ class RouteMonitor:
                 if key is not None:
                     record.route_case = self._case(table, command.opcode, key, window)
             self.current[table] = window
+        for listener in self.listeners:
+            listener.opened(record)
 
     def _case(self, table, opcode, key, window):
         """How an update meets the pool, from the placement before it."""
@@ -1203,6 +1217,8 @@ class RouteMonitor:
         for table in ACL_TABLES:
             if self.managed[table]:
                 self._acl_pool(table, command, seen, free_before[table])
+        for listener in self.listeners:
+            listener.closed(record)
         for table, window in (self.current or {}).items():
             if not self.managed[table]:
                 continue

@@ -45,6 +45,7 @@ class AclBench:
             await env.write_profile(number, profile)
         for index, port_range in enumerate(ranges):
             await env.write(Reg.RANGE + 4 * index, port_range.to_word())
+        env.watch_routes()
         return cls(env, AclRules(config, env.rng, profiles, ranges, classes))
 
     async def manage(self, table, banks):
