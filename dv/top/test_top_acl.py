@@ -1,6 +1,7 @@
 import cocotb
 
 from tcam_env import TcamEnv, build_config, random_pause
+from commit_aim import CommitAimer, acl_aim
 from solgen import AclRules, standard_profiles, standard_ranges
 from solmodel import (
     RELEASE,
@@ -287,7 +288,7 @@ async def acl_commands(dut):
     await env.finish()
 
 
-async def run_fill(dut, config, seed, table, banks, fill, commands, classes=None):
+async def run_fill(dut, config, seed, table, banks, fill, commands, classes=None, aimed=30):
     """Random inserts, deletes, replaces and queries of rules to the fill level, then to full, all timed."""
     bench = await AclBench.start(dut, config, seed, classes)
     env = bench.env
@@ -316,6 +317,18 @@ async def run_fill(dut, config, seed, table, banks, fill, commands, classes=None
         bench.send(rules.random_command(table, fill))
         while env.cmd_source.count() >= 2:
             await env.cycles(1)
+
+    # Updates one at a time at the fill level, each under lookups aimed at the rule it changes
+    await bench.drain()
+    aimer = CommitAimer(env, bench.request)
+    env.stop_traffic()
+    env.start_traffic(aimer.request)
+    for _ in range(aimed):
+        aim = acl_aim(aimer, rules, table, fill)
+        if aim is not None:
+            await aimer.run(aim)
+    env.stop_traffic()
+    env.start_traffic(bench.request)
 
     # To full, one insert past it, and replaces in the full table
     while not rules.is_full(table):
@@ -351,6 +364,7 @@ async def run_fill(dut, config, seed, table, banks, fill, commands, classes=None
     if env.request_gaps(first):
         env.error(f"{env.request_gaps(first)} cycles without a request, so the latency is not exact")
     bench.check_latency(f"{table.name} with {len(banks)} bank(s)")
+    aimer.report(table, ACL_COMMIT_BOUND, f"{table.name} with {len(banks)} bank(s), aimed lookups")
     await bench.check_valid_counts(table, banks)
     for addr in (Reg.UPDATE_CNT + 16 * table, Reg.LOOKUP_CNT + 16 * table, Reg.HIT_CNT + 16 * table,
                  Reg.CMD_ERR_CNT):

@@ -1,11 +1,13 @@
 import cocotb
 
-from test_top_route import RouteBench, build_config
+from commit_aim import CommitAimer, route_aim
+from test_top_route import ROUTE_COMMIT_BOUND, RouteBench, build_config
 from solgen import MAX_CHAIN
 from solmodel import ChainForest, Status, Table, bank_move
 from solmodel.spec import COMPACT, DEST_NONE
 
 FILL = 0.95
+AIMED = 40
 
 
 async def latency_phase(bench, table, route_banks, acl_table, acl_bank, updates, what):
@@ -37,11 +39,22 @@ async def latency_phase(bench, table, route_banks, acl_table, acl_bank, updates,
         else:
             await bench.paced(view.update(FILL))
     await bench.drain()
+
+    # Route updates one at a time, each under lookups aimed at the route it changes
+    aimer = CommitAimer(env, bench.request)
+    env.stop_traffic()
+    env.start_traffic(aimer.request)
+    for _ in range(AIMED):
+        beats, aim = route_aim(aimer, view, FILL)
+        if aim is None:
+            await bench.run(beats)
+        else:
+            await aimer.run(aim)
     await bench.quiet()
     first = next(record.seq for record in env.lookups if record.cycle >= bench.measure_from)
     if env.request_gaps(first):
         env.error(f"{what}: {env.request_gaps(first)} cycles without a request, so the stamps are not exact")
-    return bench.report(table, what)
+    return [bench.report(table, what), aimer.report(table, ROUTE_COMMIT_BOUND[table], f"{what}, aimed lookups")]
 
 
 async def empty(bench, table, banks, acl_table, acl_bank):
@@ -65,20 +78,20 @@ async def route_latency(dut):
     bench = await RouteBench.start(dut, seed=501, config=config)
     lines = []
     if config.num_banks < 4:
-        lines.append(await latency_phase(bench, Table.R4, [0], Table.A4, 1, 300, "latency R4, layout, 1 bank"))
+        lines.extend(await latency_phase(bench, Table.R4, [0], Table.A4, 1, 300, "latency R4, layout, 1 bank"))
         await empty(bench, Table.R4, [0], Table.A4, 1)
-        lines.append(await latency_phase(bench, Table.R6, [1], Table.A6, 0, 200, "latency R6, layout, 1 bank"))
+        lines.extend(await latency_phase(bench, Table.R6, [1], Table.A6, 0, 200, "latency R6, layout, 1 bank"))
     elif config == COMPACT:
         # Eight banks of 32 rows hold the entries of one release bank. R6 takes other banks, so R4 is not emptied
         # first, to save run time.
-        lines.append(await latency_phase(bench, Table.R4, list(range(8)), Table.A4, 8, 250,
+        lines.extend(await latency_phase(bench, Table.R4, list(range(8)), Table.A4, 8, 250,
                                          "latency R4, compact, 8 banks"))
-        lines.append(await latency_phase(bench, Table.R6, list(range(9, 15)), Table.A6, 15, 250,
+        lines.extend(await latency_phase(bench, Table.R6, list(range(9, 15)), Table.A6, 15, 250,
                                          "latency R6, compact, 6 banks"))
     else:
-        lines.append(await latency_phase(bench, Table.R4, [3], Table.A4, 7, 250, "latency R4, release, 1 bank"))
+        lines.extend(await latency_phase(bench, Table.R4, [3], Table.A4, 7, 250, "latency R4, release, 1 bank"))
         await empty(bench, Table.R4, [3], Table.A4, 7)
-        lines.append(await latency_phase(bench, Table.R6, [4, 5], Table.A6, 8, 250,
+        lines.extend(await latency_phase(bench, Table.R6, [4, 5], Table.A6, 8, 250,
                                          "latency R6, release, 2 banks"))
     for line in lines:
         if line:
