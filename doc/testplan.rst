@@ -153,6 +153,11 @@ readings.
 - The update latency of an ACL rule is the acceptance cycle of lookup
   ``commit_seq`` less the acceptance cycle of the last beat, with a request in
   every cycle. The few cycles from acceptance to the search are not added.
+- The aimed latency measure of an update runs from the edge that takes its
+  last beat to the edge at which the first lookup that sees the change is
+  searched, five edges after that lookup is taken. It is one cycle longer
+  than a count to the commit write, so it errs on the safe side of the
+  targets.
 
 Tests
 -----
@@ -281,7 +286,10 @@ forms of ``make regress`` (CI and regress runs).
        every cycle random inserts, deletes, replaces and queries at that
        level, the table filled, an insert that finds it full, replaces in the
        full table, inserts into classes 0 and 63, and the update latency of
-       every one of these commits against 384 cycles. A6 rules take 12
+       every one of these commits against 384 cycles. Between the random
+       updates and the fill to full, 30 updates run one at a time under
+       aimed lookups, and their latency to the first changed search is
+       checked against 384 cycles too. A6 rules take 12
        classes, so that lookups often meet several rules of one class, and A4
        rules take all 64, so that inserts cross many classes
    * - ``layout_acl_fill_a4``, ``layout_acl_fill_a6``
@@ -320,7 +328,8 @@ forms of ``make regress`` (CI and regress runs).
      - generated tables 95% full with chains up to six, IPv4 and IPv6, ACL
        updates interleaved, completions held back, a lookup every cycle;
        commit latency against 256 and 640 cycles, moves and distance lapses
-       reported
+       reported. Then 40 route updates per table one at a time under aimed
+       lookups, timed to the first changed search against the same targets
    * - ``scrub_repair_of_moving_route``, ``refresh_of_rippling_route``
      - ``top_route_repair``
      - a parity repair of a route that an insert is moving, an
@@ -467,6 +476,42 @@ Every route test turns on the bank-write monitor. After every bank write
 it checks chain-ancestor order in each managed route table and that no
 route is lost or valid twice except the one being copied, and after every
 route command it counts the prefixes over the distance bound.
+
+The ACL monitor (``dv/top/acl_monitor.py``) listens to the same bank-write
+monitor and runs in every set that turns it on, which includes every set of
+``test_top_acl``, ``test_top_acl_fill``, ``test_top_acl_layout``, the route
+sets and ``top_bankmove``. An entry of a managed ACL table is named by its
+value and mask against the rules of the ACL_INSERT and ACL_DELETE commands
+that completed OK, and in a quiet state at the end of a test that rule set
+must be the model's. After every bank write that changes a table it checks
+that:
+
+- every entry holds a known rule, and a rule of class ``c`` never follows a
+  rule of class ``c + 1`` in table order,
+- the free entries form one run, except that the entry an ACL_DELETE has
+  just invalidated may stand apart until a move fills it,
+- at most one rule is held twice, only as the entry the write has just
+  copied during an ACL update or a bank move, and the next write to the
+  table ends the second copy (the retire of its source).
+
+After every command the table must hold exactly its rules, once each. The
+bank-write bus carries no associated data, so the monitor cannot tell two
+rules of equal value and mask apart, and takes such an entry as either of
+them. The checks are skipped during a BANK_MOVE for the free run only,
+because the slides leave the joining bank's free rows apart from the pool.
+
+The aimed tests (``dv/top/commit_aim.py``) measure commit latency from the
+lookups alone. Updates run one at a time with a lookup in every cycle aimed
+at the key the update changes: a key that only the inserted, replaced or
+deleted rule matches in its class with no better class matching, or an
+address whose longest match is the inserted, rewritten or deleted route.
+The answers before and after the change are taken from the test's host
+view and must differ. The first aimed lookup with the new answer must
+follow one with the old answer in the cycle before, its sequence number
+(counted by the testbench from 0 after reset) must equal the completion's
+``commit_seq``, and every later aimed lookup must keep the new answer.
+An update for which no such key is found in a few tries runs unaimed and
+is counted in the log.
 
 The route engine has a unit testbench of its own (``dv/cao``), which drives
 ``sol_cao`` with a model of the slot writer and compares every operation
@@ -860,11 +905,16 @@ known to be wrong, but a fault there would pass the sets above.
   under-reports its moves would pass ``top_route``, ``top_acl`` and
   ``top_router_sizes``, and the moves figures of those sets are the
   block's own.
-- ACL placement and ACL commit timing. No monitor checks class order and a
-  single copy of each rule after an ACL write, the ACL latency figures come
-  from the completion's commit sequence number rather than from the commit
-  write seen on the bank-write bus, and lookups are never aimed at a rule
-  just deleted.
+- ACL placement in the error sets. ``top_bankmove_errors`` and the frozen
+  recovery sets do not turn on the bank-write monitor, so the ACL monitor
+  does not run there, and it stops checking a table that a command froze.
+  The side of the pool on which each class lies (ACL classes section of the
+  placement note) is not checked, because the interface specification
+  states class order only.
+- ACL commit timing outside the aimed phase. The latency figures of the
+  pipelined phase of ``acl_fill_a6``, ``acl_fill_a4`` and the layout fill
+  tests still come from the completion's commit sequence number. Only the
+  aimed phase finds the commit from the answers.
 - A HIT clear against hits in flight. The model applies the clear when its
   write is taken, and no test places aimed hits around the write, so the
   rule of the Hit bits section is not checked at its edges.

@@ -135,7 +135,7 @@ class CommitAimer:
         line = (f"{what}: {len(cycles)} aimed updates, latency to the first changed search worst {worst} "
                 f"mean {sum(cycles) / len(cycles):.1f} cycles (target {target}), moves worst {max(moves)} "
                 f"mean {sum(moves) / len(moves):.2f}")
-        env.log.info("SUMMARY %s", line)
+        env.log.info("%s", line)
         if worst > target:
             slowest = next(aim for aim in mine if aim.latency == worst)
             seen = slowest.record.seen

@@ -364,7 +364,9 @@ async def run_fill(dut, config, seed, table, banks, fill, commands, classes=None
     if env.request_gaps(first):
         env.error(f"{env.request_gaps(first)} cycles without a request, so the latency is not exact")
     bench.check_latency(f"{table.name} with {len(banks)} bank(s)")
-    aimer.report(table, ACL_COMMIT_BOUND, f"{table.name} with {len(banks)} bank(s), aimed lookups")
+    line = aimer.report(table, ACL_COMMIT_BOUND, f"{table.name} with {len(banks)} bank(s), aimed lookups")
+    if line:
+        env.log.info("SUMMARY %s", line)
     await bench.check_valid_counts(table, banks)
     for addr in (Reg.UPDATE_CNT + 16 * table, Reg.LOOKUP_CNT + 16 * table, Reg.HIT_CNT + 16 * table,
                  Reg.CMD_ERR_CNT):
