@@ -47,11 +47,15 @@ module sol_tcam_bank #(
   end
 
   // The parity trees read the writer's registers, ahead of the lane muxes,
-  // because the width select fans out to every lane bit.
+  // because the width select fans out to every lane bit. A planted error
+  // inverts entry row 0 only, which is the first row of every width.
   for (genvar entry_row = 0; entry_row < LANES; entry_row++) begin : gen_entry_parity
+    logic parity_flip;
+
+    assign parity_flip = (entry_row == 0) && writer_bank_write.parity_invert;
     assign entry_parity[entry_row] = (^{writer_bank_write.x[entry_row],
         writer_bank_write.y[entry_row], writer_bank_write.valid[entry_row]})
-        ^ writer_bank_write.parity_invert;
+        ^ parity_flip;
   end
 
   // Row r of a group takes entry row (r % 4) masked to the group width, so

@@ -106,7 +106,7 @@ class BankModel:
             self.x[row] = x
             self.y[row] = y
             self.valid[row] = valid
-            self.parity[row] = (ones & 1) ^ int(request.parity_invert)
+            self.parity[row] = (ones & 1) ^ int(request.parity_invert and entry_row == 0)
 
     def step(self, stimulus):
         """Outputs one cycle after the stimulus; the write lands after the

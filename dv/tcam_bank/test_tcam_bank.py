@@ -307,25 +307,57 @@ async def parity_on_scrub_read(dut):
     rng = random.Random(17)
     width = bench.row_width
     inverted = set()
-    for row in range(0, bench.rows, LANES):
-        invert = rng.random() < 0.5
-        if invert:
-            inverted.update(range(row, row + LANES))
-        xs = [rng.getrandbits(width) for _ in range(LANES)]
-        ys = [rng.getrandbits(width) for _ in range(LANES)]
-        await bench.write(row, 2, xs, ys, [rng.randint(0, 1) for _ in range(LANES)], invert)
+    for quad in range(0, bench.rows, LANES):
+        # every width in every quad, so lanes 1 to 3 lead an entry too
+        width_log2 = (quad // LANES) % 3
+        group = 1 << width_log2
+        for row in range(quad, quad + LANES, group):
+            invert = rng.random() < 0.5
+            if invert:
+                inverted.add(row)
+            xs = [rng.getrandbits(width) for _ in range(group)]
+            ys = [rng.getrandbits(width) for _ in range(group)]
+            await bench.write(row, width_log2, xs, ys, [rng.randint(0, 1) for _ in range(group)], invert)
+    assert inverted, "no entry planted"
     await bench.read_all()
 
-    # the stored parity differs from the row's own parity exactly where inverted
+    # the stored parity differs from the row's own parity on the first row of
+    # a planted entry only
     for row in range(bench.rows):
         model = bench.model
         own = (bin(model.x[row]).count("1") + bin(model.y[row]).count("1") + int(model.valid[row])) & 1
-        assert (model.parity[row] != own) == (row in inverted)
+        assert (model.parity[row] != own) == (row in inverted), f"row {row}"
 
     # a read in the write cycle returns the old row
     await bench.step(Stimulus(read=Read(True, 3), write=bench.write_stimulus(0, 2, [1] * 4, [2] * 4, parity_invert=True)))
     await bench.step(Stimulus(read=Read(True, 3)))
     await bench.flush()
+
+
+@cocotb.test()
+async def planted_parity_first_row(dut):
+    bench = await new_bench(dut)
+    rng = random.Random(19)
+    width = bench.row_width
+    for row, width_log2 in [(0, 1), (6, 1), (bench.rows - 4, 2), (8, 2), (13, 0)]:
+        group = 1 << width_log2
+        xs = [rng.getrandbits(width) for _ in range(group)]
+        ys = [rng.getrandbits(width) for _ in range(group)]
+        await bench.write(row, width_log2, xs, ys, parity_invert=True)
+        for entry_row in range(group):
+            await bench.step(Stimulus(read=Read(True, row + entry_row)))
+        await bench.flush()
+        seen = []
+        for entry_row in range(group):
+            own = (bin(xs[entry_row]).count("1") + bin(ys[entry_row]).count("1") + 1) & 1
+            seen.append(bench.model.parity[row + entry_row] ^ own)
+        assert seen == [1] + [0] * (group - 1), f"row {row} width {group}: inverted rows {seen}"
+
+        # a clean rewrite of the same entry clears the planted row
+        await bench.write(row, width_log2, xs, ys)
+        for entry_row in range(group):
+            await bench.step(Stimulus(read=Read(True, row + entry_row)))
+        await bench.flush()
 
 
 @cocotb.test()
