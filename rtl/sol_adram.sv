@@ -17,7 +17,7 @@ module sol_adram
     output logic            adram_writer_refresh_valid,
     input  logic            adram_writer_refresh_ready,
     output slot_t           adram_writer_refresh_slot,
-    output logic            adram_csr_refresh_drop        // either side dropped a request
+    output logic      [1:0] adram_csr_refresh_drop        // requests dropped at this edge
 );
 
   localparam int NUM_SIDES = 2;  // 0 route, 1 ACL
@@ -25,7 +25,6 @@ module sol_adram
   localparam int SIDE_ACL = 1;
   localparam int REFRESH_DEPTH = 4;
   localparam int REFRESH_COUNT_W = $clog2(REFRESH_DEPTH + 1);
-  localparam int SLOT_W = $bits(slot_t);
 
   if (AD_CODE_W != AD_W + $clog2(AD_W + $clog2(AD_W + 1) + 1) + 1) begin : g_bad_code_w
     $error("AD_CODE_W does not match the SECDED code of AD_W bits");
@@ -165,87 +164,103 @@ module sol_adram
     end
   end
 
-  // REFRESH QUEUES
-  // One queue per side, so two failing reads in one cycle both get a place.
-  logic  [NUM_SIDES-1:0] refresh_push;
-  logic  [NUM_SIDES-1:0] refresh_in_ready;
-  logic  [NUM_SIDES-1:0] refresh_pending;
-  logic  [NUM_SIDES-1:0] refresh_pop;
-  slot_t [NUM_SIDES-1:0] refresh_pending_slot;
+  // REFRESH QUEUE
+  // One queue in request order with the head at place 0. Requests of the
+  // q10 flags enter at the next edge, and each is compared with the places
+  // as they stand before that edge, the one the writer takes included.
+  // Route and ACL winners never share a bank, so the two requests of one
+  // edge never carry the same slot and are not compared with each other.
+  logic  [      NUM_SIDES-1:0]                    refresh_request;
+  logic  [      NUM_SIDES-1:0][REFRESH_DEPTH-1:0] refresh_same_slot;
+  logic  [      NUM_SIDES-1:0]                    refresh_new;
+  logic  [      NUM_SIDES-1:0]                    refresh_take;
+  logic  [      NUM_SIDES-1:0]                    refresh_lost;
+  logic  [  REFRESH_DEPTH-1:0]                    place_valid_q;
+  slot_t [  REFRESH_DEPTH-1:0]                    place_slot_q;
+  logic  [REFRESH_COUNT_W-1:0]                    place_count;
+  logic  [REFRESH_COUNT_W-1:0]                    place_count_after_pop;
+  logic  [REFRESH_COUNT_W-1:0]                    route_place;
+  logic  [REFRESH_COUNT_W-1:0]                    acl_place;
+  logic  [REFRESH_COUNT_W-1:0]                    place_count_next;
+  logic                                           refresh_pop;
+  logic  [  REFRESH_DEPTH-1:0]                    place_valid_next;
+  slot_t [  REFRESH_DEPTH-1:0]                    place_slot_next;
+  logic  [  REFRESH_DEPTH-1:0]                    place_load;
 
-  // A burst of lookups on one bad word queues it once: a request for the
-  // side's latest queued slot is merged while the writer has not taken it.
-  logic                  refresh_taken;
-  assign refresh_taken = adram_writer_refresh_valid && adram_writer_refresh_ready;
+  // Merge compare
+  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_request
+    assign refresh_request[side] = corrected_q10[side] || uncorrectable_q10[side];
 
-  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_queue
-    logic [REFRESH_COUNT_W-1:0] unused_count;
-    logic                       request;
-    logic                       repeat_request;
-    slot_t                      last_slot_q;
-    logic                       last_waiting_q;
-
-    assign request = corrected_q10[side] || uncorrectable_q10[side];
-    assign repeat_request = last_waiting_q && (last_slot_q == fail_slot_q10[side]);
-    assign refresh_push[side] = request && !repeat_request;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        last_slot_q    <= '0;
-        last_waiting_q <= 1'b0;
-      end else if (refresh_push[side]) begin
-        last_slot_q    <= fail_slot_q10[side];
-        last_waiting_q <= 1'b1;
-      end else if (refresh_taken && adram_writer_refresh_slot == last_slot_q) begin
-        last_waiting_q <= 1'b0;
-      end
+    for (genvar place = 0; place < REFRESH_DEPTH; place++) begin : g_compare
+      assign refresh_same_slot[side][place] = place_valid_q[place]
+          && place_slot_q[place] == fail_slot_q10[side];
     end
 
-    sol_fifo #(
-        .DEPTH(REFRESH_DEPTH),
-        .WIDTH(SLOT_W)
-    ) u_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (refresh_push[side]),
-        .in_ready (refresh_in_ready[side]),
-        .in_data  (fail_slot_q10[side]),
-        .out_valid(refresh_pending[side]),
-        .out_ready(refresh_pop[side]),
-        .out_data (refresh_pending_slot[side]),
-        .count    (unused_count)
-    );
+    assign refresh_new[side] = refresh_request[side] && !(|refresh_same_slot[side]);
   end
 
-  assign adram_csr_refresh_drop = |(refresh_push & ~refresh_in_ready);
+  // Places taken and dropped
+  // A place freed by the writer at this edge is not offered to the requests
+  // of the same edge.
+  always_comb begin
+    place_count = '0;
+    for (int place = 0; place < REFRESH_DEPTH; place++) begin
+      place_count = place_count + REFRESH_COUNT_W'(place_valid_q[place]);
+    end
+  end
 
-  // REFRESH OUTPUT
-  // The two queues take turns when both hold requests.
-  logic refresh_load;
-  logic pick_acl;
-  logic prefer_acl_q;
+  assign refresh_take[SIDE_ROUTE] = refresh_new[SIDE_ROUTE]
+      && place_count < REFRESH_COUNT_W'(REFRESH_DEPTH);
+  assign refresh_take[SIDE_ACL] = refresh_new[SIDE_ACL]
+      && place_count + REFRESH_COUNT_W'(refresh_take[SIDE_ROUTE]) < REFRESH_COUNT_W'(REFRESH_DEPTH);
+  assign refresh_lost = refresh_new & ~refresh_take;
 
-  assign refresh_load = !adram_writer_refresh_valid || adram_writer_refresh_ready;
-  assign pick_acl = refresh_pending[SIDE_ACL] && (!refresh_pending[SIDE_ROUTE] || prefer_acl_q);
-  assign refresh_pop[SIDE_ROUTE] = refresh_load && refresh_pending[SIDE_ROUTE] && !pick_acl;
-  assign refresh_pop[SIDE_ACL] = refresh_load && pick_acl;
+  assign adram_csr_refresh_drop = 2'(refresh_lost[SIDE_ROUTE]) + 2'(refresh_lost[SIDE_ACL]);
+
+  // Shift and append
+  assign refresh_pop = place_valid_q[0] && adram_writer_refresh_ready;
+  assign place_count_after_pop = place_count - REFRESH_COUNT_W'(refresh_pop);
+  assign route_place = place_count_after_pop;
+  assign acl_place = place_count_after_pop + REFRESH_COUNT_W'(refresh_take[SIDE_ROUTE]);
+  assign place_count_next = acl_place + REFRESH_COUNT_W'(refresh_take[SIDE_ACL]);
+
+  for (genvar place = 0; place < REFRESH_DEPTH; place++) begin : g_place
+    slot_t shifted_slot;
+    logic  route_here;
+    logic  acl_here;
+
+    if (place == REFRESH_DEPTH - 1) begin : g_last
+      assign shifted_slot = place_slot_q[place];
+    end else begin : g_inner
+      assign shifted_slot = refresh_pop ? place_slot_q[place+1] : place_slot_q[place];
+    end
+
+    assign route_here = refresh_take[SIDE_ROUTE] && route_place == REFRESH_COUNT_W'(place);
+    assign acl_here = refresh_take[SIDE_ACL] && acl_place == REFRESH_COUNT_W'(place);
+    assign place_valid_next[place] = place_count_next > REFRESH_COUNT_W'(place);
+    assign place_load[place] = refresh_pop || route_here || acl_here;
+    assign place_slot_next[place] = route_here ? fail_slot_q10[SIDE_ROUTE]
+        : acl_here ? fail_slot_q10[SIDE_ACL] : shifted_slot;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adram_writer_refresh_valid <= 1'b0;
-      prefer_acl_q <= 1'b0;
-    end else if (refresh_load) begin
-      adram_writer_refresh_valid <= |refresh_pending;
-      if (|refresh_pending) begin
-        prefer_acl_q <= !pick_acl;
+      place_valid_q <= '0;
+    end else begin
+      place_valid_q <= place_valid_next;
+    end
+  end
+
+  for (genvar place = 0; place < REFRESH_DEPTH; place++) begin : g_place_slot
+    always_ff @(posedge clk) begin
+      if (place_load[place]) begin
+        place_slot_q[place] <= place_slot_next[place];
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (refresh_load && |refresh_pending) begin
-      adram_writer_refresh_slot <= pick_acl ? refresh_pending_slot[SIDE_ACL] : refresh_pending_slot[SIDE_ROUTE];
-    end
-  end
+  // REFRESH OUTPUT
+  assign adram_writer_refresh_valid = place_valid_q[0];
+  assign adram_writer_refresh_slot  = place_slot_q[0];
 
 endmodule

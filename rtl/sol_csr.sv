@@ -47,7 +47,7 @@ module sol_csr
   input  logic [1:0]                            adram_csr_corrected_q10,
   input  logic [1:0]                            adram_csr_uncorrectable_q10,
   input  slot_t                                 adram_csr_err_slot_q10,
-  input  logic                                  adram_csr_refresh_drop,
+  input  logic [1:0]                            adram_csr_refresh_drop,
   input  logic                                  writer_csr_shadow_err,
   input  slot_t                                 writer_csr_shadow_err_slot,
   input  logic                                  writer_csr_shadow_fixed,
@@ -399,7 +399,7 @@ module sol_csr
     event_inc[CNT_AD_UNCORR] = |adram_csr_uncorrectable_q10;
     event_inc[CNT_CMD_ERR] = cmd_csr_error;
     event_inc[CNT_SHADOW_ERR] = writer_csr_shadow_err;
-    event_inc[CNT_REFRESH_DROP] = adram_csr_refresh_drop;
+    event_inc[CNT_REFRESH_DROP] = |adram_csr_refresh_drop;
     event_inc[CNT_SCRUB_PASS] = scrub_csr_bank_pass;
     event_inc[CNT_PARITY_ERR] = scrub_csr_parity_err;
     event_clr = '0;
@@ -439,7 +439,8 @@ module sol_csr
   always_comb begin
     for (int e = 0; e < NUM_EVENT_CNT; e++) begin
       event_step[e] = (e == CNT_AD_CORR) ? 32'(ad_corr_count) :
-                      (e == CNT_AD_UNCORR) ? 32'(ad_uncorr_count) : 32'(event_inc[e]);
+                      (e == CNT_AD_UNCORR) ? 32'(ad_uncorr_count) :
+                      (e == CNT_REFRESH_DROP) ? 32'(adram_csr_refresh_drop) : 32'(event_inc[e]);
     end
   end
 

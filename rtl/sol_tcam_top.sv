@@ -87,7 +87,7 @@ module sol_tcam_top
   logic [1:0]                        adram_csr_corrected_q10;
   logic [1:0]                        adram_csr_uncorrectable_q10;
   slot_t                             adram_csr_err_slot_q10;
-  logic                              adram_csr_refresh_drop;
+  logic [1:0]                        adram_csr_refresh_drop;
   logic                              adram_writer_refresh_valid;
   logic                              writer_adram_refresh_ready;
   slot_t                             adram_writer_refresh_slot;

@@ -63,3 +63,44 @@ class AdramModel:
             if outcome.failed:
                 self.err_slot = outcome.slot
                 break
+
+
+REFRESH_PLACES = 4
+
+
+class RefreshQueue:
+    """The refresh queue at one edge: the requests are decided against the
+    places as they stood before the edge, the head the writer takes at that
+    edge included, and the place it frees is offered from the next edge on."""
+
+    def __init__(self):
+        self.places = []
+        self.merged = 0
+        self.dropped = 0
+
+    @property
+    def head(self):
+        return self.places[0] if self.places else None
+
+    def edge(self, requests, ready):
+        """requests: slots in request order (route first), None for no
+        request. Returns the slot taken by the writer or None, and the
+        number of requests dropped at this edge."""
+        waiting = list(self.places)
+        added = []
+        drops = 0
+        for slot in requests:
+            if slot is None:
+                continue
+            if slot in waiting:
+                self.merged += 1
+            elif len(waiting) + len(added) < REFRESH_PLACES:
+                added.append(slot)
+            else:
+                drops += 1
+        taken = None
+        if ready and waiting:
+            taken = waiting.pop(0)
+        self.places = waiting + added
+        self.dropped += drops
+        return taken, drops

@@ -128,7 +128,7 @@ module sol_fv_lookup
   slot_t adram_csr_err_slot_q10;
   logic adram_writer_refresh_valid;
   slot_t adram_writer_refresh_slot;
-  logic adram_csr_refresh_drop;
+  logic [1:0] adram_csr_refresh_drop;
   logic m_axis_res_tvalid;
   logic [RES_W-1:0] m_axis_res_tdata;
   logic [NUM_TABLES-1:0] result_csr_lookup_q11;
