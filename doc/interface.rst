@@ -320,6 +320,9 @@ order. The queue follows these rules:
   nothing. Otherwise it takes the next place, or is dropped and counted in
   REFRESH_DROP_CNT when every place is taken. Two requests dropped at one
   edge count two.
+- The two requests of one edge are not compared with each other, because
+  the route and the ACL winner never sit in the same bank. A place that the
+  route request takes at an edge is taken for the ACL request of that edge.
 - The writer takes the request at the head of the queue. A request taken at
   edge ``e`` counts as in the queue for requests made at ``e``, and its place
   is free for requests made at ``e+1`` and later.
