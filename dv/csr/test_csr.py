@@ -213,7 +213,7 @@ async def counters(dut):
             "ad_corrected": rng.getrandbits(2),
             "ad_uncorrectable": rng.getrandbits(2) if rng.random() < 0.5 else 0,
             "shadow_err": int(rng.random() < 0.2),
-            "refresh_drop": int(rng.random() < 0.2),
+            "refresh_drop": rng.choice((1, 2)) if rng.random() < 0.2 else 0,
             "bank_pass": int(rng.random() < 0.2),
             "parity_err": int(rng.random() < 0.2),
         }
@@ -239,6 +239,11 @@ async def counters(dut):
         await bench.apply({field: 3})
         totals[addr] += 2
         await expect_read(bench, addr, totals[addr], f"0x{addr:04x} after both errors in one cycle")
+
+    # TWO REFRESH DROPS AT ONE EDGE
+    await bench.apply({"refresh_drop": 2})
+    totals[cm.REFRESH_DROP_CNT] += 2
+    await expect_read(bench, cm.REFRESH_DROP_CNT, totals[cm.REFRESH_DROP_CNT], "REFRESH_DROP_CNT after two drops")
 
     # WRITES TO OTHER REGISTERS
     for addr in (cm.SCRUB_CTRL, cm.PARITY_ERR_SLOT, cm.AD_ERR_SLOT, cm.SHADOW_ERR_SLOT, cm.IRQ_STATUS, cm.ID):
