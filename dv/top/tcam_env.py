@@ -208,6 +208,7 @@ class TcamEnv:
         )
 
         self.routes = None
+        self.refresh = None
         self._clear_state()
         self.traffic_task = None
         cocotb.start_soon(self._sampler())
@@ -232,6 +233,8 @@ class TcamEnv:
         self.writes = []
         if self.routes is not None:
             self.routes.reset()
+        if self.refresh is not None:
+            self.refresh.reset()
 
     @property
     def req_count(self):
@@ -311,6 +314,8 @@ class TcamEnv:
         while not self.cpl_sink.empty():
             self.cpl_sink.recv_nowait()
         self._score()
+        if self.refresh is not None:
+            self.refresh.sample(self.cycle)
 
     def _check_outputs_low(self, when):
         for name in READY_VALID_OUTPUTS:
@@ -491,6 +496,8 @@ class TcamEnv:
                 )
         self.model.accept_lookup(record.seq, record.cycle, chosen)
         record.answer = chosen
+        if self.refresh is not None:
+            self.refresh.lookup(record, chosen)
         for winner in chosen.winners:
             coverage.winner(Table(winner.table).name, winner.rank > 0)
             if winner.table in ROUTE_TABLES and winner.managed:

@@ -11,6 +11,7 @@ from .scrub import (
     REPAIR_MARGIN,
     SHADOW_BAD,
     SHADOW_FIXED,
+    SHADOW_SWEEP,
     ScrubEvent,
     ScrubRegisters,
     SweepClock,
@@ -90,6 +91,7 @@ class Entry:
     rows: int
     fault: int = 0
     detected_cycle: int = None
+    shadow_bad: bool = False
 
     def matches(self, key):
         return ((key ^ self.value) & self.mask) == 0
@@ -268,6 +270,7 @@ class TcamModel:
         self.counters = Counters()
         self.ad_err_slot = 0
         self.shadow_err_slot = 0
+        self.shadow_slot_alternatives = ()
         self.parity_err_cnt = 0
         self.parity_err_slot = 0
         self.scrub_ctrl = SCRUB_CTRL_MASK
@@ -406,6 +409,9 @@ class TcamModel:
         if winner is None or winner.entry.fault == 0:
             return [winner]
         entry = winner.entry
+        if type(entry) is Entry and entry.shadow_bad:
+            # The refresh writes nothing, so every lookup meets the fault as new
+            return [Winner(**{**winner.__dict__, "fresh_fault": True})]
         window = getattr(entry, "fault_window", None)
         if window is not None and window[1] is not None and cycle > window[1]:
             return [Winner(**{**winner.__dict__, "repaired": True})]
@@ -500,6 +506,9 @@ class TcamModel:
                 continue
             self.hit_bits[self.flat_row(winner.bank, winner.row)] = 1
             self._ad_fault(winner, cycle, winner.slot)
+        raw_faults = [w for w in answer.winners if not w.managed and w.entry.fault and not w.repaired]
+        if len(raw_faults) == 2:
+            self.ad_err_slot = (1 << 31) | self.config.slot_id(*answer.route.slot)
 
     def _ad_fault(self, winner, cycle, slot):
         entry = winner.entry
@@ -1004,8 +1013,19 @@ class TcamModel:
             return status, seen.detail
         return status, detail
 
+    def refresh_executed(self, bank, row):
+        """A refresh taken by the writer, which reports an uncorrectable shadow copy and writes nothing."""
+        entry = self.entries[bank].get(row)
+        if entry is None or not entry.shadow_bad:
+            return False
+        self._shadow_found(self.config.slot_id(bank, row))
+        self.shadow_slot_alternatives = tuple(self.config.slot_id(bank, row + k) | 1 << 31
+                                              for k in range(1, entry.rows))
+        return True
+
     def _shadow_found(self, slot_id):
         """A failed CHECK is reported like any uncorrectable shadow word."""
+        self.shadow_slot_alternatives = ()
         self.counters.shadow_err = (self.counters.shadow_err + 1) & ones(32)
         self.shadow_err_slot = (1 << 31) | slot_id
         self.irq_status |= 1 << Cause.SHADOW_UNCORRECTABLE
@@ -1062,8 +1082,9 @@ class TcamModel:
         if command.valid:
             value, mask = command.ternary()
             code_errors = min(self.err_inject & INJECT_AD, 2)
+            shadow_bad = (self.err_inject >> INJECT_SHADOW_SHIFT) & 0x3 >= 2
             self.entries[bank][row] = Entry(
-                value=value, mask=mask, data=command.data, rows=rows, fault=code_errors
+                value=value, mask=mask, data=command.data, rows=rows, fault=code_errors, shadow_bad=shadow_bad
             )
         else:
             self.entries[bank].pop(row, None)
@@ -1085,7 +1106,10 @@ class TcamModel:
                 event.rewritten = late
         shadow = (self.err_inject >> INJECT_SHADOW_SHIFT) & 0x3
         if shadow and ROWS_PER_ENTRY[command.table] > 1:
-            raise ModelError("which shadow word of a wide entry takes the injected error is not stated")
+            # Only a refresh may meet the word, and it reports a slot of any of the entry's rows
+            if shadow < 2 or self.scrub_ctrl & 1 << SHADOW_SWEEP:
+                raise ModelError("which shadow word of a wide entry takes the injected error is not stated")
+            shadow = 0
         planted = []
         if self.err_inject & INJECT_PARITY:
             planted.append(PARITY)
@@ -1115,6 +1139,8 @@ class TcamModel:
         self.counters.shadow_err = registers.shadow_count
         self.shadow_err_slot = registers.shadow_slot
         self.irq_status = registers.irq_status
+        if event.kind == SHADOW_BAD:
+            self.shadow_slot_alternatives = ()
         event.done = True
 
     def _can_happen(self, event, last):
@@ -1182,8 +1208,10 @@ class TcamModel:
 
     def _scrub_expect(self, name, cycles):
         ranges = []
-        for value, _ in self._scrub_options(name, cycles):
+        for value, happened in self._scrub_options(name, cycles):
             ranges += self._option_ranges(name, value)
+            if name == Reg.SHADOW_ERR_SLOT and not happened:
+                ranges += [(alternative, 0) for alternative in self.shadow_slot_alternatives]
         ranges = list(dict.fromkeys(ranges))
         (low, slack), rest = ranges[0], ranges[1:]
         return RegExpect(low, OKAY, slack, tuple(rest))
@@ -1447,6 +1475,9 @@ class TcamModel:
             self.err_inject = data & ERR_INJECT_MASK
         elif name == Reg.SCRUB_CTRL:
             self.scrub_ctrl = data & SCRUB_CTRL_MASK
+            wide_bad = any(entry.shadow_bad and entry.rows > 1 for bank in self.entries for entry in bank.values())
+            if wide_bad and self.scrub_ctrl & 1 << SHADOW_SWEEP:
+                raise ModelError("a shadow sweep over a wide entry with an uncorrectable word is not modelled")
             self.sweeps.write(w_cycle, self.scrub_ctrl)
         elif name == Reg.SCRUB_PASSES:
             self.passes_cleared = w_cycle

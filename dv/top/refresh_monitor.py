@@ -1,0 +1,171 @@
+from collections import deque
+from dataclasses import dataclass
+
+from cocotb.triggers import RisingEdge
+
+from solmodel.spec import ones
+
+QUEUE_PLACES = 4
+REQUEST_DELAY = 10  # from a lookup's acceptance edge to the edge of its requests
+CASES = ("merged", "merged_behind_last", "queued_pair", "route_kept_acl_dropped", "single_drop", "double_drop")
+
+
+@dataclass
+class Request:
+    slot: tuple
+    seq: int
+    route: bool
+
+
+class RefreshMonitor:
+    """The refresh queue of the interface, fed by the model's answers and checked at every writer take.
+
+    The model decides which lookups make requests and where each one goes.
+    The testbench sees only the edge and the slot of each take on the
+    handshake between the associated-data unit and the writer. Only entries
+    whose shadow copy is uncorrectable are followed, because for them the
+    refresh writes nothing and every later winner requests again.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        dut = env.dut
+        self.valid = dut.adram_writer_refresh_valid
+        self.ready = dut.writer_adram_refresh_ready
+        self.slot = dut.adram_writer_refresh_slot
+        self.row_bits = env.config.row_index_bits
+        self.bank_bits = env.config.bank_index_bits
+        self.cases = dict.fromkeys(CASES, 0)
+        self.mismatches = 0
+        self.reset()
+
+    def reset(self):
+        self.queue = deque()
+        self.requests = {}
+        self.takes = deque()
+        self.done = self.env.cycle - 1
+        self.last_pushed = {True: None, False: None}
+        self.taken = 0
+        self.shadow_reports = 0
+
+    # INPUTS
+
+    def lookup(self, record, answer):
+        for winner, route in ((answer.route, True), (answer.acl, False)):
+            if winner is None or not winner.entry.fault or winner.repaired:
+                continue
+            if winner.managed:
+                slot = getattr(winner.entry, "slot", None)
+                if slot is None:
+                    self.env.error(f"lookup {record.seq} won a faulty managed entry whose slot is not known")
+                    continue
+            else:
+                slot = winner.slot
+            if not winner.entry.shadow_bad:
+                self.env.error(f"lookup {record.seq} won a faulty entry at {slot} whose shadow copy is good, "
+                               "which the refresh queue monitor does not follow")
+            edge = record.cycle + REQUEST_DELAY
+            self.requests.setdefault(edge, []).append(Request(slot, record.seq, route))
+
+    def sample(self, cycle):
+        valid = self.env.level(self.valid)
+        ready = self.env.level(self.ready)
+        if valid is None or ready is None:
+            self.env.error("the refresh handshake between the associated-data unit and the writer has X or Z bits")
+        elif valid and ready:
+            value = self.env.level(self.slot)
+            if value is None:
+                self.env.error("adram_writer_refresh_slot has X or Z bits while a refresh is taken")
+                value = 0
+            slot = (value >> self.row_bits & ones(self.bank_bits), value & ones(self.row_bits))
+            self.takes.append((cycle, slot, not self.env.commands_idle()))
+        self.process(cycle)
+
+    # QUEUE
+
+    def process(self, now):
+        env = self.env
+        limit = now
+        if env.model.next_seq < env.req_count:
+            # Requests of lookups not yet scored are still unknown
+            limit = min(limit, env.lookups[env.model.next_seq].cycle + REQUEST_DELAY - 1)
+        for edge in range(self.done + 1, limit + 1):
+            self._edge(edge)
+        self.done = max(self.done, limit)
+
+    def _edge(self, edge):
+        take = None
+        if self.takes and self.takes[0][0] == edge:
+            _, take, busy = self.takes.popleft()
+            if busy:
+                self.env.error(f"edge {edge}: a refresh was taken while a command ran, which is not modelled")
+            self._check_take(edge, take)
+
+        # Requests meet the queue as it was before the edge, the taken one included
+        requests = self.requests.pop(edge, [])
+        dropped = []
+        for request in requests:
+            if any(waiting.slot == request.slot for waiting in self.queue):
+                self.cases["merged"] += 1
+                if self.last_pushed[request.route] != request.slot:
+                    self.cases["merged_behind_last"] += 1
+            elif len(self.queue) < QUEUE_PLACES:
+                self.queue.append(request)
+                self.last_pushed[request.route] = request.slot
+            else:
+                dropped.append(request)
+        model = self.env.model
+        model.counters.refresh_drop = (model.counters.refresh_drop + len(dropped)) & ones(32)
+        if len(dropped) == 2:
+            self.cases["double_drop"] += 1
+        elif len(dropped) == 1:
+            self.cases["single_drop"] += 1
+        if len(requests) == 2:
+            kept = [request for request in requests if all(request is not other for other in dropped)]
+            if len(kept) == 1 and kept[0].route and self.queue and self.queue[-1] is kept[0]:
+                self.cases["route_kept_acl_dropped"] += 1
+            if len(self.queue) >= 2 and self.queue[-2] is requests[0] and self.queue[-1] is requests[1]:
+                self.cases["queued_pair"] += 1
+
+        if take is not None and self.queue:
+            head = self.queue.popleft()
+            self.taken += 1
+            if model.refresh_executed(*head.slot):
+                self.shadow_reports += 1
+
+    def _check_take(self, edge, slot):
+        if not self.queue:
+            self._mismatch(f"edge {edge}: the writer took a refresh of bank {slot[0]} row {slot[1]} "
+                           "with the refresh queue empty")
+        elif self.queue[0].slot != slot:
+            waiting = ", ".join(f"{request.slot}" for request in self.queue)
+            self._mismatch(f"edge {edge}: the writer took a refresh of {slot}, the head of the queue is "
+                           f"{self.queue[0].slot} (lookup {self.queue[0].seq}; queue {waiting})")
+
+    def _mismatch(self, message):
+        self.mismatches += 1
+        self.env.error(message)
+
+    # END OF A STREAM
+
+    def drained(self):
+        return not self.queue and not self.requests and not self.takes and self.done >= self.env.cycle - 1
+
+    async def drain(self, bound=4000, settle=64):
+        """Wait until the queue is empty, then check that the writer takes nothing more for a while."""
+        env = self.env
+        await env.wait_until(self.drained, bound, "the drain of the refresh queue")
+        for _ in range(settle):
+            await RisingEdge(env.dut.clk)
+        env.raise_errors()
+
+    def report(self):
+        text = ", ".join(f"{name} {count}" for name, count in self.cases.items())
+        self.env.log.info("refresh queue: %d takes, %d reported an uncorrectable shadow copy; %s",
+                          self.taken, self.shadow_reports, text)
+
+    def require(self, names):
+        """Fail when the stimulus did not reach a queue case it was meant to reach."""
+        for name in names:
+            if not self.cases[name]:
+                self.env.error(f"the refresh stimulus never reached the queue case {name}")
