@@ -33,6 +33,11 @@ cocotbext-axi, and the monitors are our own.
    * - environment
      - ``dv/top/tcam_env.py``
      - drivers, monitors, scoreboard, reset, register access
+   * - refresh queue monitor
+     - ``dv/top/refresh_monitor.py``
+     - the refresh queue of the Result section, fed by the model's answers
+       and checked at every take on the handshake between the
+       associated-data unit and the writer
    * - cover points
      - ``dv/top/tcam_coverage.py``
      - cocotb-coverage points, written to ``coverage.xml`` in the run folder
@@ -67,6 +72,20 @@ The scrub runs on its own, so the model keeps every fault planted with
 any set of open events as found, and must show every event whose sweep has run
 for the bound since the fault was written. A read that only one set of events
 explains settles those events.
+
+The refresh queue is not visible at the ports. In ``top_refresh`` the
+testbench watches the handshake between the associated-data unit and the
+writer (``adram_writer_refresh_valid``, ``writer_adram_refresh_ready`` and
+``adram_writer_refresh_slot``), as it watches ``writer_bank_write``, and takes
+only the edge and slot of each take from it. The model decides which lookups
+request a refresh, and the monitor places each request at the acceptance
+edge plus 10, merges or drops it by the queue rules and checks that every
+take names the head of the queue. Every dropped request is added to the
+model's ``REFRESH_DROP_CNT``, and every take of an entry with an
+uncorrectable shadow copy to ``SHADOW_ERR_CNT`` and ``SHADOW_ERR_SLOT``. The
+monitor follows only entries whose shadow copy is uncorrectable, because
+the refresh then writes nothing and every later winner requests again. A
+take while a command runs is reported as not modelled.
 
 Checks on every test
 --------------------
@@ -138,8 +157,14 @@ readings.
   every shadow pass may count it again in ``SHADOW_ERR_CNT`` and raise cause
   2 again.
 - Which shadow word of a wide entry takes ``ERR_INJECT[3:2]`` is not stated,
-  so shadow faults are planted on R4 entries only. Faults are never planted
-  in a managed table, whose moves would use the armed fields.
+  so the scrub tests plant shadow faults on R4 entries only. ``top_refresh``
+  plants uncorrectable shadow words on A4 entries too, with the shadow sweep
+  stopped until the entries are rewritten. We read a refresh as checking the
+  whole shadow copy of its entry, so it reports any uncorrectable word, and
+  ``SHADOW_ERR_SLOT`` may name any row of the entry.
+- Faults are planted in a managed table only by ``scrub_repair_of_moving_rule``,
+  as a parity error on an ACL insert that moves nothing, so that the armed
+  field goes to the new rule's own first row.
 - A bank that joins an empty managed table takes its rank as in a raw table.
 - When a managed table with rules owns several banks, a BANK_MOVE of one of
   them fails with reason 12 when the bank holds rules and goes ahead when it
@@ -261,6 +286,35 @@ forms of ``make regress`` (CI and regress runs).
        quad in the compact build, each found within one shadow pass. The
        release form (``top_scrub_shadow_release``) takes the first row
        only, because a pass there is about 16,400 cycles
+   * - ``refresh_queue_order``
+     - ``top_refresh``
+     - six R4 and six A4 entries with uncorrectable associated data and shadow
+       words, a lookup every cycle on them in bursts with pauses, route-only,
+       ACL-only and both in one lookup, so that merges (also with a request
+       that is not the last one queued), single and double drops and the
+       route-first order all happen. Every take is checked against the head
+       of the queue, then ``REFRESH_DROP_CNT``, ``SHADOW_ERR_CNT``,
+       ``SHADOW_ERR_SLOT``, the error counters and the interrupt, again after
+       the entries are rewritten, and after a shadow pass. It is marked as an
+       expected failure on 1.0 (README, Known issues)
+   * - ``refresh_bad_shadow_uncorrectable``, ``refresh_bad_shadow_corrected``,
+       ``refresh_bad_shadow_acl``
+     - ``top_refresh``
+     - one R4 entry (associated data uncorrectable or correctable) or one A4
+       entry, shadow word uncorrectable: lookups one at a time, each with its
+       refresh taken and reported, result flags, ``SHADOW_ERR_CNT``,
+       ``SHADOW_ERR_SLOT``, causes 0 to 2 and ``irq``, the fault still there
+       2,048 cycles later, two close lookups merged into one refresh, then a
+       rewrite that ends the requests, and no further count over a shadow
+       pass
+   * - ``scrub_repair_of_moving_rule``
+     - ``top_acl_repair``
+     - a parity error on an A4 rule of class 5 in a managed table, then an
+       insert into class 2 that moves it one position down and writes the
+       new rule over its old rows, 16 times with the insert 0 to 180 cycles
+       after the fault. The scrub finds it before, during or never, under a
+       lookup every cycle checked at every sequence number, positions
+       checked on the bank-write bus against the class rules
    * - ``layout_scrub_*``
      - ``top_scrub_layout``
      - the four scrub tests on the 2 x 64 build, with shadow faults on every
@@ -647,7 +701,7 @@ build.
      - ``make regress``
    * - ``top_errors``, ``top_regs``, ``top_reset``, ``top_random``,
        ``top_random_init``, ``top_scrub``, ``top_scrub_shadow``,
-       ``top_acl``, ``top_route``, ``top_route_latency``,
+       ``top_refresh``, ``top_acl``, ``top_acl_repair``, ``top_route``, ``top_route_latency``,
        ``top_bankmove``, ``top_bankmove_errors``, ``top_frozen_recovery``,
        ``top_frozen_recovery_nodes``
      - compact build
@@ -835,9 +889,13 @@ Not covered yet
   which slots a move reads. ``test_top_bankmove_errors`` and
   ``test_top_frozen_recovery`` check these cases against expectations
   written in the tests, from the slots the bank-write monitor reports.
-- An uncorrectable shadow word met by an associated-data refresh.
-- A scrub repair of an ACL rule that the ACL engine is moving (the route
-  case is covered).
+- The refresh queue with correctable shadow words. The model gives a
+  repaired entry either value within a bound, so it cannot tell which
+  lookups request again, and the refresh queue monitor follows entries with
+  an uncorrectable shadow copy only. A refresh that meets a command's write
+  to the same entry is not checked either.
+- A scrub repair of an ACL rule below the pool, and of a rule moved by a
+  delete. ``scrub_repair_of_moving_rule`` covers an insert above the pool.
 - A restore hop refused by the move cap, which no generated or random
   stream reached.
 - Sequence numbers past 2\ :sup:`32`.

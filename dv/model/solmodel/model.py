@@ -720,7 +720,7 @@ class TcamModel:
             elif opcode == Opcode.HIT_QUERY:
                 hit = self._hit_query(command)
             elif opcode == Opcode.ACL_INSERT:
-                status = self._acl_insert(command)
+                status = self._acl_insert(command, seen, cycles)
             elif opcode == Opcode.ACL_DELETE:
                 status = self._acl_delete(command)
             elif opcode == Opcode.ROUTE_INSERT:
@@ -1032,14 +1032,14 @@ class TcamModel:
 
     # MANAGED ACL TABLES
 
-    def _acl_insert(self, command):
+    def _acl_insert(self, command, seen=None, cycles=(0, 0)):
         table = command.table
         rule = self.rules.get(command.rule_id)
         value, mask = command.ternary()
         if rule is None and len(self.rules_of(table)) >= self.capacity(table):
             return Status.TABLE_FULL
         if self.err_inject:
-            raise ModelError("error injection into a managed table is not modelled")
+            self._take_rule_parity(seen, cycles)
         if rule is not None:
             rule.value, rule.mask, rule.data, rule.hit = value, mask, command.data, 0
             return Status.OK
@@ -1054,6 +1054,18 @@ class TcamModel:
         )
         self.moves_bound = ACL_INSERT_MOVES
         return Status.OK
+
+    def _take_rule_parity(self, seen, cycles):
+        """A parity fault on an insert that moves nothing lands on the rule's own first row, in planted_slot."""
+        if self.err_inject != INJECT_PARITY or self.planted_slot is None:
+            raise ModelError("error injection into a managed table is not modelled")
+        if seen is None or seen.moves:
+            raise ModelError("an armed parity fault taken by an ACL move is not modelled")
+        bank, row = self.planted_slot
+        early, late = cycles
+        self.scrub_events.append(ScrubEvent(kind=PARITY, bank=bank, row=row, early=early, late=late))
+        self.planted_slot = None
+        self.err_inject = 0
 
     def _acl_delete(self, command):
         rule = self.rules.get(command.rule_id)
