@@ -318,10 +318,8 @@ a commit are from the release runs of daa4bec (Measured results).
   allows, and the release form up to 58 of the 64 of an A4 bank. The slide logic is the same for every count, and traffic is
   not affected.
 - Some cases of the test plan are reached by no test (doc/testplan.rst,
-  Not covered yet). Among them are a scrub repair of an ACL rule that the
-  ACL engine is moving (the route case and the bank move slides are
-  covered), an uncorrectable shadow word met by an associated-data
-  refresh, a restore hop refused by the move cap, and sequence numbers
+  Not covered yet). Among them are the refresh queue with correctable
+  shadow words, a restore hop refused by the move cap, and sequence numbers
   past 2^32, which traffic reaches every 10.7 s at one lookup per cycle.
   At that wrap the command checker's commit-order assertion
   (`a_commit_order`) compares plain magnitudes and would fail although the
