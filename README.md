@@ -255,7 +255,8 @@ a commit are from the release runs of daa4bec (Measured results).
   on alternating winners, `REFRESH_DROP_CNT`, `SHADOW_ERR_CNT` and
   `SHADOW_ERR_SLOT` can differ from the interface's rules. Answers carry
   the same data and error flags either way. It stays for the same reason
-  as the entry above.
+  as the entry above. `top_refresh: refresh_queue_order` checks every take
+  against the interface's queue and is marked as an expected failure.
 - A command of a frozen table that also fails a state check (reason 4, 5,
   8, 11 or 12) gets that MALFORMED reason, not the frozen refusal
   (rtl/sol_cmd.sv). The interface orders only the format checks before
