@@ -295,8 +295,9 @@ forms of ``make regress`` (CI and regress runs).
        route-first order all happen. Every take is checked against the head
        of the queue, then ``REFRESH_DROP_CNT``, ``SHADOW_ERR_CNT``,
        ``SHADOW_ERR_SLOT``, the error counters and the interrupt, again after
-       the entries are rewritten, and after a shadow pass. It is marked as an
-       expected failure on 1.0 (README, Known issues)
+       the entries are rewritten, and outside the release build after a
+       shadow pass. It is marked as an expected failure on 1.0 (README,
+       Known issues)
    * - ``refresh_bad_shadow_uncorrectable``, ``refresh_bad_shadow_corrected``,
        ``refresh_bad_shadow_acl``
      - ``top_refresh``
@@ -305,8 +306,8 @@ forms of ``make regress`` (CI and regress runs).
        refresh taken and reported, result flags, ``SHADOW_ERR_CNT``,
        ``SHADOW_ERR_SLOT``, causes 0 to 2 and ``irq``, the fault still there
        2,048 cycles later, two close lookups merged into one refresh, then a
-       rewrite that ends the requests, and no further count over a shadow
-       pass
+       rewrite that ends the requests, and outside the release build no
+       further count over a shadow pass
    * - ``scrub_repair_of_moving_rule``
      - ``top_acl_repair``
      - a parity error on an A4 rule of class 5 in a managed table, then an
