@@ -255,7 +255,8 @@ a commit are from the release runs of daa4bec (Measured results).
   on alternating winners, `REFRESH_DROP_CNT`, `SHADOW_ERR_CNT` and
   `SHADOW_ERR_SLOT` can differ from the interface's rules. Answers carry
   the same data and error flags either way. It stays for the same reason
-  as the entry above.
+  as the entry above. `top_refresh: refresh_queue_order` checks every take
+  against the interface's queue and is marked as an expected failure.
 - A command of a frozen table that also fails a state check (reason 4, 5,
   8, 11 or 12) gets that MALFORMED reason, not the frozen refusal
   (rtl/sol_cmd.sv). The interface orders only the format checks before
@@ -318,10 +319,8 @@ a commit are from the release runs of daa4bec (Measured results).
   allows, and the release form up to 58 of the 64 of an A4 bank. The slide logic is the same for every count, and traffic is
   not affected.
 - Some cases of the test plan are reached by no test (doc/testplan.rst,
-  Not covered yet). Among them are a scrub repair of an ACL rule that the
-  ACL engine is moving (the route case and the bank move slides are
-  covered), an uncorrectable shadow word met by an associated-data
-  refresh, a restore hop refused by the move cap, and sequence numbers
+  Not covered yet). Among them are the refresh queue with correctable
+  shadow words, a restore hop refused by the move cap, and sequence numbers
   past 2^32, which traffic reaches every 10.7 s at one lookup per cycle.
   At that wrap the command checker's commit-order assertion
   (`a_commit_order`) compares plain magnitudes and would fail although the
