@@ -1,4 +1,5 @@
 `verilator_config
 
-// The package holds the constants of every unit, and each build reads only some.
-lint_off -rule UNUSEDPARAM -file "*sol_pkg.sv"
+// Only the formal proofs of the lookup path read these two stages.
+lint_off -rule UNUSEDPARAM -file "*sol_pkg.sv" -match "*'STG_MATCH'"
+lint_off -rule UNUSEDPARAM -file "*sol_pkg.sv" -match "*'STG_AD_DATA'"

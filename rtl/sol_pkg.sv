@@ -48,7 +48,6 @@ package sol_pkg;
   // KEYS
   localparam int ROUTE_KEY_W = 2 * ROW_W;
   localparam int ACL_KEY_W = 4 * ROW_W;
-  localparam int ROUTE_KEY_BYTES = 20;
   localparam int ACL_KEY_BYTES = 40;
 `ifndef SOL_CFG_PROOF
   localparam int VRF_W = 12;
@@ -83,12 +82,8 @@ package sol_pkg;
   // they hold a lookup. The associated-data and hit-bit writes of a slot
   // operation trail its bank write by the search-to-read distance plus one.
   localparam int LOOKUP_LATENCY = 16;
-  localparam int STG_PROFILE = 2;
-  localparam int STG_RANGE = 3;
-  localparam int STG_KEY = 4;
   localparam int STG_BANK_KEY = 5;
   localparam int STG_MATCH = 6;
-  localparam int STG_BANK_WIN = 7;
   localparam int STG_WINNER = 8;
   localparam int STG_AD_DATA = 9;
   localparam int STG_AD_FIXED = 10;
