@@ -21,8 +21,7 @@ module sol_scrub
     output slot_t                      scrub_writer_fix_slot,
     output logic                       scrub_csr_parity_err,
     output slot_t                      scrub_csr_parity_slot,
-    output logic                       scrub_csr_bank_pass,
-    output logic                       scrub_csr_shadow_pass
+    output logic                       scrub_csr_bank_pass
 );
 
   // A refreshed group reaches the bank six cycles after the writer accepts
@@ -260,9 +259,7 @@ module sol_scrub
     if (!rst_n) begin
       scrub_writer_fix_valid <= 1'b0;
       quad_q <= '0;
-      scrub_csr_shadow_pass <= 1'b0;
     end else begin
-      scrub_csr_shadow_pass <= fix_accept && quad_q == LAST_QUAD;
       // A raise needs the request down and an accept needs it up.
       if (fix_raise || fix_accept) begin
         scrub_writer_fix_valid <= fix_raise;

@@ -18,8 +18,7 @@ module sol_scrub_chk
     input slot_t                      scrub_writer_fix_slot,
     input logic                       scrub_csr_parity_err,
     input slot_t                      scrub_csr_parity_slot,
-    input logic                       scrub_csr_bank_pass,
-    input logic                       scrub_csr_shadow_pass
+    input logic                       scrub_csr_bank_pass
 );
 
   localparam int LANE_W = $clog2(MAX_GROUP);
@@ -168,14 +167,6 @@ module sol_scrub_chk
   a_bank_pass_pulse :
   assert property (scrub_csr_bank_pass |=> !scrub_csr_bank_pass);
 
-  a_shadow_pass_pulse :
-  assert property (scrub_csr_shadow_pass |=> !scrub_csr_shadow_pass);
-
-  a_shadow_pass_at_accept :
-  assert property (scrub_csr_shadow_pass |-> $past(
-      scrub_writer_fix_valid && writer_scrub_fix_ready
-  ));
-
 endmodule
 
 bind sol_scrub sol_scrub_chk u_scrub_chk (
@@ -195,6 +186,5 @@ bind sol_scrub sol_scrub_chk u_scrub_chk (
     .scrub_writer_fix_slot     (scrub_writer_fix_slot),
     .scrub_csr_parity_err      (scrub_csr_parity_err),
     .scrub_csr_parity_slot     (scrub_csr_parity_slot),
-    .scrub_csr_bank_pass       (scrub_csr_bank_pass),
-    .scrub_csr_shadow_pass     (scrub_csr_shadow_pass)
+    .scrub_csr_bank_pass       (scrub_csr_bank_pass)
 );

@@ -127,7 +127,6 @@ module sol_tcam_top
   logic                              scrub_csr_parity_err;
   slot_t                             scrub_csr_parity_slot;
   logic                              scrub_csr_bank_pass;
-  logic                              scrub_csr_shadow_pass;
   logic                              csr_scrub_bank_en;
   logic                              csr_scrub_shadow_en;
 
@@ -421,8 +420,7 @@ module sol_tcam_top
     .scrub_writer_fix_slot     (scrub_writer_fix_slot),
     .scrub_csr_parity_err      (scrub_csr_parity_err),
     .scrub_csr_parity_slot     (scrub_csr_parity_slot),
-    .scrub_csr_bank_pass       (scrub_csr_bank_pass),
-    .scrub_csr_shadow_pass     (scrub_csr_shadow_pass)
+    .scrub_csr_bank_pass       (scrub_csr_bank_pass)
   );
 
   // SLOT WRITER
@@ -462,10 +460,6 @@ module sol_tcam_top
     .writer_csr_shadow_err_slot   (writer_csr_shadow_err_slot),
     .writer_csr_shadow_fixed      (writer_csr_shadow_fixed)
   );
-
-  // A completed shadow sweep has no register
-  logic unused_shadow_pass;
-  assign unused_shadow_pass = scrub_csr_shadow_pass;
 
   // REGISTERS
   sol_csr u_csr (

@@ -90,8 +90,9 @@ class ShadowSweepModel:
         assert quad not in self.seen, f"quad {quad} asked for twice in a pass"
         self.seen.add(quad)
 
-    def shadow_pass(self):
-        assert len(self.seen) == self.num_quads, (
-            f"shadow pass after {len(self.seen)} of {self.num_quads} quads")
+        # The pass ends with the last quad asked for
+        if len(self.seen) < self.num_quads:
+            return False
         self.seen = set()
         self.passes += 1
+        return True

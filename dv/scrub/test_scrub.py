@@ -129,7 +129,6 @@ class ScrubBench:
             "parity_err": int(dut.scrub_csr_parity_err.value),
             "parity_slot": self.slot(dut.scrub_csr_parity_slot),
             "bank_pass": int(dut.scrub_csr_bank_pass.value),
-            "shadow_pass": int(dut.scrub_csr_shadow_pass.value),
         }
 
     def assert_idle(self, seen):
@@ -137,8 +136,7 @@ class ScrubBench:
         assert not seen["refresh_valid"], f"cycle {self.cycle}: refresh request while idle"
         assert not seen["fix_valid"], f"cycle {self.cycle}: fix request while idle"
         assert not seen["parity_err"], f"cycle {self.cycle}: parity error while idle"
-        assert not seen["bank_pass"] and not seen["shadow_pass"], (
-            f"cycle {self.cycle}: pass pulse while idle")
+        assert not seen["bank_pass"], f"cycle {self.cycle}: pass pulse while idle"
 
     # RESET
     async def reset(self, cycles=4):
@@ -216,9 +214,6 @@ class ScrubBench:
                 assert length <= SWEEP_BOUND, f"sweep took {length} cycles"
             self.bank_passes.append(length)
             self.sweep_start = self.cycle
-        if seen["shadow_pass"]:
-            self.shadow_model.shadow_pass()
-            self.shadow_passes += 1
 
         # BANK READ PORT
         # Data of last cycle's reads is presented now. This cycle's reads
@@ -257,7 +252,8 @@ class ScrubBench:
             self.writes.append((self.cycle + REFRESH_WRITE_STEPS, bank, row - row % width, width))
             self.parity_expected.append((bank, row))
         if seen["fix_valid"] and fix_ready:
-            self.shadow_model.fix(*seen["fix_slot"])
+            if self.shadow_model.fix(*seen["fix_slot"]):
+                self.shadow_passes += 1
             self.fixes += 1
 
         seen.update(init_done=self.init_done, bank_en=self.bank_en, shadow_en=self.shadow_en,
