@@ -89,7 +89,7 @@ module sol_csr
   localparam logic [CSR_ADDR_W-1:0] ADDR_PARITY_ERR_SLOT = 16'h003C;
   localparam logic [CSR_ADDR_W-1:0] ADDR_BANK_MAP = 16'h0040;
   localparam logic [CSR_ADDR_W-1:0] ADDR_VALID_COUNT = 16'h0080;
-  localparam logic [CSR_ADDR_W-1:0] ADDR_TABLE_CNT = 16'h0100;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_LOOKUP_CNT = 16'h0100;
   localparam logic [CSR_ADDR_W-1:0] ADDR_AD_CORR_CNT = 16'h0140;
   localparam logic [CSR_ADDR_W-1:0] ADDR_AD_UNCORR_CNT = 16'h0144;
   localparam logic [CSR_ADDR_W-1:0] ADDR_CMD_ERR_CNT = 16'h0148;
@@ -108,8 +108,50 @@ module sol_csr
   localparam int HIT_WORD_W = $clog2(HIT_WORDS);
   localparam int MAP_WORDS = (NUM_BANKS + 3) / 4;
   localparam int NUM_EVENT_CNT = 7;
+  localparam int NUM_TABLE_CNT = 3;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // ADDRESS FIELDS
+  // A register array is indexed by the fields of the word address below its
+  // region base.
+  localparam int BYTE_OFFSET_W = 2;
+  localparam int WORD_W = CSR_ADDR_W - BYTE_OFFSET_W;
+  localparam int RANGE_INDEX_W = $clog2(NUM_RANGE_REGS);
+  localparam int PROFILE_WORD_W = $clog2(PROFILE_WORDS);
+  localparam int TABLE_W = $clog2(NUM_TABLES);
+  localparam int TABLE_CNT_W = 2;  // LOOKUP_CNT, HIT_CNT, UPDATE_CNT and a reserved word
+
+  typedef struct packed {
+    logic [WORD_W-1:0]        word;
+    logic [BYTE_OFFSET_W-1:0] byte_offset;
+  } word_addr_t;
+
+  typedef struct packed {
+    logic [WORD_W-RANGE_INDEX_W-1:0] region;
+    logic [RANGE_INDEX_W-1:0]        index;
+  } range_addr_t;
+
+  typedef struct packed {
+    logic [WORD_W-PROFILE_W-PROFILE_WORD_W-1:0] region;
+    logic [PROFILE_W-1:0]                       profile;
+    logic [PROFILE_WORD_W-1:0]                  word;
+  } profile_addr_t;
+
+  typedef struct packed {
+    logic [WORD_W-TABLE_W-TABLE_CNT_W-1:0] region;
+    logic [TABLE_W-1:0]                    table_id;
+    logic [TABLE_CNT_W-1:0]                counter;
+  } table_cnt_addr_t;
+
+  localparam range_addr_t RANGE_BASE = range_addr_t'(ADDR_RANGE >> BYTE_OFFSET_W);
+  localparam profile_addr_t PROFILE_BASE = profile_addr_t'(ADDR_PROFILE >> BYTE_OFFSET_W);
+  localparam table_cnt_addr_t TABLE_CNT_BASE = table_cnt_addr_t'(ADDR_LOOKUP_CNT >> BYTE_OFFSET_W);
+
+  // Table counter words
+  localparam int TABLE_CNT_LOOKUP = 0;
+  localparam int TABLE_CNT_HIT = 1;
+  localparam int TABLE_CNT_UPDATE = 2;
 
   // Misc counter slots
   localparam int CNT_AD_CORR = 0;
@@ -212,31 +254,39 @@ module sol_csr
   logic                     addr_is_map;
   logic                     addr_is_valid_count;
   logic                     addr_is_table_cnt;
-  logic [4:0]               addr_range_index;
-  logic [PROFILE_W-1:0]     addr_profile_index;
-  logic [3:0]               addr_profile_word;
-  logic [HIT_WORD_W-1:0]    addr_hit_word;
-  logic                     addr_known;
+  logic [RANGE_INDEX_W-1:0]  addr_range_index;
+  logic [PROFILE_W-1:0]      addr_profile_index;
+  logic [PROFILE_WORD_W-1:0] addr_profile_word;
+  logic [HIT_WORD_W-1:0]     addr_hit_word;
+  logic                      addr_aligned;
+  logic                      addr_known;
+  word_addr_t                word_addr;
+  range_addr_t               range_addr;
+  profile_addr_t             profile_addr;
+  table_cnt_addr_t           table_cnt_addr;
 
-  assign addr_range_index = axil_addr_q[6:2];
-  assign addr_profile_index = axil_addr_q[9:6];
-  assign addr_profile_word = axil_addr_q[5:2];
-  assign addr_hit_word = axil_addr_q[2+:HIT_WORD_W];
+  assign word_addr = word_addr_t'(axil_addr_q);
+  assign range_addr = range_addr_t'(word_addr.word);
+  assign profile_addr = profile_addr_t'(word_addr.word);
+  assign table_cnt_addr = table_cnt_addr_t'(word_addr.word);
 
-  assign addr_is_range = (axil_addr_q[15:7] == ADDR_RANGE[15:7]) && (axil_addr_q[1:0] == 2'b00);
-  assign addr_is_profile = (axil_addr_q[15:10] == ADDR_PROFILE[15:10]) &&
-                           (axil_addr_q[1:0] == 2'b00);
+  assign addr_range_index = range_addr.index;
+  assign addr_profile_index = profile_addr.profile;
+  assign addr_profile_word = profile_addr.word;
+  assign addr_hit_word = HIT_WORD_W'(word_addr.word);
+  assign addr_aligned = (word_addr.byte_offset == '0);
+
+  assign addr_is_range = (range_addr.region == RANGE_BASE.region) && addr_aligned;
+  assign addr_is_profile = (profile_addr.region == PROFILE_BASE.region) && addr_aligned;
   assign addr_is_hit = (axil_addr_q >= ADDR_HIT) &&
-                       (axil_addr_q < ADDR_HIT + CSR_ADDR_W'(4 * HIT_WORDS)) &&
-                       (axil_addr_q[1:0] == 2'b00);
+                       (axil_addr_q < ADDR_HIT + CSR_ADDR_W'(4 * HIT_WORDS)) && addr_aligned;
   assign addr_is_map = (axil_addr_q >= ADDR_BANK_MAP) &&
-                       (axil_addr_q < ADDR_BANK_MAP + CSR_ADDR_W'(4 * MAP_WORDS)) &&
-                       (axil_addr_q[1:0] == 2'b00);
+                       (axil_addr_q < ADDR_BANK_MAP + CSR_ADDR_W'(4 * MAP_WORDS)) && addr_aligned;
   assign addr_is_valid_count = (axil_addr_q >= ADDR_VALID_COUNT) &&
                                (axil_addr_q < ADDR_VALID_COUNT + CSR_ADDR_W'(4 * NUM_BANKS)) &&
-                               (axil_addr_q[1:0] == 2'b00);
-  assign addr_is_table_cnt = (axil_addr_q[15:6] == ADDR_TABLE_CNT[15:6]) &&
-                             (axil_addr_q[3:0] != 4'hC) && (axil_addr_q[1:0] == 2'b00);
+                               addr_aligned;
+  assign addr_is_table_cnt = (table_cnt_addr.region == TABLE_CNT_BASE.region) &&
+                             (int'(table_cnt_addr.counter) < NUM_TABLE_CNT) && addr_aligned;
 
   always_comb begin
     case (axil_addr_q)
@@ -302,7 +352,7 @@ module sol_csr
   end
 
   // Read-back view of a profile word: unnamed bits read 0
-  function automatic logic [31:0] profile_word_mask(logic [3:0] word);
+  function automatic logic [31:0] profile_word_mask(logic [PROFILE_WORD_W-1:0] word);
     case (word)
       4'd0:    return 32'h1F1F_1F0F;
       4'd1:    return 32'h0000_001F;
@@ -378,21 +428,22 @@ module sol_csr
 
   // COUNTERS
   // A clearing write and an event in one cycle leave the counter at one.
-  logic [NUM_TABLES-1:0][2:0][31:0]    table_cnt_q;
+  logic [NUM_TABLES-1:0][NUM_TABLE_CNT-1:0][31:0] table_cnt_q;
   logic [NUM_EVENT_CNT-1:0][31:0]      event_cnt_q;
-  logic [NUM_TABLES-1:0][2:0]          table_inc;
+  logic [NUM_TABLES-1:0][NUM_TABLE_CNT-1:0]       table_inc;
   logic [NUM_EVENT_CNT-1:0]            event_inc;
-  logic [NUM_TABLES-1:0][2:0]          table_clr;
+  logic [NUM_TABLES-1:0][NUM_TABLE_CNT-1:0]       table_clr;
   logic [NUM_EVENT_CNT-1:0]            event_clr;
 
   always_comb begin
     for (int t = 0; t < NUM_TABLES; t++) begin
-      table_inc[t][0] = result_csr_lookup_q11[t];
-      table_inc[t][1] = result_csr_hit_q11[t];
-      table_inc[t][2] = cmd_csr_update[t];
-      for (int c = 0; c < 3; c++) begin
+      table_inc[t][TABLE_CNT_LOOKUP] = result_csr_lookup_q11[t];
+      table_inc[t][TABLE_CNT_HIT] = result_csr_hit_q11[t];
+      table_inc[t][TABLE_CNT_UPDATE] = cmd_csr_update[t];
+      for (int c = 0; c < NUM_TABLE_CNT; c++) begin
         table_clr[t][c] = wr_strobe && addr_is_table_cnt &&
-                          (axil_addr_q[5:4] == 2'(t)) && (axil_addr_q[3:2] == 2'(c));
+                          (table_cnt_addr.table_id == TABLE_W'(t)) &&
+                          (table_cnt_addr.counter == TABLE_CNT_W'(c));
       end
     end
     event_inc[CNT_AD_CORR] = |adram_csr_corrected_q10;
@@ -424,7 +475,7 @@ module sol_csr
       table_cnt_q <= '0;
     end else begin
       for (int t = 0; t < NUM_TABLES; t++) begin
-        for (int c = 0; c < 3; c++) begin
+        for (int c = 0; c < NUM_TABLE_CNT; c++) begin
           if (table_clr[t][c] || table_inc[t][c]) begin
             table_cnt_q[t][c] <= table_clr[t][c] ? 32'(table_inc[t][c]) :
                                  table_cnt_q[t][c] + 32'(table_inc[t][c]);
@@ -571,7 +622,7 @@ module sol_csr
   logic [31:0] rd_map_q;
   logic [31:0] rd_count_q;
   logic [31:0] rd_table_cnt_q;
-  logic [NUM_TABLES-1:0][3:0][31:0] table_cnt_words;  // word 3 of each table reads zero
+  logic [NUM_TABLES-1:0][2**TABLE_CNT_W-1:0][31:0] table_cnt_words;  // reserved word reads zero
   logic [31:0] rd_misc_q;
   logic [6:0]  rd_region_q;
   logic [31:0] rd_data_q;
@@ -599,12 +650,13 @@ module sol_csr
   end
 
   localparam int MAP_SLOTS = 64;  // four entries in each of 16 words
+  localparam int MAP_INDEX_W = $clog2(MAP_SLOTS / 4);
 
   logic            [         31:0] map_word;
-  logic            [          3:0] map_index;
+  logic            [MAP_INDEX_W-1:0] map_index;
   bank_map_entry_t [MAP_SLOTS-1:0] map_slots;  // unassigned past the last bank
 
-  assign map_index = axil_addr_q[5:2];
+  assign map_index = MAP_INDEX_W'(word_addr.word);
   assign map_slots = $bits(map_slots)'(bankmap_csr_map);
 
   always_comb begin
@@ -658,8 +710,8 @@ module sol_csr
       rd_range_q <= range_words_q[addr_range_index];
       rd_hit_q <= hit_q[32*addr_hit_word+:32];
       rd_map_q <= map_word;
-      rd_count_q <= 32'(writer_valid_count[BANK_W'(axil_addr_q[2+:BANK_W])]);
-      rd_table_cnt_q <= table_cnt_words[axil_addr_q[5:4]][axil_addr_q[3:2]];
+      rd_count_q <= 32'(writer_valid_count[BANK_W'(word_addr.word)]);
+      rd_table_cnt_q <= table_cnt_words[table_cnt_addr.table_id][table_cnt_addr.counter];
       rd_misc_q <= misc_value;
       rd_region_q[REGION_PROFILE] <= addr_is_profile;
       rd_region_q[REGION_RANGE] <= addr_is_range;
