@@ -2,74 +2,74 @@
 module sol_csr
   import sol_pkg::*;
 (
-  input  logic                                  clk,
-  input  logic                                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // AXI4-Lite slave
-  input  logic                                  s_axil_awvalid,
-  output logic                                  s_axil_awready,
-  input  logic [CSR_ADDR_W-1:0]                 s_axil_awaddr,
-  input  logic [2:0]                            s_axil_awprot,
-  input  logic                                  s_axil_wvalid,
-  output logic                                  s_axil_wready,
-  input  logic [31:0]                           s_axil_wdata,
-  input  logic [3:0]                            s_axil_wstrb,
-  output logic                                  s_axil_bvalid,
-  input  logic                                  s_axil_bready,
-  output logic [1:0]                            s_axil_bresp,
-  input  logic                                  s_axil_arvalid,
-  output logic                                  s_axil_arready,
-  input  logic [CSR_ADDR_W-1:0]                 s_axil_araddr,
-  input  logic [2:0]                            s_axil_arprot,
-  output logic                                  s_axil_rvalid,
-  input  logic                                  s_axil_rready,
-  output logic [31:0]                           s_axil_rdata,
-  output logic [1:0]                            s_axil_rresp,
+    // AXI4-Lite slave
+    input  logic                  s_axil_awvalid,
+    output logic                  s_axil_awready,
+    input  logic [CSR_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [           2:0] s_axil_awprot,
+    input  logic                  s_axil_wvalid,
+    output logic                  s_axil_wready,
+    input  logic [          31:0] s_axil_wdata,
+    input  logic [           3:0] s_axil_wstrb,
+    output logic                  s_axil_bvalid,
+    input  logic                  s_axil_bready,
+    output logic [           1:0] s_axil_bresp,
+    input  logic                  s_axil_arvalid,
+    output logic                  s_axil_arready,
+    input  logic [CSR_ADDR_W-1:0] s_axil_araddr,
+    input  logic [           2:0] s_axil_arprot,
+    output logic                  s_axil_rvalid,
+    input  logic                  s_axil_rready,
+    output logic [          31:0] s_axil_rdata,
+    output logic [           1:0] s_axil_rresp,
 
-  // Configuration to the key builder
-  output profile_table_t                        csr_keybld_profiles,
-  output range_table_t                          csr_keybld_ranges,
-  input  seq_t                                  keybld_csr_next_seq,
+    // Configuration to the key builder
+    output profile_table_t csr_keybld_profiles,
+    output range_table_t   csr_keybld_ranges,
+    input  seq_t           keybld_csr_next_seq,
 
-  // Status
-  input  logic                                  writer_init_done,
-  input  logic                                  cmd_csr_busy,
-  input  logic [NUM_TABLES-1:0]                 cmd_csr_table_managed,
-  input  logic [NUM_TABLES-1:0]                 cmd_csr_table_frozen,
-  input  bank_map_t                             bankmap_csr_map,
-  input  logic [NUM_BANKS-1:0][ROW_IDX_W:0]     writer_valid_count,
+    // Status
+    input logic                                    writer_init_done,
+    input logic                                    cmd_csr_busy,
+    input logic      [NUM_TABLES-1:0]              cmd_csr_table_managed,
+    input logic      [NUM_TABLES-1:0]              cmd_csr_table_frozen,
+    input bank_map_t                               bankmap_csr_map,
+    input logic      [ NUM_BANKS-1:0][ROW_IDX_W:0] writer_valid_count,
 
-  // Events
-  input  logic [NUM_TABLES-1:0]                 result_csr_lookup_q11,
-  input  logic [NUM_TABLES-1:0]                 result_csr_hit_q11,
-  input  logic [NUM_TABLES-1:0]                 cmd_csr_update,
-  input  logic                                  cmd_csr_error,
-  input  logic [1:0]                            adram_csr_corrected_q10,
-  input  logic [1:0]                            adram_csr_uncorrectable_q10,
-  input  slot_t                                 adram_csr_err_slot_q10,
-  input  logic                                  adram_csr_refresh_drop,
-  input  logic                                  writer_csr_shadow_err,
-  input  slot_t                                 writer_csr_shadow_err_slot,
-  input  logic                                  writer_csr_shadow_fixed,
-  input  logic                                  scrub_csr_parity_err,
-  input  slot_t                                 scrub_csr_parity_slot,
-  input  logic                                  scrub_csr_bank_pass,
-  output logic                                  csr_scrub_bank_en,
-  output logic                                  csr_scrub_shadow_en,
+    // Events
+    input  logic  [NUM_TABLES-1:0] result_csr_lookup_q11,
+    input  logic  [NUM_TABLES-1:0] result_csr_hit_q11,
+    input  logic  [NUM_TABLES-1:0] cmd_csr_update,
+    input  logic                   cmd_csr_error,
+    input  logic  [           1:0] adram_csr_corrected_q10,
+    input  logic  [           1:0] adram_csr_uncorrectable_q10,
+    input  slot_t                  adram_csr_err_slot_q10,
+    input  logic                   adram_csr_refresh_drop,
+    input  logic                   writer_csr_shadow_err,
+    input  slot_t                  writer_csr_shadow_err_slot,
+    input  logic                   writer_csr_shadow_fixed,
+    input  logic                   scrub_csr_parity_err,
+    input  slot_t                  scrub_csr_parity_slot,
+    input  logic                   scrub_csr_bank_pass,
+    output logic                   csr_scrub_bank_en,
+    output logic                   csr_scrub_shadow_en,
 
-  // Hit bits
-  input  winner_t                               prio_csr_route_win_q8,
-  input  winner_t                               prio_csr_acl_win_q8,
-  input  hit_op_t                               writer_csr_hit_op,
-  output logic                                  csr_writer_hit_bit,
+    // Hit bits
+    input  winner_t prio_csr_route_win_q8,
+    input  winner_t prio_csr_acl_win_q8,
+    input  hit_op_t writer_csr_hit_op,
+    output logic    csr_writer_hit_bit,
 
-  // Error injection
-  output logic [1:0]                            csr_writer_inject_ad,
-  output logic [1:0]                            csr_writer_inject_shadow,
-  output logic                                  csr_writer_inject_parity,
-  input  logic [2:0]                            writer_csr_inject_used,
+    // Error injection
+    output logic [1:0] csr_writer_inject_ad,
+    output logic [1:0] csr_writer_inject_shadow,
+    output logic       csr_writer_inject_parity,
+    input  logic [2:0] writer_csr_inject_used,
 
-  output logic                                  irq
+    output logic irq
 );
 
   // ADDRESS MAP
@@ -173,21 +173,20 @@ module sol_csr
     AXIL_READ_RESP
   } axil_state_e;
 
-  axil_state_e          axil_state_q;
-  logic [CSR_ADDR_W-1:0] axil_addr_q;
-  logic [31:0]          axil_wdata_q;
-  logic                 axil_wfull_q;
-  logic                 axil_ready_q;  // high from the first cycle out of reset
+  axil_state_e                  axil_state_q;
+  logic        [CSR_ADDR_W-1:0] axil_addr_q;
+  logic        [          31:0] axil_wdata_q;
+  logic                         axil_wfull_q;
+  logic                         axil_ready_q;  // high from the first cycle out of reset
 
-  logic write_take;
-  logic read_take;
-  logic write_do;    // one-cycle register write strobe
-  logic write_ok;
+  logic                         write_take;
+  logic                         read_take;
+  logic                         write_do;  // one-cycle register write strobe
+  logic                         write_ok;
 
   assign write_take = (axil_state_q == AXIL_IDLE) && axil_ready_q && s_axil_awvalid &&
                       s_axil_wvalid;
-  assign read_take = (axil_state_q == AXIL_IDLE) && axil_ready_q && !write_take &&
-                     s_axil_arvalid;
+  assign read_take = (axil_state_q == AXIL_IDLE) && axil_ready_q && !write_take && s_axil_arvalid;
   assign write_do = (axil_state_q == AXIL_WRITE);
 
   // Protection attributes carry no meaning here
@@ -248,22 +247,22 @@ module sol_csr
   end
 
   // ADDRESS DECODE
-  logic                     addr_is_range;
-  logic                     addr_is_profile;
-  logic                     addr_is_hit;
-  logic                     addr_is_map;
-  logic                     addr_is_valid_count;
-  logic                     addr_is_table_cnt;
-  logic [RANGE_INDEX_W-1:0]  addr_range_index;
-  logic [PROFILE_W-1:0]      addr_profile_index;
-  logic [PROFILE_WORD_W-1:0] addr_profile_word;
-  logic [HIT_WORD_W-1:0]     addr_hit_word;
-  logic                      addr_aligned;
-  logic                      addr_known;
-  word_addr_t                word_addr;
-  range_addr_t               range_addr;
-  profile_addr_t             profile_addr;
-  table_cnt_addr_t           table_cnt_addr;
+  logic                                 addr_is_range;
+  logic                                 addr_is_profile;
+  logic                                 addr_is_hit;
+  logic                                 addr_is_map;
+  logic                                 addr_is_valid_count;
+  logic                                 addr_is_table_cnt;
+  logic            [ RANGE_INDEX_W-1:0] addr_range_index;
+  logic            [     PROFILE_W-1:0] addr_profile_index;
+  logic            [PROFILE_WORD_W-1:0] addr_profile_word;
+  logic            [    HIT_WORD_W-1:0] addr_hit_word;
+  logic                                 addr_aligned;
+  logic                                 addr_known;
+  word_addr_t                           word_addr;
+  range_addr_t                          range_addr;
+  profile_addr_t                        profile_addr;
+  table_cnt_addr_t                      table_cnt_addr;
 
   assign word_addr = word_addr_t'(axil_addr_q);
   assign range_addr = range_addr_t'(word_addr.word);
@@ -309,8 +308,8 @@ module sol_csr
   assign wr_strobe = write_do && write_ok;
 
   // PROFILE WORDS AND RANGES
-  logic [NUM_PROFILES-1:0][PROFILE_WORDS-1:0][31:0] profile_words_q;
-  logic [NUM_RANGE_REGS-1:0][31:0]                  range_words_q;
+  logic [  NUM_PROFILES-1:0][PROFILE_WORDS-1:0][31:0] profile_words_q;
+  logic [NUM_RANGE_REGS-1:0][             31:0]       range_words_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -378,10 +377,8 @@ module sol_csr
   assign irq_cause[IRQ_PARITY] = scrub_csr_parity_err;
   assign irq_cause[IRQ_SHADOW_CORRECTED] = writer_csr_shadow_fixed;
 
-  assign irq_clear = (wr_strobe && axil_addr_q == ADDR_IRQ_STATUS) ?
-                     axil_wdata_q[NUM_IRQ-1:0] : '0;
-  assign irq_test = (wr_strobe && axil_addr_q == ADDR_IRQ_TEST) ?
-                    axil_wdata_q[NUM_IRQ-1:0] : '0;
+  assign irq_clear = (wr_strobe && axil_addr_q == ADDR_IRQ_STATUS) ? axil_wdata_q[NUM_IRQ-1:0] : '0;
+  assign irq_test = (wr_strobe && axil_addr_q == ADDR_IRQ_TEST) ? axil_wdata_q[NUM_IRQ-1:0] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -428,12 +425,12 @@ module sol_csr
 
   // COUNTERS
   // A clearing write and an event in one cycle leave the counter at one.
-  logic [NUM_TABLES-1:0][NUM_TABLE_CNT-1:0][31:0] table_cnt_q;
-  logic [NUM_EVENT_CNT-1:0][31:0]      event_cnt_q;
-  logic [NUM_TABLES-1:0][NUM_TABLE_CNT-1:0]       table_inc;
-  logic [NUM_EVENT_CNT-1:0]            event_inc;
-  logic [NUM_TABLES-1:0][NUM_TABLE_CNT-1:0]       table_clr;
-  logic [NUM_EVENT_CNT-1:0]            event_clr;
+  logic [   NUM_TABLES-1:0][NUM_TABLE_CNT-1:0][31:0] table_cnt_q;
+  logic [NUM_EVENT_CNT-1:0][             31:0]       event_cnt_q;
+  logic [   NUM_TABLES-1:0][NUM_TABLE_CNT-1:0]       table_inc;
+  logic [NUM_EVENT_CNT-1:0]                          event_inc;
+  logic [   NUM_TABLES-1:0][NUM_TABLE_CNT-1:0]       table_clr;
+  logic [NUM_EVENT_CNT-1:0]                          event_clr;
 
   always_comb begin
     for (int t = 0; t < NUM_TABLES; t++) begin
@@ -466,9 +463,8 @@ module sol_csr
   // Both route and ACL errors of one lookup count as two
   logic [1:0] ad_corr_count;
   logic [1:0] ad_uncorr_count;
-  assign ad_corr_count = 2'(adram_csr_corrected_q10[0]) + 2'(adram_csr_corrected_q10[1]);
-  assign ad_uncorr_count = 2'(adram_csr_uncorrectable_q10[0]) +
-                           2'(adram_csr_uncorrectable_q10[1]);
+  assign ad_corr_count   = 2'(adram_csr_corrected_q10[0]) + 2'(adram_csr_corrected_q10[1]);
+  assign ad_uncorr_count = 2'(adram_csr_uncorrectable_q10[0]) + 2'(adram_csr_uncorrectable_q10[1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -517,7 +513,7 @@ module sol_csr
     end
   end
 
-  assign csr_scrub_bank_en = scrub_ctrl_q[0];
+  assign csr_scrub_bank_en   = scrub_ctrl_q[0];
   assign csr_scrub_shadow_en = scrub_ctrl_q[1];
 
   // Error capture
@@ -568,10 +564,10 @@ module sol_csr
   logic [NUM_ROWS-1:0] hit_set;
   logic [NUM_ROWS-1:0] hit_clr;
   logic [NUM_ROWS-1:0] hit_merge;
-  logic [FLAT_W-1:0]   hit_route_flat;
-  logic [FLAT_W-1:0]   hit_acl_flat;
-  logic [FLAT_W-1:0]   hit_op_dst_flat;
-  logic [FLAT_W-1:0]   hit_op_src_flat;
+  logic [  FLAT_W-1:0] hit_route_flat;
+  logic [  FLAT_W-1:0] hit_acl_flat;
+  logic [  FLAT_W-1:0] hit_op_dst_flat;
+  logic [  FLAT_W-1:0] hit_op_src_flat;
   logic                hit_src_bit;
 
   function automatic logic [FLAT_W-1:0] flat_row(slot_t slot);
@@ -590,16 +586,16 @@ module sol_csr
     if (prio_csr_route_win_q8.hit) hit_set[hit_route_flat] = 1'b1;
     if (prio_csr_acl_win_q8.hit) hit_set[hit_acl_flat] = 1'b1;
 
-    hit_clr = '0;
+    hit_clr   = '0;
     hit_merge = '0;
     case (writer_csr_hit_op.op)
       HIT_QUERY: if (writer_csr_hit_op.clear) hit_clr[hit_op_dst_flat] = 1'b1;
       HIT_MERGE: begin
-        hit_clr[hit_op_src_flat] = 1'b1;
+        hit_clr[hit_op_src_flat]   = 1'b1;
         hit_merge[hit_op_dst_flat] = hit_src_bit;
       end
       HIT_CLEAR: hit_clr[hit_op_dst_flat] = 1'b1;
-      default: ;
+      default:   ;
     endcase
     if (wr_strobe && addr_is_hit) begin
       hit_clr[32*addr_hit_word+:32] = hit_clr[32*addr_hit_word+:32] | axil_wdata_q;
@@ -624,10 +620,10 @@ module sol_csr
   logic [31:0] rd_table_cnt_q;
   logic [NUM_TABLES-1:0][2**TABLE_CNT_W-1:0][31:0] table_cnt_words;  // reserved word reads zero
   logic [31:0] rd_misc_q;
-  logic [6:0]  rd_region_q;
+  logic [6:0] rd_region_q;
   logic [31:0] rd_data_q;
-  logic [1:0]  rd_resp_q;
-  logic [1:0]  wr_resp_q;
+  logic [1:0] rd_resp_q;
+  logic [1:0] wr_resp_q;
 
   localparam int REGION_PROFILE = 0;
   localparam int REGION_RANGE = 1;
@@ -652,9 +648,9 @@ module sol_csr
   localparam int MAP_SLOTS = 64;  // four entries in each of 16 words
   localparam int MAP_INDEX_W = $clog2(MAP_SLOTS / 4);
 
-  logic            [         31:0] map_word;
+  logic            [           31:0] map_word;
   logic            [MAP_INDEX_W-1:0] map_index;
-  bank_map_entry_t [MAP_SLOTS-1:0] map_slots;  // unassigned past the last bank
+  bank_map_entry_t [  MAP_SLOTS-1:0] map_slots;  // unassigned past the last bank
 
   assign map_index = MAP_INDEX_W'(word_addr.word);
   assign map_slots = $bits(map_slots)'(bankmap_csr_map);
@@ -705,8 +701,9 @@ module sol_csr
       rd_misc_q      <= '0;
       rd_region_q    <= '0;
     end else if (axil_state_q == AXIL_READ_DECODE) begin
-      rd_profile_q <= profile_words_q[addr_profile_index][addr_profile_word] &
-                      profile_word_mask(addr_profile_word);
+      rd_profile_q <= profile_words_q[addr_profile_index][addr_profile_word] & profile_word_mask(
+          addr_profile_word
+      );
       rd_range_q <= range_words_q[addr_range_index];
       rd_hit_q <= hit_q[32*addr_hit_word+:32];
       rd_map_q <= map_word;
@@ -750,9 +747,9 @@ module sol_csr
   end
 
   assign s_axil_bvalid = (axil_state_q == AXIL_WRITE_RESP);
-  assign s_axil_bresp = wr_resp_q;
+  assign s_axil_bresp  = wr_resp_q;
   assign s_axil_rvalid = (axil_state_q == AXIL_READ_RESP);
-  assign s_axil_rdata = rd_data_q;
-  assign s_axil_rresp = rd_resp_q;
+  assign s_axil_rdata  = rd_data_q;
+  assign s_axil_rresp  = rd_resp_q;
 
 endmodule
