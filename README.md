@@ -379,12 +379,6 @@ a commit are from the release runs of daa4bec (Measured results).
   one of these RAMs and runs through the output select, the bank select
   and the SECDED decode into the error slot register (+252.4 ps by the
   ideal clock, +72 ps estimated for the whole build, syn/README.rst).
-- The style of the RTL is not uniform. `sol_tcam_top.sv` and `sol_csr.sv`
-  keep hand-aligned port lists that a formatter would change, `sol_csr.sv`
-  decodes addresses with bare bit slices, `sol_pkg.sv` holds a few stage
-  and width constants that no build reads (the lint waiver of unused
-  parameters covers the whole package), and the scrub unit's shadow pass
-  pulse is not used at the top. Traffic is not affected.
 - The trie's register path stack and the move list are sized for the
   longest IPv6 path and chain, about 5,300 flops at the release size. This
   costs area only.
