@@ -182,16 +182,30 @@ def test_full_table_and_replace(managed):
     assert len(h.model.held(Table.A4)) == 2 * capacity
 
 
-def test_moves_come_from_the_completion_within_the_bound(managed):
+def test_moves_count_the_classes_towards_the_pool(managed):
     h = managed
+    assert insert(h, 1, 9, 1, 0x1, 0x1).moves == 0
+    assert insert(h, 2, 20, 1, 0x2, 0x2).moves == 0
+    assert insert(h, 3, 20, 1, 0x3, 0x3).moves == 0
+    assert insert(h, 4, 31, 1, 0x4, 0x4).moves == 0
     seen = Completion(Opcode.ACL_INSERT, Status.OK, 0x40, 0, moves=17)
-    assert insert(h, 1, 9, 1, 0x1, 0x1, seen=seen).moves == 17
-    seen = Completion(Opcode.ACL_INSERT, Status.OK, 0x40, 0, moves=40)
-    assert insert(h, 2, 9, 1, 0x2, 0x2, seen=seen).moves == 31
-    seen = Completion(Opcode.ACL_INSERT, Status.OK, 0x40, 0, moves=3)
-    assert insert(h, 2, 9, 1, 0x3, 0x3, seen=seen).moves == 0
-    seen = Completion(Opcode.ACL_DELETE, Status.OK, 0x48, 0, moves=32)
-    assert h.run(acl_delete(0x48, Table.A4, 1), seen=seen).moves == 32
+    assert insert(h, 5, 3, 1, 0x5, 0x5, seen=seen).moves == 3
+    assert insert(h, 6, 40, 1, 0x6, 0x6).moves == 0
+    assert insert(h, 7, 63, 1, 0x7, 0x7).moves == 1
+    assert insert(h, 8, 32, 1, 0x8, 0x8).moves == 0
+
+    # Whether a class's own hole takes a move depends on the order inside the class
+    seen = Completion(Opcode.ACL_DELETE, Status.OK, 0x48, 0, moves=1)
+    assert h.run(acl_delete(0x48, Table.A4, 2), seen=seen).moves == 1
+    assert insert(h, 10, 20, 1, 0xA, 0xA).moves == 1
+    seen = Completion(Opcode.ACL_DELETE, Status.OK, 0x48, 0, moves=2)
+    assert h.run(acl_delete(0x48, Table.A4, 3), seen=seen).moves == 2
+    seen = Completion(Opcode.ACL_DELETE, Status.OK, 0x48, 0, moves=5)
+    assert h.run(acl_delete(0x48, Table.A4, 5), seen=seen).moves == 3
+    assert h.run(acl_delete(0x48, Table.A4, 7)).moves == 2
+    assert h.run(acl_delete(0x48, Table.A4, 1)).moves == 2
+    seen = Completion(Opcode.ACL_INSERT, Status.OK, 0x40, 0, moves=4)
+    assert insert(h, 9, 9, 1, 0x9, 0x9, seen=seen).moves == 2
 
 
 def test_bank_moves_of_managed_tables(managed):
@@ -250,3 +264,15 @@ def test_hit_register_clear_of_a_managed_row_opens_the_bits(managed):
     h.model.write_register(Reg.HIT, 1)
     seen = Completion(Opcode.HIT_QUERY, Status.OK, 9, h.seq, hit=0)
     assert h.run(hit_query_rule(9, Table.A4, 8), seen=seen).hit == 0
+
+
+def test_the_freeze_comes_before_every_state_check(managed):
+    h = managed
+    insert(h, 30, 4, 1, 0x44, 0x400)
+    h.model.frozen[Table.A4] = True
+    seen = Completion(Opcode.ACL_INSERT, Status.MALFORMED, 0x40, 0, detail=Reason.RULE_CLASS)
+    wrong_class = insert(h, 30, 5, 1, 0x44, 0x401, seen=seen)
+    assert wrong_class.status == Status.SHADOW_ERROR and wrong_class.detail == 1 << 17
+    assert h.run(acl_delete(0x42, Table.A4, 31)).detail == 1 << 17
+    out_of_range = insert(h, 31, 70, 1, 0x44, 0x402)
+    assert out_of_range.status == Status.MALFORMED and out_of_range.detail == Reason.CLASS_RANGE

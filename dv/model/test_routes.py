@@ -161,17 +161,17 @@ def test_full_table_and_missing_key():
     assert no_bank.status == Status.TABLE_FULL
 
 
-def test_moves_within_the_longest_chain():
+def test_route_moves_are_left_to_the_bank_writes():
     h = Harness()
     lengths = (8, 16, 20, 24, 28)
     for length in lengths[:2]:
         insert(h, length, 1, 0x0A0B0C00 & ~((1 << (32 - length)) - 1), length)
     seen = Completion(Opcode.ROUTE_INSERT, Status.OK, 0x10, h.seq, moves=3)
-    assert insert(h, 20, 1, 0x0A0B0000, 20, seen=seen).moves == 3
-    seen = Completion(Opcode.ROUTE_INSERT, Status.OK, 0x10, h.seq, moves=5)
-    assert insert(h, 24, 1, 0x0A0B0C00, 24, seen=seen).moves == 4
+    assert insert(h, 20, 1, 0x0A0B0000, 20, seen=seen).moves is None
+    assert h.model.moves_bound == 3
+    assert insert(h, 24, 1, 0x0A0B0C00, 24).moves is None
     seen = Completion(Opcode.ROUTE_DELETE, Status.OK, 0x11, h.seq, moves=4)
-    assert delete(h, 8, 1, 0x0A000000, seen=seen).moves == 4
+    assert delete(h, 8, 1, 0x0A000000, seen=seen).moves is None
     assert h.model.moves_bound == 4
     seen = Completion(Opcode.ROUTE_DELETE, Status.KEY_MISSING, 0x11, h.seq, moves=1)
     assert delete(h, 8, 1, 0x0A000000, seen=seen).moves == 0

@@ -21,6 +21,7 @@ from .spec import (
     ACL_TABLES,
     ID_VALUE,
     MAX_CMD_BEATS,
+    NUM_CLASSES,
     NUM_IRQ_CAUSES,
     NUM_PROFILES,
     NUM_RANGES,
@@ -293,6 +294,7 @@ class TcamModel:
         self.last_bank_move = None
         self.placement = None
         self.exact_moves = None
+        self.moves_choices = ()
 
     # TABLE STATE
 
@@ -660,10 +662,13 @@ class TcamModel:
     def command(self, beats, commit_seq, seen=None, cycles=(0, 0), placement=None):
         """Execute one command at its commit number and predict its completion.
 
-        Where the specification leaves a field open (the moves of a managed
-        update, a hit bit after a tie, reason 12 in a managed table, a second
-        shadow upset), the completion seen, when given, picks among the
-        allowed values. placement is what the bank-write monitor knows of the
+        Where the specification leaves a field open (a hit bit after a tie,
+        reason 12 in a managed table, a second shadow upset, whether an ACL
+        delete closes its own class's hole with a move), the completion seen,
+        when given, picks among the allowed values. The moves of a route
+        update and of a command that froze its table depend on the
+        placement, so the completion gives None for them and the bank-write
+        monitor counts them. placement is what the bank-write monitor knows of the
         managed tables, which fixes where a bank joins one that holds entries.
         """
         if commit_seq < self.last_commit:
@@ -675,6 +680,7 @@ class TcamModel:
         self.last_commit = commit_seq
         self.moves_bound = 0
         self.exact_moves = None
+        self.moves_choices = ()
         self.placement = placement
         command = Command(list(beats))
         opcode = command.opcode if command.beats else 0
@@ -685,10 +691,8 @@ class TcamModel:
         hit = 0
         status = Status.MALFORMED if reason else Status.OK
         detail = reason
-        # Format checks come before the freeze, and the order against the state checks is not stated
+        # Format checks come before the freeze, and the freeze before every state check
         refused = self._touches_frozen(command) and not self.format_reasons(command)
-        if refused and reason and seen is not None and seen.status == Status.MALFORMED:
-            refused = False
         if refused:
             reason = -1
             status = Status.SHADOW_ERROR
@@ -729,8 +733,11 @@ class TcamModel:
         moves = 0
         if self.exact_moves is not None:
             moves = self.exact_moves
-        elif status == Status.OK and self.moves_bound and seen is not None:
-            moves = min(seen.moves, self.moves_bound)
+        elif self.moves_choices:
+            picked = seen is not None and status == Status.OK and seen.moves in self.moves_choices
+            moves = seen.moves if picked else self.moves_choices[0]
+        elif status in (Status.OK, Status.SHADOW_ERROR) and self.moves_bound:
+            moves = None
         completion = Completion(
             opcode=opcode,
             status=status,
@@ -875,7 +882,7 @@ class TcamModel:
         self._shadow_found(seen.detail & ones(16))
         # The check that corrected the source wrote it back and took the armed flip
         self.err_inject = 0
-        self.exact_moves = min(seen.moves, bound)
+        self.moves_bound = bound
         self._touch()
         return Status.SHADOW_ERROR, FROZEN_FAILED | seen.detail & ones(16)
 
@@ -1023,6 +1030,7 @@ class TcamModel:
         if rule is not None:
             rule.value, rule.mask, rule.data, rule.hit = value, mask, command.data, 0
             return Status.OK
+        self.exact_moves = self.class_moves(table, command.rule_class)
         self.rules[command.rule_id] = Rule(
             value=value,
             mask=mask,
@@ -1032,7 +1040,6 @@ class TcamModel:
             rule_class=command.rule_class,
             table=table,
         )
-        self.moves_bound = ACL_INSERT_MOVES
         return Status.OK
 
     def _acl_delete(self, command):
@@ -1042,8 +1049,23 @@ class TcamModel:
         if self.err_inject:
             raise ModelError("error injection into a managed table is not modelled")
         del self.rules[command.rule_id]
-        self.moves_bound = ACL_DELETE_MOVES
+        between = self.class_moves(command.table, rule.rule_class)
+        if any(other.rule_class == rule.rule_class for other in self.rules_of(command.table)):
+            # The hole takes a move unless it was the slot of its class next to the pool
+            self.moves_choices = (between + 1, between)
+        else:
+            self.exact_moves = between
         return Status.OK
+
+    def class_moves(self, table, rule_class):
+        """Non-empty classes between a class and the pool, one move each."""
+        half = NUM_CLASSES // 2
+        if rule_class < half:
+            between = range(rule_class + 1, half)
+        else:
+            between = range(half, rule_class)
+        held = {rule.rule_class for rule in self.rules_of(table)}
+        return sum(1 for other in between if other in held)
 
     def _rule_query(self, command, seen):
         rule = self.rules.get(command.rule_id)
