@@ -44,6 +44,7 @@ from solmodel.model import OKAY  # noqa: E402
 from solmodel.spec import BUILDS, Reg  # noqa: E402
 
 import tcam_coverage as coverage  # noqa: E402
+from route_checks import RouteChecks  # noqa: E402
 
 CLOCK_NS = 2.5
 FOREVER = 1 << 62
@@ -533,9 +534,13 @@ class TcamEnv:
         predicted = Completion(**{**predicted.__dict__, "commit_seq": commit})
         record.seen = seen
         record.predicted = predicted
+        if predicted.moves is None:
+            # The model does not place entries, so the route monitor counts these moves on the bank writes
+            if seen.moves > self.model.moves_bound:
+                self.error(f"completion {seen.describe()}: over the {self.model.moves_bound} moves of the longest chain")
+            predicted = Completion(**{**predicted.__dict__, "moves": seen.moves})
         if seen != predicted:
-            bound = f" (at most {self.model.moves_bound} moves)" if self.model.moves_bound else ""
-            self.error(f"completion {seen.describe()}, expected {predicted.describe()}{bound}")
+            self.error(f"completion {seen.describe()}, expected {predicted.describe()}")
         self._cover_command(record, commit)
         record.done.set()
         return True
@@ -802,6 +807,7 @@ class TcamEnv:
         await self.cycles(4)
         if self.routes is not None:
             self.routes.flush()
+            self.routes.checks.summary(self.log)
         self.summary()
         coverage.export(self.log, path)
         self.raise_errors()
@@ -887,6 +893,7 @@ class RouteMonitor:
         cfg = self.config
         self.row_bits = cfg.row_index_bits
         self.bank_bits = max(1, (cfg.num_banks - 1).bit_length())
+        self.checks = RouteChecks(self)
         self.reset()
 
     def reset(self):
@@ -908,6 +915,7 @@ class RouteMonitor:
         self.windows = {}
         self.current = None
         self.closed = -1
+        self.checks.reset()
 
     # INPUTS
 
@@ -1078,6 +1086,7 @@ class RouteMonitor:
             self.positions[table].pop(position, None)
             rows = self._entry_at(table, bank, row)
             if rows is not None:
+                self.checks.wrote(table, position, rows, rows in self.positions[table].values())
                 self.positions[table][position] = rows
             return
         old = self.positions[table].pop(position, None)
@@ -1087,6 +1096,7 @@ class RouteMonitor:
         if key is None:
             self._after_write(table, cycle)
             return
+        self.checks.wrote(table, position, key, self.counts[table].get(key, 0) > 0)
         self.positions[table][position] = key
         self._count(table, key, +1)
         self._check_order(table, position, key, cycle)
@@ -1157,6 +1167,7 @@ class RouteMonitor:
         self.free_at_open = {table: self.table_entries(table) - len(self.positions[table]) for table in ACL_TABLES}
         if command.opcode == Opcode.BANK_MOVE:
             self._open_move(record, command)
+        self.checks.open(index, record, command)
         self.current = {}
         for table in ROUTE_TABLES:
             if not self.managed[table]:
@@ -1203,6 +1214,7 @@ class RouteMonitor:
         for table in ACL_TABLES:
             if self.managed[table]:
                 self._acl_pool(table, command, seen, free_before[table])
+        self.checks.close_acl(record, seen, command)
         for table, window in (self.current or {}).items():
             if not self.managed[table]:
                 continue
@@ -1231,6 +1243,7 @@ class RouteMonitor:
             if mine:
                 record.commit_write = window.commit_cycle
                 self._check_pool(table, record, seen)
+                self.checks.close(table, record, seen, command, froze)
 
     # POOLS
 
