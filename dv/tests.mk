@@ -408,6 +408,12 @@ top_frozen_recovery_nodes_F = dv/top/tb_compact.f
 top_frozen_recovery_nodes_MOD = test_top_frozen_recovery_nodes
 top_frozen_recovery_nodes_PYDIR = dv/top
 
+TESTS += top_frozen_order
+top_frozen_order_TOP = sol_tcam_top
+top_frozen_order_F = dv/top/tb_compact.f
+top_frozen_order_MOD = test_top_frozen_order
+top_frozen_order_PYDIR = dv/top
+
 # WIDE ENTRIES AT THE END OF A BANK
 TESTS += top_wide_last_quad
 top_wide_last_quad_TOP = sol_tcam_top

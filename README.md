@@ -258,9 +258,10 @@ a commit are from the release runs of daa4bec (Measured results).
   as the entry above.
 - A command of a frozen table that also fails a state check (reason 4, 5,
   8, 11 or 12) gets that MALFORMED reason, not the frozen refusal
-  (rtl/sol_cmd.sv). The interface orders only the format checks before
-  the freeze, and the reference model accepts either answer. The command
-  is refused either way.
+  (rtl/sol_cmd.sv). The interface puts the freeze before every state
+  check, and the reference model gives the frozen refusal, so
+  `top_frozen_order` fails on reason 12 as an expected failure. The
+  command is refused either way.
 
 ### Verification gaps
 
