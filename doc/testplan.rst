@@ -58,9 +58,19 @@ A managed ACL table is held as a set of rules with no placement. A lookup
 may return the action of any matching rule of the best matching class, so the
 generator gives every rule an action of its own and the result names the rule
 that won, whose hit bit the model then sets. Where the specification leaves a
-completion field open (the moves of an update, or whether a BANK_MOVE of a
-bank of a managed table with rules fails with reason 12), the model takes the
-value seen if it is allowed.
+completion field open (whether a BANK_MOVE of a bank of a managed table with
+rules fails with reason 12, or whether an ACL delete closes its own class's
+hole with a move), the model takes the value seen if it is allowed.
+
+The model counts the moves of an ACL update from class occupancy. An insert
+into class ``c`` makes one move for every non-empty class between ``c`` and
+the pool (classes ``c + 1`` to 31 above it, 32 to ``c - 1`` below it). A
+delete makes the same count, plus one when its class still holds another
+rule and the deleted one was not the rule next to the pool. The model keeps
+no order inside a class, so it allows both counts in that case. The moves of
+a route update and of a command that froze its table depend on the
+placement. The model does not predict them, and the bank-write monitor
+counts them instead.
 
 The scrub runs on its own, so the model keeps every fault planted with
 ``ERR_INJECT`` as an open event until a read shows it found. A read may show
@@ -83,8 +93,11 @@ Checks on every test
   left before the command was accepted.
 - Each register write response matches the model. Reads made in a quiet state
   match the model exactly, or one of its outcomes for open scrub events.
-- An ACL update makes no more moves than its bound (31 for an insert, 32 for a
-  delete), and a failed command or a replace makes none.
+- An ACL update makes the moves of the model's class count, a route update
+  no more than ``L``, the longest chain before or after it, and a failed
+  command or a replace makes none.
+- A command of a frozen table is refused as frozen unless it fails a format
+  check, also when it fails a state check.
 - During reset and until E3 every ready and valid output is low, and from E3
   ``s_axis_req_tready`` stays high.
 - A control output that is X or Z fails the test.
@@ -141,6 +154,13 @@ readings.
   so shadow faults are planted on R4 entries only. Faults are never planted
   in a managed table, whose moves would use the armed fields.
 - A bank that joins an empty managed table takes its rank as in a raw table.
+- The ACL sections give only the bounds of an update's moves (31 for an
+  insert, 32 for a delete). The count from class occupancy follows the
+  placement note (ACL classes), and whether a delete closes its own class's
+  hole with a move is left open, because rules of one class are unordered.
+- The restore hop of a delete is one move on top of ``floor(L/2) + 1``, and
+  it is the only move that takes a route across the pool. "When the bound
+  allows it" is read as within ``L``.
 - When a managed table with rules owns several banks, a BANK_MOVE of one of
   them fails with reason 12 when the bank holds rules and goes ahead when it
   is empty, which depends on where the rules sit. Unless the bank-write
@@ -297,7 +317,8 @@ forms of ``make regress`` (CI and regress runs).
      - ``top_route``
      - the delete of the prefix next to the pool on the longest chain, the
        R8 sequence with its restore hop, the S2 sequence with its distance
-       lapse reported, and the T2 sequence with no stale copy answering
+       lapse recognised as a shared ancestor (four prefixes), and the T2
+       sequence with no stale copy answering
    * - ``route_same_key_back_to_back``, ``route_hit_query_after_move``
      - ``top_route``
      - insert and delete of one key in consecutive commands, HIT_QUERY of a
@@ -366,6 +387,12 @@ forms of ``make regress`` (CI and regress runs).
      - ``top_bankmove_errors``
      - reset during the checks, the slides and the renumber, then an access
        on every port at the first edge the interface allows
+   * - ``frozen_before_state_checks``
+     - ``top_frozen_order``
+     - commands of an A4 frozen by an insert that also fail a state check
+       (reason 14 for a live rule id of another class or table, reason 12
+       for a BANK_MOVE of a bank that holds rules): each is refused as
+       frozen. An expected failure (README Known issues)
    * - ``acl_insert_frozen_recovery``, ``route_delete_frozen_recovery``,
        ``slide_frozen_recovery``
      - ``top_frozen_recovery``, ``top_frozen_recovery_nodes``
@@ -465,8 +492,52 @@ route cases, and 31 to 41 bank sweeps completed during each update phase.
 
 Every route test turns on the bank-write monitor. After every bank write
 it checks chain-ancestor order in each managed route table and that no
-route is lost or valid twice except the one being copied, and after every
-route command it counts the prefixes over the distance bound.
+route is lost or valid twice except the one being copied. It counts a move
+for every valid entry written while the same entry is valid elsewhere, and
+after every command it checks:
+
+- The moves field of every route and ACL update equals the moves counted.
+- A route update makes at most ``L`` moves. When no prefix was over the
+  distance bound before it, an insert makes at most ``floor(L/2) + 1``, and
+  a delete that many plus one when one route crossed the pool (its restore
+  hop). A delete moves at most one route across the pool.
+- A prefix that is over the distance bound after a route update, and was
+  not before it, fails the test unless the update matches one of the known
+  lapses below. The summary of every set gives the count of each kind per
+  table, and the count of prefixes carried over the bound from an earlier
+  command.
+
+The known lapses are recognised by their condition, as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - lapse
+     - condition
+   * - shared ancestor (S2)
+     - a delete of a route that lies on two or more maximal chains, and the
+       prefix was below it
+   * - short prefix over several chains
+     - an insert of a route that lies on two or more maximal chains after
+       it, and the prefix is on a chain through it
+   * - hop source not next to the pool
+     - a delete of a route on a chain through the prefix, and no member of
+       a chain through the prefix sits next to the pool on the prefix's side
+       (above the pool, its first above-pool member on the root path)
+   * - hop refused by the move cap
+     - a delete of a route on a chain through the prefix that made ``L``
+       moves
+   * - side choice counting ``LC(q)`` (U3)
+     - an insert that moved routes, the prefix on a chain through the first
+       route moved (``x``), and a count of ``LC(x)`` that would have put
+       ``x`` on the other side of the pool
+
+With a full table the pool is one of two places. The bound then counts as
+held before a command only when it held for both, and a prefix counts as
+over the bound after one only when it is over for both. A command that
+froze its table, and every later one of that table, is left out of the
+move limits and the lapse check.
 
 The route engine has a unit testbench of its own (``dv/cao``), which drives
 ``sol_cao`` with a model of the slot writer and compares every operation
@@ -848,18 +919,16 @@ A read of the top-level testbench against the interface specification
 found these checks missing. The block's behaviour in each case is not
 known to be wrong, but a fault there would pass the sets above.
 
-- The distance bound and the tighter move limit. The route monitor counts
-  prefixes over the bound after every route command but only logs them, and
-  the model checks a route command's moves against ``L``, never against
-  ``floor(L/2) + 1`` (plus one restore hop) when the bound held before.
-  The placement model is checked against both in ``pymodel``, but the RTL
-  is not.
-- The moves field of a completion. The model takes the block's own count,
-  capped at its bound, except in the bank move sets, ``top_route_repair``,
-  ``top_wide_last_quad`` and ``top_bankmove_errors``. An engine that
-  under-reports its moves would pass ``top_route``, ``top_acl`` and
-  ``top_router_sizes``, and the moves figures of those sets are the
-  block's own.
+- The moves of route updates in sets without the bank-write monitor
+  (``top_random``, ``top_errors``, ``top_bankmove_errors``,
+  ``top_frozen_recovery`` and the other sets built on their benches) are
+  checked against ``L`` only. The move count, the tighter limit and the
+  distance bound run only where the monitor runs. The ACL moves of those
+  sets are checked against the model's class count, with either count
+  allowed for a delete whose class holds other rules.
+- The freeze ahead of reasons 4 and 5 of a HIT_QUERY on a frozen route
+  table. ``frozen_before_state_checks`` covers reasons 12 and 14 on a
+  frozen ACL table only.
 - ACL placement and ACL commit timing. No monitor checks class order and a
   single copy of each rule after an ACL write, the ACL latency figures come
   from the completion's commit sequence number rather than from the commit
