@@ -45,6 +45,7 @@ from solmodel.spec import BUILDS, Reg  # noqa: E402
 
 import tcam_coverage as coverage  # noqa: E402
 from acl_monitor import AclMonitor  # noqa: E402
+from route_checks import RouteChecks  # noqa: E402
 
 CLOCK_NS = 2.5
 FOREVER = 1 << 62
@@ -545,9 +546,13 @@ class TcamEnv:
         predicted = Completion(**{**predicted.__dict__, "commit_seq": commit})
         record.seen = seen
         record.predicted = predicted
+        if predicted.moves is None:
+            # The model does not place entries, so the route monitor counts these moves on the bank writes
+            if seen.moves > self.model.moves_bound:
+                self.error(f"completion {seen.describe()}: over the {self.model.moves_bound} moves of the longest chain")
+            predicted = Completion(**{**predicted.__dict__, "moves": seen.moves})
         if seen != predicted:
-            bound = f" (at most {self.model.moves_bound} moves)" if self.model.moves_bound else ""
-            self.error(f"completion {seen.describe()}, expected {predicted.describe()}{bound}")
+            self.error(f"completion {seen.describe()}, expected {predicted.describe()}")
         self._cover_command(record, commit)
         record.done.set()
         return True
@@ -819,6 +824,7 @@ class TcamEnv:
         if self.acl_monitor is not None:
             self.acl_monitor.check_model()
             self.acl_monitor.summary()
+            self.routes.checks.summary(self.log)
         self.summary()
         coverage.export(self.log, path)
         self.raise_errors()
@@ -905,6 +911,7 @@ class RouteMonitor:
         self.row_bits = cfg.row_index_bits
         self.bank_bits = max(1, (cfg.num_banks - 1).bit_length())
         self.listeners = []
+        self.checks = RouteChecks(self)
         self.reset()
 
     def reset(self):
@@ -928,6 +935,7 @@ class RouteMonitor:
         self.closed = -1
         for listener in self.listeners:
             listener.reset()
+        self.checks.reset()
 
     # INPUTS
 
@@ -1098,6 +1106,7 @@ class RouteMonitor:
             self.positions[table].pop(position, None)
             rows = self._entry_at(table, bank, row)
             if rows is not None:
+                self.checks.wrote(table, position, rows, rows in self.positions[table].values())
                 self.positions[table][position] = rows
             for listener in self.listeners:
                 listener.acl_write(table, position, cycle)
@@ -1109,6 +1118,7 @@ class RouteMonitor:
         if key is None:
             self._after_write(table, cycle)
             return
+        self.checks.wrote(table, position, key, self.counts[table].get(key, 0) > 0)
         self.positions[table][position] = key
         self._count(table, key, +1)
         self._check_order(table, position, key, cycle)
@@ -1179,6 +1189,7 @@ class RouteMonitor:
         self.free_at_open = {table: self.table_entries(table) - len(self.positions[table]) for table in ACL_TABLES}
         if command.opcode == Opcode.BANK_MOVE:
             self._open_move(record, command)
+        self.checks.open(index, record, command)
         self.current = {}
         for table in ROUTE_TABLES:
             if not self.managed[table]:
@@ -1229,6 +1240,7 @@ class RouteMonitor:
                 self._acl_pool(table, command, seen, free_before[table])
         for listener in self.listeners:
             listener.closed(record)
+        self.checks.close_acl(record, seen, command)
         for table, window in (self.current or {}).items():
             if not self.managed[table]:
                 continue
@@ -1257,6 +1269,7 @@ class RouteMonitor:
             if mine:
                 record.commit_write = window.commit_cycle
                 self._check_pool(table, record, seen)
+                self.checks.close(table, record, seen, command, froze)
 
     # POOLS
 
