@@ -395,6 +395,13 @@ top_bankmove_errors_F = dv/top/tb_compact.f
 top_bankmove_errors_MOD = test_top_bankmove_errors
 top_bankmove_errors_PYDIR = dv/top
 
+# ERROR AND LIMIT CASES
+TESTS += top_limits
+top_limits_TOP = sol_tcam_top
+top_limits_F = dv/top/tb_compact.f
+top_limits_MOD = test_top_limits
+top_limits_PYDIR = dv/top
+
 # LEAVING THE FROZEN STATE
 TESTS += top_frozen_recovery
 top_frozen_recovery_TOP = sol_tcam_top
@@ -440,5 +447,5 @@ REGRESS_TESTS += top_router_sizes
 # RELEASE FORMS
 # The release build itself keeps top_smoke, top_latency, top_tables,
 # top_acl_fill and top_wide_last_quad_release in make ci.
-COMPACT_TESTS := top_errors top_regs top_reset top_random top_random_init top_scrub top_scrub_shadow top_acl top_route top_route_latency top_bankmove top_bankmove_errors top_frozen_recovery top_frozen_recovery_nodes cao plo
+COMPACT_TESTS := top_errors top_regs top_reset top_random top_random_init top_scrub top_scrub_shadow top_acl top_route top_route_latency top_bankmove top_bankmove_errors top_limits top_frozen_recovery top_frozen_recovery_nodes cao plo
 $(foreach name,$(COMPACT_TESTS),$(eval $(call release_form,$(name))))
