@@ -272,3 +272,60 @@ async def half_bank_of_slides(dut):
     bench.traffic()
     await bench.cycles(40)
     await bench.close()
+
+
+# RESTORE HOP REFUSED BY THE MOVE CAP
+
+# Prefixes as address bits in VRF 1. The shared ancestors /0, 0/1 and 00/2 come late and are deleted
+# first, which leaves a chain of four, the longest of the table, above the pool between 0000100/7 and
+# the pool. Deleting 0000100/7 ripples that whole chain, so its restore hop would pass the cap of L moves.
+CAP_BUILD = ("0000100", "000000", "0000000", "00001000", "000010", "00000000", "", "00001", "000011", "00000", "0",
+             "0000110", "00001100", "00")
+CAP_DELETES = ("0", "", "00", "0000100")
+
+
+def bits_route(bits):
+    length = len(bits)
+    return (int(bits, 2) << (32 - length) if bits else 0), length
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def restore_hop_over_cap(dut):
+    """A route delete whose ripple takes the whole move cap, so its restore hop is refused."""
+    bench = await Bench.start(dut, seed=95)
+    banks = [3, 4]
+    await bench.manage(Table.R4, banks)
+    placer = Placer(Table.R4, banks, bench.config)
+    bench.traffic()
+    for bits in CAP_BUILD:
+        address, length = bits_route(bits)
+        await bench.route_add(Table.R4, address, length, 0x40000 | len(bench.contents.items[Table.R4]),
+                              moves=move_count(placer.insert(address, length)))
+        bench.focus = [(Table.R4, item) for item in bench.contents.items[Table.R4].values()]
+
+    for bits in CAP_DELETES:
+        address, length = bits_route(bits)
+        longest = placer.engine.trie.longest_chain()
+        outcome = placer.delete(address, length)
+        moves = move_count(outcome)
+        last = bits == CAP_DELETES[-1]
+        if last and (placer.engine.lapse != "move cap" or moves != longest):
+            raise TestbenchError(f"placement rules give {[str(op) for op in outcome.ops]} with lapse "
+                                 f"{placer.engine.lapse} on a longest chain of {longest}, the case needs the cap")
+        await bench.route_remove(Table.R4, address, length, moves=moves)
+        bench.focus = [(Table.R4, item) for item in bench.contents.items[Table.R4].values()]
+        if last:
+            bench.log.info("delete of %s/%d: %d moves on a longest chain of %d, hop refused by the cap",
+                           f"{address:x}", length, moves, longest)
+    bench.stop_traffic()
+    await bench.quiet()
+    for (address, length), item in bench.contents.items[Table.R4].items():
+        bench.expect_at(Table.R4, *placer.slot(address, length), item, f"{address:x}/{length}")
+    await bench.expect_valid_counts("after the deletes ")
+
+    # The next command still places by the rules
+    bench.traffic()
+    address, length = bits_route("0000101")
+    await bench.route_add(Table.R4, address, length, 0x4FFFF, moves=move_count(placer.insert(address, length)))
+    await bench.cycles(40)
+    await bench.close()
