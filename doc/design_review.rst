@@ -40,7 +40,7 @@ Notes on the naming:
 
 Rows that name only a unit set, the ordering model, the placement model or
 a proof (R7, S1, D3, D4, D6, D8, D10, M2 to M5, E1, E7, P3, P4, U1, U3, U4,
-B1, B5, B8, B9, F1, F2 and W1 to W4) have no top-level test built for their
+B1, B9, F1, F2 and W1 to W4) have no top-level test built for their
 case. Random and fill traffic at the top level can reach some of these
 cases, where the scoreboard checks every answer, but the rows do not count
 that as cover.
@@ -657,10 +657,11 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
      - None. The engines have already issued the rest of the chain and its
        bookkeeping when the answer arrives.
      - ``cmd: test_engine_squash`` (an A6 delete whose first MOVE fails
-       completes with no moves and freezes A6), listed in the README known
-       issues. Every top-level upset test fails the second source, so no
-       test makes the first move fail at the ports.
-     - make ci
+       completes with no moves and freezes A6),
+       ``top_limits: first_move_acl_insert``,
+       ``top_limits: first_move_route_insert``, listed in the README known
+       issues
+     - make ci, make regress (``top_limits_release``)
    * - B6
      - minor
      - The order of the frozen refusal against the MALFORMED reasons was not
@@ -686,10 +687,10 @@ way out of the frozen state by TABLE_MODE raw was reviewed the same way
      - The renumber pulse follows the switch, before the slides, whatever
        they do.
      - ``cmd: test_slide_failure_freezes`` (the renumber pulse follows a
-       failed slide). There, as in every top-level test with a failing
-       slide, the bank comes from no table, so no test fails a slide of a
-       bank that left a managed table.
-     - make ci
+       failed slide), ``top_limits: upset_slide_of_leaving_bank`` (the bank
+       leaves R4 for A6, and R4 updates are placed by the renumbered
+       positions after the failure)
+     - make ci, make regress (``top_limits_release``)
    * - B9
      - minor
      - A scan of the whole node store reads nodes never written and free

@@ -366,6 +366,33 @@ forms of ``make regress`` (CI and regress runs).
      - ``top_bankmove_errors``
      - reset during the checks, the slides and the renumber, then an access
        on every port at the first edge the interface allows
+   * - ``first_move_acl_insert``, ``first_move_route_insert``
+     - ``top_limits``
+     - the first move source of an A4 insert and of an R4 insert made
+       uncorrectable between its check and its move: SHADOW_ERROR with
+       detail[16] and the slot, moves 0, no bank write of the table, every
+       entry held once, lookups answering as before the insert, the table
+       frozen and the other table of the engine still working
+   * - ``upset_slide_of_leaving_bank``
+     - ``top_limits``
+     - an empty bank from the middle of managed R4 joins A6 and its second
+       slide fails after its check: A6 frozen, R4 not, the R4 entries behind
+       the bank renumbered, and R4 inserts and deletes placed by the
+       placement model on the two banks left
+   * - ``half_bank_of_slides``
+     - ``top_limits``
+     - a full R4 bank with half its entries on each side of the empty pool
+       takes a joining bank, which slides E/2 entries (16 compact, 128
+       release). A lookup is accepted in every cycle from the last beat to
+       the completion, each aimed at the entries beside the slide last
+       written
+   * - ``restore_hop_over_cap``
+     - ``top_limits``
+     - a delete whose ripple moves a whole chain of four, the longest of
+       the table, so the restore hop the placement model would make is
+       refused by the cap of ``L`` moves. The moves of every command and
+       the final slots are compared with the placement model, under aimed
+       lookups
    * - ``acl_insert_frozen_recovery``, ``route_delete_frozen_recovery``,
        ``slide_frozen_recovery``
      - ``top_frozen_recovery``, ``top_frozen_recovery_nodes``
@@ -648,8 +675,8 @@ build.
    * - ``top_errors``, ``top_regs``, ``top_reset``, ``top_random``,
        ``top_random_init``, ``top_scrub``, ``top_scrub_shadow``,
        ``top_acl``, ``top_route``, ``top_route_latency``,
-       ``top_bankmove``, ``top_bankmove_errors``, ``top_frozen_recovery``,
-       ``top_frozen_recovery_nodes``
+       ``top_bankmove``, ``top_bankmove_errors``, ``top_limits``,
+       ``top_frozen_recovery``, ``top_frozen_recovery_nodes``
      - compact build
      - the same tests on the release build
    * - ``cao``
@@ -832,14 +859,18 @@ Not covered yet
 
 - SHADOW_ERROR from an uncorrectable move source of a managed ACL table,
   and the frozen state, by the reference model. The model does not know
-  which slots a move reads. ``test_top_bankmove_errors`` and
-  ``test_top_frozen_recovery`` check these cases against expectations
-  written in the tests, from the slots the bank-write monitor reports.
+  which slots a move reads. ``test_top_bankmove_errors``,
+  ``test_top_limits`` and ``test_top_frozen_recovery`` check these cases
+  against expectations written in the tests, from the slots the bank-write
+  monitor reports.
 - An uncorrectable shadow word met by an associated-data refresh.
 - A scrub repair of an ACL rule that the ACL engine is moving (the route
   case is covered).
-- A restore hop refused by the move cap, which no generated or random
-  stream reached.
+- A move source made uncorrectable after its check on the first move of
+  a delete ripple or the first slide of a BANK_MOVE, and on a slide of a
+  bank that changes rank within its own managed table. The top-level
+  upset tests fail the first move of an insert and later moves or slides
+  only.
 - Sequence numbers past 2\ :sup:`32`.
 - Reads of ``BANK_MAP``, ``VALID_COUNT`` and ``TABLE_MODES`` while commands
   run.
@@ -856,8 +887,8 @@ known to be wrong, but a fault there would pass the sets above.
   is not.
 - The moves field of a completion. The model takes the block's own count,
   capped at its bound, except in the bank move sets, ``top_route_repair``,
-  ``top_wide_last_quad`` and ``top_bankmove_errors``. An engine that
-  under-reports its moves would pass ``top_route``, ``top_acl`` and
+  ``top_wide_last_quad``, ``top_bankmove_errors`` and ``top_limits``. An
+  engine that under-reports its moves would pass ``top_route``, ``top_acl`` and
   ``top_router_sizes``, and the moves figures of those sets are the
   block's own.
 - ACL placement and ACL commit timing. No monitor checks class order and a

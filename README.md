@@ -305,23 +305,15 @@ a commit are from the release runs of daa4bec (Measured results).
   answer from rows the design wrote. Reason 16 is reserved
   (doc/interface.rst, Checks), and neither the model nor the design gives
   it. Traffic is not affected.
-- Rows B5 and B8 of doc/design_review.rst are tested only in the command
-  unit's testbench with scripted engine answers (`cmd`, test_engine_squash
-  and test_slide_failure_freezes). No test makes the first move of an
-  insert fail, or fails the slide of a bank that leaves a managed table.
-  Of row C5 the reason 13 exception is tested at the top level, but the
+- Of row C5 of doc/design_review.rst the reason 13 exception is tested at the top level, but the
   commit point of TABLE_MODE and the change of TABLE_MODES are only
   checked to fall between the command's acceptance and its completion.
   Traffic is not affected.
-- No test slides a full half bank in one BANK_MOVE. The compact form of
-  `top_bankmove` slides at most 14 of the 16 entries that an R4 bank
-  allows, and the release form up to 58 of the 64 of an A4 bank. The slide logic is the same for every count, and traffic is
-  not affected.
 - Some cases of the test plan are reached by no test (doc/testplan.rst,
   Not covered yet). Among them are a scrub repair of an ACL rule that the
   ACL engine is moving (the route case and the bank move slides are
   covered), an uncorrectable shadow word met by an associated-data
-  refresh, a restore hop refused by the move cap, and sequence numbers
+  refresh, and sequence numbers
   past 2^32, which traffic reaches every 10.7 s at one lookup per cycle.
   At that wrap the command checker's commit-order assertion
   (`a_commit_order`) compares plain magnitudes and would fail although the
