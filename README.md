@@ -305,16 +305,21 @@ a commit are from the release runs of daa4bec (Measured results).
   answer from rows the design wrote. Reason 16 is reserved
   (doc/interface.rst, Checks), and neither the model nor the design gives
   it. Traffic is not affected.
-- Of row C5 of doc/design_review.rst the reason 13 exception is tested at the top level, but the
-  commit point of TABLE_MODE and the change of TABLE_MODES are only
-  checked to fall between the command's acceptance and its completion.
-  Traffic is not affected.
+- Of row C5 of doc/design_review.rst the reason 13 exception is tested at
+  the top level, but the commit point of TABLE_MODE and the change of
+  TABLE_MODES are only checked to fall between the command's acceptance and
+  its completion. Traffic is not affected.
+- Only R4 slides a full half bank in one BANK_MOVE in a test (`top_limits`,
+  16 slides compact and 128 release). For the other tables the release form
+  of `top_bankmove` slides up to 58 of the 64 entries that an A4 bank
+  allows. The slide logic is the same for every count, and traffic is not
+  affected.
 - Some cases of the test plan are reached by no test (doc/testplan.rst,
   Not covered yet). Among them are a scrub repair of an ACL rule that the
   ACL engine is moving (the route case and the bank move slides are
   covered), an uncorrectable shadow word met by an associated-data
-  refresh, and sequence numbers
-  past 2^32, which traffic reaches every 10.7 s at one lookup per cycle.
+  refresh, and sequence numbers past 2^32, which traffic reaches every
+  10.7 s at one lookup per cycle.
   At that wrap the command checker's commit-order assertion
   (`a_commit_order`) compares plain magnitudes and would fail although the
   order is right. The design only increments sequence numbers and never
