@@ -489,7 +489,34 @@ forms of ``make regress`` (CI and regress runs).
      - commands of an A4 frozen by an insert that also fail a state check
        (reason 14 for a live rule id of another class or table, reason 12
        for a BANK_MOVE of a bank that holds rules): each is refused as
-       frozen. An expected failure (README Known issues)
+       frozen
+   * - ``first_move_acl_insert``, ``first_move_route_insert``
+     - ``top_limits``
+     - the first move source of an A4 insert and of an R4 insert made
+       uncorrectable between its check and its move: SHADOW_ERROR with
+       detail[16] and the slot, moves 0, no bank write of the table, every
+       entry held once, lookups answering as before the insert, the table
+       frozen and the other table of the engine still working
+   * - ``upset_slide_of_leaving_bank``
+     - ``top_limits``
+     - an empty bank from the middle of managed R4 joins A6 and its second
+       slide fails after its check: A6 frozen, R4 not, the R4 entries behind
+       the bank renumbered, and R4 inserts and deletes placed by the
+       placement model on the two banks left
+   * - ``half_bank_of_slides``
+     - ``top_limits``
+     - a full R4 bank with half its entries on each side of the empty pool
+       takes a joining bank, which slides E/2 entries (16 compact, 128
+       release). A lookup is accepted in every cycle from the last beat to
+       the completion, each aimed at the entries beside the slide last
+       written
+   * - ``restore_hop_over_cap``
+     - ``top_limits``
+     - a delete whose ripple moves a whole chain of four, the longest of
+       the table, so the restore hop the placement model would make is
+       refused by the cap of ``L`` moves. The moves of every command and
+       the final slots are compared with the placement model, under aimed
+       lookups
    * - ``acl_insert_frozen_recovery``, ``route_delete_frozen_recovery``,
        ``slide_frozen_recovery``
      - ``top_frozen_recovery``, ``top_frozen_recovery_nodes``
@@ -859,9 +886,9 @@ run seeds 2 to 5 (``NAME_seedN`` in ``dv/tests.mk``), without coverage.
      - ``make regress``
    * - ``top_errors``, ``top_regs``, ``top_reg_edges``, ``top_reset``, ``top_random``,
        ``top_random_init``, ``top_scrub``, ``top_scrub_shadow``,
-       ``top_refresh``, ``top_acl``, ``top_acl_repair``, ``top_route``, ``top_route_latency``,
-       ``top_bankmove``, ``top_bankmove_errors``, ``top_frozen_recovery``,
-       ``top_frozen_recovery_nodes``
+       ``top_refresh``, ``top_acl``, ``top_acl_repair``, ``top_route``,
+       ``top_route_latency``, ``top_bankmove``, ``top_bankmove_errors``,
+       ``top_limits``, ``top_frozen_recovery``, ``top_frozen_recovery_nodes``
      - compact build
      - the same tests on the release build
    * - ``cao``
@@ -1044,9 +1071,10 @@ Not covered yet
 
 - SHADOW_ERROR from an uncorrectable move source of a managed ACL table,
   and the frozen state, by the reference model. The model does not know
-  which slots a move reads. ``test_top_bankmove_errors`` and
-  ``test_top_frozen_recovery`` check these cases against expectations
-  written in the tests, from the slots the bank-write monitor reports.
+  which slots a move reads. ``test_top_bankmove_errors``,
+  ``test_top_limits`` and ``test_top_frozen_recovery`` check these cases
+  against expectations written in the tests, from the slots the bank-write
+  monitor reports.
 - The refresh queue with correctable shadow words. The model gives a
   repaired entry either value within a bound, so it cannot tell which
   lookups request again, and the refresh queue monitor follows entries with
@@ -1054,9 +1082,14 @@ Not covered yet
   to the same entry is not checked either.
 - A scrub repair of an ACL rule below the pool, and of a rule moved by a
   delete. ``scrub_repair_of_moving_rule`` covers an insert above the pool.
-- A restore hop refused by the move cap, which no generated or random
-  stream reached.
-- Sequence numbers past 2\ :sup:`32`.
+- A move source made uncorrectable after its check on the first move of
+  a delete ripple or the first slide of a BANK_MOVE, and on a slide of a
+  bank that changes rank within its own managed table. The top-level
+  upset tests fail the first move of an insert and later moves or slides
+  only.
+- Sequence numbers past 2\ :sup:`32` at the top level. The command unit's
+  testbench starts its sequence input just below the wrap and commits on
+  both sides of it (``test_commit_order_wrap``).
 - Reads of ``BANK_MAP``, ``VALID_COUNT`` and ``TABLE_MODES`` while commands
   run.
 
