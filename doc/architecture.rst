@@ -55,8 +55,8 @@ Units
      - pair and quad combining, per-bank priority encoders, merge by rank for
        the route and the ACL table together
    * - ``sol_adram``
-     - per-bank 1R1W associated-data RAMs with SECDED, refresh requests on
-       errors
+     - per-bank 1R1W associated-data RAMs with SECDED, one ordered refresh
+       queue of four places for the lookups' errors
    * - ``sol_result``
      - result assembly, miss defaults, result stream, counter events
    * - ``sol_cmd``

@@ -642,6 +642,15 @@ correct answer (the order is free).
   with SHADOW_ERROR before any write, with the first failing slot in the
   detail.
 
+Moves. The free entries of a managed ACL table lie between classes 31 and
+32. An insert into class ``c`` moves one rule of every non-empty class
+between ``c`` and the free entries (classes ``c+1`` to 31 when ``c`` is
+below 32, classes 32 to ``c-1`` otherwise). A delete moves one rule of each
+of the same classes, and one more of its own class when other rules of that
+class remain, unless the deleted rule sat at the end of its class next to
+the free entries. Because the order inside a class is free, either count is
+correct for such a delete.
+
 Latency targets: an ACL insert or delete commits within 384 cycles of the
 acceptance of its last beat.
 
