@@ -175,11 +175,9 @@ effect on traffic and the reason it stays. Every target figure of the
 requirements that was measured is met (Measured results). The requirements
 are missed in two places, each listed below: the CAO_OPT distance
 invariant lapses in a few cases, and the route engine's completion bound is
-not proved in full. The RTL departs from the interface specification in
-three places of error reporting and command status, none of which changes
-an answer: the parity planting of wide entries, the counts of the
-associated-data refresh queue and the frozen refusal order. Figures without
-a commit are from the release runs of daa4bec (Measured results).
+not proved in full. No known place of the RTL departs from the interface
+specification. Figures without a commit are from the release runs of
+daa4bec (Measured results).
 
 ### Behaviour seen by traffic
 
@@ -232,37 +230,6 @@ a commit are from the release runs of daa4bec (Measured results).
   until the completion, so updates wait behind the scan for up
   to about 15 us (ACL) or 41 us (route) at 400 MHz. It stays because every
   stored position must be renumbered before the next command reads one.
-
-- A planted parity error (`ERR_INJECT[4]`) inverts the parity of every row
-  of a pair or quad entry, where the interface asks for its first row only
-  (rtl/sol_tcam_bank.sv). The parity sweep then reports whichever of the
-  rows it meets first, so `PARITY_ERR_SLOT` can name a later row of the
-  entry. The count and the repair of the whole entry are as specified, and
-  the stored X and Y bits are untouched, so lookups are not affected.
-  `top_scrub: scrub_parity` plants an A4 pair and expects its first row.
-  It passes with its fixed stimulus seed. Run with the stimulus seeds 100
-  to 169 on the compact build, outside the suite, its routine failed for 3
-  of the 70, each time with the sweep on the pair's second row when the
-  write landed (`PARITY_ERR_SLOT` read row 23 for a pair at rows 22 and
-  23). The bank's unit model expects every row inverted, like the RTL. It
-  stays in this release because the fix changes the bank and the release
-  runs were made on the RTL as it is.
-- The associated-data refresh queue merges a request only with the last
-  one its side pushed, not with every waiting one, counts one drop when a
-  route and an ACL request are dropped in the same cycle, and after a
-  route-only refresh can send the ACL request of the next double failure
-  first (rtl/sol_adram.sv). Under a steady run of associated-data errors
-  on alternating winners, `REFRESH_DROP_CNT`, `SHADOW_ERR_CNT` and
-  `SHADOW_ERR_SLOT` can differ from the interface's rules. Answers carry
-  the same data and error flags either way. It stays for the same reason
-  as the entry above. `top_refresh: refresh_queue_order` checks every take
-  against the interface's queue and is marked as an expected failure.
-- A command of a frozen table that also fails a state check (reason 4, 5,
-  8, 11 or 12) gets that MALFORMED reason, not the frozen refusal
-  (rtl/sol_cmd.sv). The interface puts the freeze before every state
-  check, and the reference model gives the frozen refusal, so
-  `top_frozen_order` fails on reason 12 as an expected failure. The
-  command is refused either way.
 
 ### Verification gaps
 
@@ -318,33 +285,21 @@ a commit are from the release runs of daa4bec (Measured results).
   affected.
 - Some cases of the test plan are reached by no test (doc/testplan.rst,
   Not covered yet). Among them are the refresh queue with correctable
-  shadow words, and sequence numbers
-  past 2^32, which traffic reaches every 10.7 s at one lookup per cycle.
-  At that wrap the command checker's commit-order assertion
-  (`a_commit_order`) compares plain magnitudes and would fail although the
-  order is right. The design only increments sequence numbers and never
-  compares two, so traffic is not affected.
-- A read of the top-level testbench against the interface specification
-  found checks that are missing (doc/testplan.rst, Not covered yet). The
-  largest are these: the distance bound and the tighter move limit of
-  `floor(L/2) + 1` are logged but not checked at the top level, the moves
-  field of a completion is taken from the block except in the bank move
-  and repair sets, ACL placement order and ACL commit writes have no
-  monitor, and HIT clears, profile and range writes are not checked at the
-  edges of their timing rules. No fault is known in these places, but a
-  fault there would pass `make ci` and `make regress`, and the moves and
-  ACL latency figures of Measured results rest on the block's own numbers.
-- Every top-level set draws its stimulus from seeds fixed in its test
-  code. `SIM_SEED` (`make test-NAME SIM_SEED=N`) changes only the
-  simulator's seed and Python's global random module, which these sets do
-  not use, so a run with another `SIM_SEED` repeats the same stimulus. Runs
-  of the compact sets with their test seeds shifted, outside the suite,
-  found the parity planting fault above and one testbench fault: in
-  `top_scrub: scrub_repair_in_traffic` the neighbour traffic can fill a
-  compact bank and then fails to find a free row (`IndexError` in the
-  testbench, 3 of 14 shifted seeds), before the design has done anything
-  wrong. The other nine compact sets passed 14 shifted seeds each. Traffic
-  is not affected.
+  shadow words, a move source that turns uncorrectable on the first move of
+  a delete ripple or the first slide of a BANK_MOVE, and sequence numbers
+  past 2^32 at the top level, which traffic reaches every 10.7 s at one
+  lookup per cycle. The command unit's testbench takes its sequence input
+  across the wrap, where the commit-order assertion compares modulo 2^32.
+  Traffic is not affected.
+- The route and ACL placement monitors run on the bank-write interface
+  only in the sets that turn them on. In `top_random`, `top_errors`,
+  `top_bankmove_errors` and the frozen recovery sets, a route command's
+  moves are checked against `L` only, with no exact count, no tighter limit
+  and no distance bound, and ACL class order is not checked there. The ACL
+  latency figures of the pipelined phase of the ACL fill tests come from
+  the completion's commit sequence number, while the aimed phase finds the
+  commit from the answers (doc/testplan.rst, Not covered yet). Traffic is
+  not affected.
 - The coverage drop list was judged on the coverage data of commit a41d781
   (the RTL of 10cc9f1). The slot writer's select copies, the key builder's
   increment register and the defined defaults of the move walk and the trie
@@ -385,11 +340,3 @@ a commit are from the release runs of daa4bec (Measured results).
   run, and a two-core run of the release with the rest of the machine idle
   was not made. A slower two-core machine could pass 90 minutes. This
   touches no traffic.
-- The mutant runner (dv/mutants/run.py) ends a killed row's test by killing
-  the process group of its make. The simulator runs under `timeout`, which
-  puts itself in a process group of its own, so it is left running until
-  it finishes its remaining cases or reaches the row's limit of 300 s (plus
-  10 s before the hard kill). It can therefore still run after `make ci`
-  has ended, taking a core from the next job on the machine and writing
-  into build/mutants. The row's outcome is already recorded, and the
-  product is not affected.
