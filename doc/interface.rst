@@ -326,6 +326,14 @@ order. The queue follows these rules:
 - The writer takes the request at the head of the queue. A request taken at
   edge ``e`` counts as in the queue for requests made at ``e``, and its place
   is free for requests made at ``e+1`` and later.
+- A refresh taken at edge ``e`` that writes the entry is seen by every lookup
+  accepted at edge ``e+32`` or later. A lookup accepted before that edge can
+  see the old or the refreshed word, and one that sees the old word makes a
+  request again, which can take a place of its own.
+- A refresh that meets an uncorrectable shadow word counts in SHADOW_ERR_CNT
+  and raises cause 2 each time it is taken. The entry keeps its fault, so
+  lookups that win it keep requesting until a command writes the entry.
+- Reset drops every request in the queue.
 
 Sequence numbers and commit
 ---------------------------
