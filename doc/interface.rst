@@ -334,6 +334,9 @@ order. The queue follows these rules:
   and raises cause 2 each time it is taken. The entry keeps its fault, so
   lookups that win it keep requesting until a command writes the entry.
 - Reset drops every request in the queue.
+- A refresh that uses an armed ERR_INJECT field plants that fault again in
+  the entry it writes. A refresh that writes nothing leaves the fields
+  armed.
 
 Sequence numbers and commit
 ---------------------------
@@ -342,9 +345,11 @@ Every command that changes what lookups see does so with one write, its
 commit. The commit has a sequence number ``N``, reported in the completion:
 lookups with sequence numbers below ``N`` see the state before the command,
 and lookups ``N`` and later see the state after it. No lookup sees any other
-state. Commits of later commands have equal or larger numbers, compared
-modulo 2\ :sup:`32` as sequence numbers wrap, and several commands commit at
-the same ``N`` when no request arrives between them.
+state. Commits of later commands have equal or larger numbers, and several
+commands commit at the same ``N`` when no request arrives between them.
+Sequence numbers wrap, so two commits are ordered by the sign of their
+difference modulo 2\ :sup:`32`, which holds while they are less than
+2\ :sup:`31` lookups apart (5.3 s at one lookup per cycle).
 
 For a command that changes no lookup-visible state (a failed command,
 TABLE_MODE, HIT_QUERY), ``commit_seq`` is the sequence number of the first
@@ -738,7 +743,8 @@ TABLE_MODES[7:4] shows:
   insert or after a failed delete, and the slides of a failed BANK_MOVE
   leave every entry exactly once.
 - Every later ROUTE_*, ACL_* and HIT_QUERY command of the table, and every
-  BANK_MOVE that joins or leaves it, completes with SHADOW_ERROR, detail[17]
+  BANK_MOVE that joins or leaves it (a move of one of its banks within it
+  included), completes with SHADOW_ERROR, detail[17]
   set, and changes nothing. The format checks (MALFORMED reasons 1 to 3, 6,
   7 and 9, and 4, 5 and 8 where they are format checks) come first, and the
   freeze comes before every state check, so such a command never reports a
@@ -926,8 +932,10 @@ ignore writes. Their response is free (OKAY or SLVERR).
 ID, CONFIG and VERSION identify the block. ID is the same in every build,
 CONFIG tells the builds apart by their size, and VERSION gives the release.
 
-WC counters wrap at 2\ :sup:`32`. An event in the cycle of the clearing
-write is counted after the clear. LOOKUP_CNT counts every lookup whose
+WC counters wrap at 2\ :sup:`32`. A clearing write takes effect at an edge
+after its W transfer and no later than its B transfer. An event in the
+cycle of the clear is counted after it, and an event between the W and the
+B transfer can fall on either side of the clear. LOOKUP_CNT counts every lookup whose
 profile selects the table, whether or not the table owns banks. When the
 route and the ACL winner of one lookup both have associated-data errors, the
 error counters go up by two and AD_ERR_SLOT keeps the route slot. Slots in
