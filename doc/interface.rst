@@ -709,10 +709,18 @@ classification, section III-B). Its invariant says that every prefix ``p``
 is stored with at most ``D/2`` prefixes between ``p`` and a free entry, where
 ``D`` is the length of ``LC(p)``, the longest chain through ``p``. The engine
 keeps this for the chains an insert shifts and restores it by one hop after
-a delete when the hop is next to the pool. It lapses in three known cases,
-which never affect an answer: a delete of an ancestor shared by several
-chains (each chain needs its own hop), an insert of a new short prefix above
-several chains, and a violator whose hop source is not next to the pool.
+a delete when the hop is next to the pool. It lapses in these known cases,
+which never affect an answer:
+
+- a delete of an ancestor shared by several chains (each chain needs its
+  own hop)
+- an insert of a new short prefix above several chains
+- a violator whose hop source is not next to the pool
+- a delete whose restore hop is refused by the move cap, or skipped
+  because its source is uncorrectable
+- a Case II insert whose side of the pool is chosen by the length of
+  ``LC(q)`` where ``LC(x)`` would choose the other side
+
 The README's known issues give the sequences and the tests count the lapses.
 
 Latency targets: an IPv4 route insert or delete commits within 256 cycles of

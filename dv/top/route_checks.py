@@ -10,8 +10,9 @@ SHARED_ANCESTOR = "delete of an ancestor shared by several chains"
 SHORT_PREFIX = "insert of a short prefix above several chains"
 HOP_SOURCE = "violator whose hop source is not next to the pool"
 HOP_CAP = "restore hop refused by the move cap"
+HOP_SKIPPED = "restore hop skipped on an uncorrectable source"
 SIDE_CHOICE = "side choice counting LC(q)"
-LAPSE_KINDS = (SHARED_ANCESTOR, SHORT_PREFIX, HOP_SOURCE, HOP_CAP, SIDE_CHOICE)
+LAPSE_KINDS = (SHARED_ANCESTOR, SHORT_PREFIX, HOP_SOURCE, HOP_CAP, HOP_SKIPPED, SIDE_CHOICE)
 
 # Every test of a set runs in one process, so the set's totals build up here
 SET_LAPSES = {table: Counter() for table in ROUTE_TABLES}
@@ -240,6 +241,9 @@ class RouteChecks:
                 return HOP_SOURCE
             if copies >= longest:
                 return HOP_CAP
+            # The slot of the skipped hop is checked against the planted one with the other error slots
+            if seen.status == Status.OK and seen.detail:
+                return HOP_SKIPPED
             return None
         if key not in forest.keys:
             return None
