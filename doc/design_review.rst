@@ -873,3 +873,108 @@ later, when the port is free. A busy copy that skips the sweep (mutant
 M050) therefore passed the writer_layout set and the one-port assertion. We
 kept the fix as a margin against a shorter capture path, and
 shadow_busy_of_request is the check that kills M050.
+
+Refresh queue and freeze order review
+-------------------------------------
+
+Three places where release 1.0 departed from the interface specification
+were fixed by changing the specification's rules and then the RTL: one
+ordered refresh queue for the lookups' associated-data errors, the freeze
+ahead of every state check, and the commit order at the sequence wrap. A
+reviewer who got the requirements and the changed sections of the
+interface specification worked cases through them (Q1 to Q8). The review
+came after the RTL of the three fixes, and no finding changed that RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 31 25 19 12
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+     - runs in
+   * - Q1
+     - serious
+     - A refresh repairs an entry whose associated data is uncorrectable.
+       The rules gave no edge after the writer's take from which lookups
+       see the repaired word, so a verifier had to accept either answer
+       for a window of any length.
+     - A refresh taken at edge ``e`` that writes the entry is seen by every
+       lookup accepted at ``e+32`` or later, and either word before that
+       (Result).
+     - Q1_TESTS
+     - make ci, make regress (``top_refresh_release``)
+   * - Q2
+     - moderate
+     - Under steady lookups of a failing entry, the lookups accepted
+       between a take and the write of its refresh read the old word and
+       request again after the taken request has left the queue, so each
+       error takes two places and two repair turns, and a request of
+       another slot can be dropped meanwhile.
+     - None in the RTL. A second refresh writes the same word, and a
+       dropped request is made again by the next lookup that wins the
+       entry, so no error is lost. The rules now state the repeated
+       request, and the README lists the cost.
+     - Q2_TESTS
+     - make ci, make regress (``top_refresh_release``)
+   * - Q3
+     - moderate
+     - An entry whose associated data and shadow word are both
+       uncorrectable is requested again after every take. Each take counts
+       in SHADOW_ERR_CNT and raises cause 2 again, and four such entries
+       can hold every place, so refreshes of repairable entries are
+       dropped until software rewrites them.
+     - None in the RTL. Both copies of the entry are lost and software must
+       rewrite it, which cause 2 and SHADOW_ERR_SLOT tell it. The rules now
+       state that every take counts and that the entry keeps requesting,
+       and the README lists the weakness.
+     - ``top_refresh: refresh_queue_order``,
+       ``top_refresh: refresh_bad_shadow_uncorrectable``
+     - make ci, make regress (``top_refresh_release``)
+   * - Q4
+     - moderate
+     - Commits more than 2\ :sup:`31` lookups apart have no defined order
+       modulo 2\ :sup:`32`, and no top-level test can reach the wrap in a
+       CI run, because the sequence counter restarts at 0.
+     - The order is stated for commits less than 2\ :sup:`31` lookups
+       apart (5.3 s at one lookup per cycle), which the checker assumes.
+       The wrap is tested in the command unit's testbench only. A test
+       build that starts the counter near the wrap was not added.
+     - ``cmd: test_commit_order_wrap``, ``sol_cmd_chk`` (a_commit_order)
+     - make ci
+   * - Q5
+     - minor
+     - No edge was named for the clear of a WC counter, so two drops near a
+       clearing write of REFRESH_DROP_CNT could be read as 0 or 2.
+     - The clear takes effect at an edge after the W transfer and no later
+       than the B transfer, and events between the two can fall on either
+       side (Registers). The block's own edge is checked only in the unit.
+     - ``csr: counters`` (clearing writes and events in one cycle)
+     - make ci
+   * - Q6
+     - minor
+     - A refresh that uses an armed ERR_INJECT field plants a fault in the
+       entry it repairs, against the rule that lookups after the refresh
+       get the correct value, and a refresh that writes nothing had no
+       stated effect on the field.
+     - The rules state both: a refresh that uses an armed field plants it
+       again, and one that writes nothing leaves the fields armed.
+     - No test arms a field while a refresh waits.
+     - none
+   * - Q7
+     - minor
+     - Reset dropped lookups and commands in flight, but the rules said
+       nothing of refresh requests in the queue.
+     - Reset drops every request in the queue (Result).
+     - ``adram: test_reset_mid_traffic``
+     - make ci
+   * - Q8
+     - minor
+     - A BANK_MOVE of a bank within a frozen table neither joins nor
+       leaves it by the wording, so its refusal was not stated.
+     - The rules now refuse such a move as frozen too (Frozen tables),
+       as the command unit already did.
+     - No test moves a bank within a frozen table.
+     - none
