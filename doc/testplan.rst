@@ -92,10 +92,21 @@ request a refresh, and the monitor places each request at the acceptance
 edge plus 10, merges or drops it by the queue rules and checks that every
 take names the head of the queue. Every dropped request is added to the
 model's ``REFRESH_DROP_CNT``, and every take of an entry with an
-uncorrectable shadow copy to ``SHADOW_ERR_CNT`` and ``SHADOW_ERR_SLOT``. The
-monitor follows only entries whose shadow copy is uncorrectable, because
-the refresh then writes nothing and every later winner requests again. A
-take while a command runs is reported as not modelled.
+uncorrectable shadow copy to ``SHADOW_ERR_CNT`` and ``SHADOW_ERR_SLOT``.
+
+For an entry with a good shadow copy the first take after the fault
+bounds the model's window. Lookups accepted at the take edge plus 32 or
+later get only the repaired word, and earlier ones either word. Inside the
+window an uncorrectable word shows in ``route_error`` or ``acl_error``, so
+the model follows the observed result to decide which lookups request
+again. A corrected word gives the same result before and after its
+refresh, so a corrected winner inside a window is reported as not
+followed, and the tests of this set plant uncorrectable words only. A take
+while a command runs is reported as not modelled for an entry with an
+uncorrectable shadow copy. A refresh from a good shadow copy writes the
+entry as it is when the writer executes it, so such a take may meet a
+command. The monitor also counts bank writes to a slot whose request is
+waiting in the queue.
 
 Checks on every test
 --------------------
@@ -137,8 +148,9 @@ readings.
   accepted before the cycle of its W transfer use the old version, those
   accepted after the cycle of its B transfer the new one, and those at or
   between the two either version, never a mix of their fields.
-- No bound is stated for the associated-data refresh. Lookups accepted 1,024
-  cycles after the lookup that found the error must get the repaired word.
+- Outside ``top_refresh`` the testbench does not follow the writer's
+  refresh takes. There lookups accepted 1,024 cycles after the lookup that
+  found an associated-data error must get the repaired word.
 - ``ERR_INJECT[1:0]`` selects code bits, so one set bit gives a corrected
   error and both bits an uncorrectable one (``ad_error_code_bit1`` rests on
   this alone). Tests arm it only before a valid SLOT_WRITE, which uses every
@@ -354,8 +366,7 @@ forms of ``make regress`` (CI and regress runs).
        of the queue, then ``REFRESH_DROP_CNT``, ``SHADOW_ERR_CNT``,
        ``SHADOW_ERR_SLOT``, the error counters and the interrupt, again after
        the entries are rewritten, and outside the release build after a
-       shadow pass. It is marked as an expected failure on 1.0 (README,
-       Known issues)
+       shadow pass
    * - ``refresh_bad_shadow_uncorrectable``, ``refresh_bad_shadow_corrected``,
        ``refresh_bad_shadow_acl``
      - ``top_refresh``
@@ -366,6 +377,23 @@ forms of ``make regress`` (CI and regress runs).
        2,048 cycles later, two close lookups merged into one refresh, then a
        rewrite that ends the requests, and outside the release build no
        further count over a shadow pass
+   * - ``refresh_repair_queue``
+     - ``top_refresh``
+     - six R4 and six A4 entries with uncorrectable associated data and good
+       shadow words, planted six times, with the burst traffic of
+       ``refresh_queue_order``. Refreshes repair the entries, lookups inside
+       the window that see the old word request again, and the queue
+       merges, fills and drops. Every take, ``REFRESH_DROP_CNT``,
+       ``AD_UNCORR_CNT``, ``AD_ERR_SLOT`` and the interrupt are checked
+       exactly, and every entry alone and in pairs once its window has
+       closed
+   * - ``refresh_meets_rewrite``
+     - ``top_refresh``
+     - the same entries and traffic, with a SLOT_WRITE of new associated
+       data to one faulty entry sent 0 to 80 cycles after the traffic
+       starts, so that the bank write meets a waiting refresh of the same
+       slot. Lookups after the commit must see the new data, also after
+       the refresh, then the same registers as above
    * - ``scrub_repair_of_moving_rule``
      - ``top_acl_repair``
      - a parity error on an A4 rule of class 5 in a managed table, then an
@@ -1075,11 +1103,11 @@ Not covered yet
   ``test_top_limits`` and ``test_top_frozen_recovery`` check these cases
   against expectations written in the tests, from the slots the bank-write
   monitor reports.
-- The refresh queue with correctable shadow words. The model gives a
-  repaired entry either value within a bound, so it cannot tell which
-  lookups request again, and the refresh queue monitor follows entries with
-  an uncorrectable shadow copy only. A refresh that meets a command's write
-  to the same entry is not checked either.
+- The refresh queue with correctable associated-data words. Inside a
+  refresh window the result does not tell whether a lookup met the old
+  word, so ``top_refresh`` plants uncorrectable words only. A command that
+  plants a new fault in an entry whose refresh waits is not checked,
+  because the model does not place the refresh against the command's write.
 - A scrub repair of an ACL rule below the pool, and of a rule moved by a
   delete. ``scrub_repair_of_moving_rule`` covers an insert above the pool.
 - A move source made uncorrectable after its check on the first move of

@@ -3,6 +3,8 @@ import pytest
 from solmodel import (
     LAYOUT,
     OKAY,
+    REFRESH_BOUND,
+    REFRESH_SEEN,
     SLVERR,
     ModelError,
     Profile,
@@ -350,6 +352,42 @@ def test_ad_faults():
     h.cycle += 2000
     repaired = h.lookup(header_v4(1, 0x01020304), 0)
     assert repaired.result == result_word(0, 0xBBBBB, 0, True, False, False, False)
+    assert model.entry_at(5, 9).fault == 0
+
+
+def test_refresh_take_bounds_window():
+    h = Harness()
+    model = h.model
+    model.follow_refresh = True
+    model.set_profile(0, route_profile())
+    h.run(bank_move(1, 5, Table.R4))
+    model.write_register(Reg.ERR_INJECT, 0x3)
+    h.run(slot_write(2, Table.R4, 5, 9, r4_value(1, 0), r4_mask(0), 0xBBBBB))
+    header = header_v4(1, 0x01020304)
+    old = result_word(0, 0, 0, True, False, True, False)
+    new = result_word(0, 0xBBBBB, 0, True, False, False, False)
+
+    # No take seen: only the old word, long after the detecting lookup too
+    assert h.lookup(header, 0).result == old
+    h.cycle += 2 * REFRESH_BOUND
+    assert h.lookup(header, 0).result == old
+
+    # Either word before the take plus REFRESH_SEEN, and an early new word leaves the window open
+    take = h.cycle + 5
+    model.refresh_taken(5, 9, take)
+    model.refresh_taken(5, 9, take + 8)
+    assert {a.result for a in model.answers(take + REFRESH_SEEN - 1, header, 0)} == {old, new}
+    repaired = [a for a in model.answers(h.cycle, header, 0) if a.result == new][0]
+    model.accept_lookup(h.seq, h.cycle, repaired)
+    h.seq += 1
+    assert model.entry_at(5, 9).fault == 2
+    stale = [a for a in model.answers(h.cycle + 1, header, 0) if a.result == old][0]
+    model.accept_lookup(h.seq, h.cycle + 1, stale)
+    h.seq += 1
+    assert model.read_register(Reg.AD_UNCORR_CNT).value == 3
+
+    h.cycle = take + REFRESH_SEEN
+    assert h.lookup(header, 0).result == new
     assert model.entry_at(5, 9).fault == 0
 
 

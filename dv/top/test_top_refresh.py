@@ -17,6 +17,8 @@ EMPTY_PROFILE = 6
 BANK_ONLY = 0x1
 BOTH_SWEEPS = 0x3
 INJECT_SHADOW_BAD = 0x8
+INJECT_UNCORRECTABLE = 0x2
+REWRITE_FLIP = 0x0F0F0F
 ROUTE_VRF = 1
 ACL_KEY_BYTE = 6  # taken from a header byte that the route key does not use
 QUEUE_CASES = ("merged", "merged_behind_last", "queued_pair", "route_kept_acl_dropped", "single_drop", "double_drop")
@@ -66,7 +68,7 @@ class RefreshBench:
         shift = ROWS_PER_ENTRY[Table.A4] * ROW_BITS - 8 - 8 * ACL_KEY_BYTE
         return (0x40 + index) << shift, 0xFF << shift
 
-    async def write(self, table, index, inject=0):
+    async def write(self, table, index, inject=0, flip=0):
         """Write entry index of a table at its own slot, with ERR_INJECT armed for the write when asked."""
         env = self.env
         if table == Table.R4:
@@ -77,8 +79,36 @@ class RefreshBench:
             value, mask = self.acl_entry(index)
         await env.wait_until(env.commands_idle, 20000, "end of the commands before an entry write")
         await env.write(Reg.ERR_INJECT, inject)
-        await env.command(self.tables.write(table, *slot, value, mask, 0x5A0000 | table << 12 | index))
+        data = (0x5A0000 | table << 12 | index) ^ flip
+        await env.command(self.tables.write(table, *slot, value, mask, data))
         return slot
+
+    async def replant(self, inject):
+        for index in self.routes:
+            await self.write(Table.R4, index, inject)
+        for index in self.acls:
+            await self.write(Table.A4, index, inject)
+
+    def faulty(self):
+        """Entries the model still holds as faulty."""
+        entries = self.env.model.entries
+        routes = [index for index in self.routes if entries[R4_BANK][index].fault]
+        acls = [index for index in self.acls if entries[A4_BANK][ROWS_PER_ENTRY[Table.A4] * index].fault]
+        return routes, acls
+
+    async def settle(self):
+        """Look up every entry alone until the model holds none of them faulty."""
+        for _ in range(8):
+            routes, acls = self.faulty()
+            if not routes and not acls:
+                return
+            for index in routes:
+                await self.look(1, ROUTE_PROFILE, route=index)
+                await self.monitor.drain()
+            for index in acls:
+                await self.look(1, ACL_PROFILE, acl=index)
+                await self.monitor.drain()
+        self.env.error(f"entries still faulty after their refreshes: {self.faulty()}")
 
     async def fill(self, bad_routes, bad_acls, good, inject):
         for index in range(bad_routes + good):
@@ -222,6 +252,59 @@ async def run_single(dut, seed, table, code):
     await finish_with_sweep(bench)
 
 
+async def run_repair(dut, seed, rounds, lookups):
+    """A lookup every cycle on route and ACL entries whose good shadow copies repair them, planted again each round."""
+    bench = await RefreshBench.start(dut, seed)
+    env = bench.env
+    monitor = bench.monitor
+    await bench.fill(bad_routes=6, bad_acls=6, good=2, inject=INJECT_UNCORRECTABLE)
+    for round_index in range(rounds):
+        if round_index:
+            await bench.replant(INJECT_UNCORRECTABLE)
+        stream = burst_stream(bench, lookups)
+        env.start_traffic(lambda: next(stream, None))
+        await env.quiet(bound=20 * lookups)
+        await monitor.drain()
+        await bench.check(ERROR_REGISTERS)
+
+        # Every entry gives its stored word once its window has closed
+        await bench.settle()
+        for route, acl in zip(bench.routes, bench.acls):
+            await bench.look(1, BOTH_PROFILE, route=route, acl=acl)
+        await monitor.drain()
+        await bench.check(ERROR_REGISTERS)
+    monitor.report()
+    monitor.require(QUEUE_CASES + ("window_old", "window_repaired"))
+    await finish_with_sweep(bench)
+
+
+async def run_rewrite(dut, seed, leads):
+    """SLOT_WRITEs of faulty entries sent while lookups keep the queue full, so that refreshes wait for them."""
+    bench = await RefreshBench.start(dut, seed)
+    env = bench.env
+    monitor = bench.monitor
+    await bench.fill(bad_routes=6, bad_acls=6, good=2, inject=INJECT_UNCORRECTABLE)
+    for number, lead in enumerate(leads):
+        if number:
+            await bench.replant(INJECT_UNCORRECTABLE)
+        stream = burst_stream(bench, 400)
+        env.start_traffic(lambda: next(stream, None))
+        await env.cycles(lead)
+        table = Table.R4 if number % 2 == 0 else Table.A4
+        indices = bench.routes if table == Table.R4 else bench.acls
+        index = indices[number % len(indices)]
+        monitor.watch_rewrite((R4_BANK, index) if table == Table.R4 else (A4_BANK, ROWS_PER_ENTRY[Table.A4] * index))
+        await bench.write(table, index, flip=REWRITE_FLIP)
+        await env.quiet(bound=20000)
+        await monitor.drain()
+        await bench.check(ERROR_REGISTERS)
+        await bench.settle()
+    monitor.report()
+    monitor.require(("rewritten_while_waiting", "window_old"))
+    await bench.check(ERROR_REGISTERS)
+    await finish_with_sweep(bench)
+
+
 async def finish_with_sweep(bench):
     """Resume the shadow sweep over the rewritten entries; outside the release build also wait for a pass."""
     env = bench.env
@@ -250,3 +333,13 @@ async def refresh_bad_shadow_corrected(dut):
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def refresh_bad_shadow_acl(dut):
     await run_single(dut, seed=94, table=Table.A4, code=2)
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def refresh_repair_queue(dut):
+    await run_repair(dut, seed=95, rounds=6, lookups=400)
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def refresh_meets_rewrite(dut):
+    await run_rewrite(dut, seed=96, leads=(0, 6, 12, 20, 30, 45, 60, 80))

@@ -21,6 +21,7 @@ from .model import (
     OKAY,
     SLVERR,
     REFRESH_BOUND,
+    REFRESH_SEEN,
     Answer,
     ModelError,
     RegExpect,

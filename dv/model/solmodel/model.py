@@ -50,9 +50,12 @@ SLVERR = 2
 # before its W transfer.
 HIT_CLEAR_LEAD = 8
 
-# The refresh of a faulty associated-data word has no stated bound. Lookups
-# accepted this many cycles after the detecting one must see it repaired.
+# Without the writer's takes, lookups accepted this many cycles after the
+# detecting one must see a faulty associated-data word repaired.
 REFRESH_BOUND = 1024
+
+# Lookups accepted this many cycles after a refresh is taken see its word
+REFRESH_SEEN = 32
 
 IRQ_MASK = ones(NUM_IRQ_CAUSES)
 PROFILE_DATA_WORDS = 14
@@ -93,6 +96,7 @@ class Entry:
     fault: int = 0
     detected_cycle: int = None
     shadow_bad: bool = False
+    refresh_edge: int = None  # first take of a refresh that writes the entry
 
     def matches(self, key):
         return ((key ^ self.value) & self.mask) == 0
@@ -265,6 +269,7 @@ class TcamModel:
 
     def __init__(self, config=RELEASE):
         self.config = config
+        self.follow_refresh = False  # the writer's refresh takes are reported by refresh_taken
         self.reset()
 
     # RESET
@@ -428,6 +433,8 @@ class TcamModel:
         if type(entry) is Entry and entry.shadow_bad:
             # The refresh writes nothing, so every lookup meets the fault as new
             return [Winner(**{**winner.__dict__, "fresh_fault": True})]
+        if type(entry) is Entry and self.follow_refresh:
+            return self._followed_variants(winner, cycle)
         window = getattr(entry, "fault_window", None)
         if window is not None and window[1] is not None and cycle > window[1]:
             return [Winner(**{**winner.__dict__, "repaired": True})]
@@ -444,6 +451,28 @@ class TcamModel:
             Winner(**{**winner.__dict__}),
             Winner(**{**winner.__dict__, "repaired": True}),
         ]
+
+    @staticmethod
+    def _followed_variants(winner, cycle):
+        """A faulty word with a good shadow copy, bounded by the first refresh take the testbench saw."""
+        entry = winner.entry
+        fresh = Winner(**{**winner.__dict__, "fresh_fault": True})
+        repaired = Winner(**{**winner.__dict__, "repaired": True})
+        edge = entry.refresh_edge
+        if edge is None:
+            return [fresh]
+        if cycle >= edge + REFRESH_SEEN:
+            return [repaired]
+        if entry.fault == 1:
+            return [Winner(**{**winner.__dict__, "maybe_corrected": True})]
+        return [fresh, repaired]
+
+    def refresh_taken(self, bank, row, cycle):
+        """The writer took a refresh of a slot. Only the first take after the fault bounds the window."""
+        entry = self.entries[bank].get(row)
+        if entry is None or entry.fault == 0 or entry.shadow_bad or entry.refresh_edge is not None:
+            return
+        entry.refresh_edge = cycle
 
     @staticmethod
     def _winner_output(winner, bits):
@@ -541,8 +570,11 @@ class TcamModel:
     def _ad_fault(self, winner, cycle, slot):
         entry = winner.entry
         if winner.repaired:
-            entry.fault = 0
-            entry.detected_cycle = None
+            # A followed word stays open for lookups accepted before the take plus REFRESH_SEEN
+            edge = entry.refresh_edge
+            if edge is None or cycle >= edge + REFRESH_SEEN:
+                entry.fault = 0
+                entry.detected_cycle = None
         elif winner.fresh_fault:
             entry.detected_cycle = cycle
             self.ad_err_slot = (1 << 31) | self.config.slot_id(*slot)

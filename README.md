@@ -285,7 +285,7 @@ daa4bec (Measured results).
   affected.
 - Some cases of the test plan are reached by no test (doc/testplan.rst,
   Not covered yet). Among them are the refresh queue with correctable
-  shadow words, a move source that turns uncorrectable on the first move of
+  associated-data words, a move source that turns uncorrectable on the first move of
   a delete ripple or the first slide of a BANK_MOVE, and sequence numbers
   past 2^32 at the top level, which traffic reaches every 10.7 s at one
   lookup per cycle. The command unit's testbench takes its sequence input
