@@ -101,12 +101,14 @@ window an uncorrectable word shows in ``route_error`` or ``acl_error``, so
 the model follows the observed result to decide which lookups request
 again. A corrected word gives the same result before and after its
 refresh, so a corrected winner inside a window is reported as not
-followed, and the tests of this set plant uncorrectable words only. A take
-while a command runs is reported as not modelled for an entry with an
-uncorrectable shadow copy. A refresh from a good shadow copy writes the
-entry as it is when the writer executes it, so such a take may meet a
-command. The monitor also counts bank writes to a slot whose request is
-waiting in the queue.
+followed. The tests with good shadow words therefore plant uncorrectable
+associated data only. A take while a command runs is reported as not
+modelled for an entry with an uncorrectable shadow copy. A refresh from a
+good shadow copy writes the entry as it is when the writer executes it, so
+such a take may meet a command. For ``refresh_meets_rewrite`` the monitor
+counts a command's bank write to a slot whose refresh waits in the queue,
+and it takes a bank write up to 4 cycles after a take of the same slot as
+the refresh's own write.
 
 Checks on every test
 --------------------
@@ -390,10 +392,10 @@ forms of ``make regress`` (CI and regress runs).
    * - ``refresh_meets_rewrite``
      - ``top_refresh``
      - the same entries and traffic, with a SLOT_WRITE of new associated
-       data to one faulty entry sent 0 to 80 cycles after the traffic
-       starts, so that the bank write meets a waiting refresh of the same
-       slot. Lookups after the commit must see the new data, also after
-       the refresh, then the same registers as above
+       data to one faulty entry sent 0 to 76 cycles after the traffic
+       starts, in steps of 4, so that its bank write meets a waiting
+       refresh of the same slot. Lookups after the commit must see the new
+       data, also after that refresh, then the same registers as above
    * - ``scrub_repair_of_moving_rule``
      - ``top_acl_repair``
      - a parity error on an A4 rule of class 5 in a managed table, then an

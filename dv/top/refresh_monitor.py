@@ -9,7 +9,7 @@ from tcam_env import BANK_WRITE_FIXED_BITS
 
 QUEUE_PLACES = 4
 REQUEST_DELAY = 10  # from a lookup's acceptance edge to the edge of its requests
-REWRITE_GUARD = 32  # cycles a take may lead the bank write of its refresh
+REFRESH_WRITE_LAG = 4  # cycles a take may lead the bank write of its refresh
 CASES = (
     "merged",
     "merged_behind_last",
@@ -151,7 +151,7 @@ class RefreshMonitor:
             self.last_take[take] = edge
         while self.writes and self.writes[0][0] <= edge:
             _, written = self.writes.popleft()
-            self._rewrite(edge, written)
+            self._rewrite(edge, written, take)
 
         # Requests meet the queue as it was before the edge, the taken one included
         requests = self.requests.pop(edge, [])
@@ -186,17 +186,18 @@ class RefreshMonitor:
                 self.shadow_reports += 1
 
     def watch_rewrite(self, slot):
-        """Count the next bank write of slot when a request of it waits and no take of it came first."""
+        """Count the coming command write of slot if a refresh of the slot waits in the queue at its edge."""
         self.rewrite = (self.env.cycle, slot)
 
-    def _rewrite(self, edge, written):
-        # Refreshes write the entry too, so a write is taken as the command's only when no take of
-        # the slot came since shortly before the command was sent
+    def _rewrite(self, edge, written, take):
+        # A refresh writes its entry right after the take, so a write that follows a take of the
+        # same slot closely is the refresh's and the command's write is still to come
         if self.rewrite is None or written != self.rewrite[1] or edge < self.rewrite[0]:
             return
         taken = self.last_take.get(written)
-        if (taken is None or taken < self.rewrite[0] - REWRITE_GUARD) and any(
-                waiting.slot == written for waiting in self.queue):
+        if taken is not None and taken >= edge - REFRESH_WRITE_LAG:
+            return
+        if take != written and any(waiting.slot == written for waiting in self.queue):
             self.cases["rewritten_while_waiting"] += 1
         self.rewrite = None
 

@@ -342,4 +342,4 @@ async def refresh_repair_queue(dut):
 
 @cocotb.test(timeout_time=1500, timeout_unit="us")
 async def refresh_meets_rewrite(dut):
-    await run_rewrite(dut, seed=96, leads=(0, 6, 12, 20, 30, 45, 60, 80))
+    await run_rewrite(dut, seed=96, leads=range(0, 80, 4))
