@@ -904,7 +904,9 @@ came after the RTL of the three fixes, and no finding changed that RTL.
      - A refresh taken at edge ``e`` that writes the entry is seen by every
        lookup accepted at ``e+32`` or later, and either word before that
        (Result).
-     - Q1_TESTS
+     - ``top_refresh: refresh_repair_queue`` (every take, and the answers
+       of the lookups from ``e+32`` on), model self-test
+       ``test_refresh_take_bounds_window``
      - make ci, make regress (``top_refresh_release``)
    * - Q2
      - moderate
@@ -917,7 +919,8 @@ came after the RTL of the three fixes, and no finding changed that RTL.
        dropped request is made again by the next lookup that wins the
        entry, so no error is lost. The rules now state the repeated
        request, and the README lists the cost.
-     - Q2_TESTS
+     - ``top_refresh: refresh_repair_queue`` (the repeated requests of the
+       lookups in the window, exactly)
      - make ci, make regress (``top_refresh_release``)
    * - Q3
      - moderate
