@@ -231,6 +231,19 @@ daa4bec (Measured results).
   to about 15 us (ACL) or 41 us (route) at 400 MHz. It stays because every
   stored position must be renumbered before the next command reads one.
 
+- An entry whose associated data and shadow word are both uncorrectable
+  requests a refresh again after every take while lookups win it
+  (doc/design_review.rst, Q2 and Q3). Each take counts in SHADOW_ERR_CNT
+  and raises cause 2 again, and four such entries can hold every place of
+  the refresh queue, so the requests of repairable entries are dropped and
+  counted until software rewrites the lost ones. Under steady lookups of a
+  repairable entry, the lookups between a take and the refresh's write
+  request it again, so one error can take two places and two repair turns.
+  No error is lost, because a dropped request is made again by the next
+  lookup that wins the entry, and the lost entries' answers carry their
+  error flag. It stays because a fix needs a list in the queue of the slots
+  taken recently or known lost, which the 1.0 plan does not have.
+
 ### Verification gaps
 
 - The route engine's completion bound (303 cycles, `route_done_bound`) is
