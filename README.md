@@ -109,8 +109,12 @@ release commit).
 `make regress`, which is run before each release, holds the release-size
 forms of the compact sets (`NAME_release`, the same test module on the
 release build), `top_router_sizes`, the coverage runs of these and of the
-five release-build sets of `make ci` on the release model, and the proof
-tasks whose names end in `_long`. `make coverage-release` then reports the
+five release-build sets of `make ci` on the release model, the proof
+tasks whose names end in `_long`, and every compact top-level set again
+under the run seeds 2 to 5 (`NAME_seedN`). `SIM_SEED` is the run seed of
+the stimulus: its default of 1 keeps the seeds written in the tests, so
+`make ci` repeats its stimulus, and `make test-NAME SIM_SEED=N` shifts
+every stimulus seed of the set. `make coverage-release` then reports the
 coverage of `make ci` and `make regress` together, which is the release
 coverage figure.
 
