@@ -995,19 +995,16 @@ the coverage files of ``make ci`` (``build/coverage``) and of ``make
 regress`` (``build/regress/coverage``) in the same tree, so both must have
 run there first, and it checks the same thresholds and exclusions.
 
-Every set keeps its test run in ``make ci``, but 29 sets have no coverage
-run there. They are listed in ``COV_DROPPED`` in ``dv/coverage/coverage.mk``,
-each with the sets that reach its points. ``make coverage-redundant`` was run
-on commit a41d781 over the coverage files of all 49 sets of the CI coverage
-stage, each from ``make coverage-run-<set> COV_DROPPED=`` on that commit, and
-every run passed. It found that each dropped set reaches no line, branch or
-cover point bin under ``rtl/`` that the 20 kept sets do not also reach. We
-dropped them one at a time, the most expensive first by the expected seconds
-in ``dv/ci_seconds.txt``, and counted again after each drop. The slot
-writer's commit stage, the shadow store and its write stage, the key
-builder, the bank-move walk of the command unit and the trie's node count
-changed after a41d781, and the list has not been judged again since
-(``COV_UNJUDGED`` is empty).
+Every set keeps its test run in ``make ci``, but 36 sets have no coverage
+run there. They are listed in ``COV_DROPPED`` in ``dv/coverage/coverage.mk``.
+``make coverage-redundant`` was run on the RTL of commit 9abd725 over the
+coverage files of all 54 sets of the CI coverage stage, from one ``make
+coverage COV_DROPPED=`` run in which every set passed. It found that each
+dropped set reaches no line, branch or cover point bin under ``rtl/`` that
+the 18 kept sets do not also reach. We dropped them one at a time, the most
+expensive first by the expected seconds in ``dv/ci_seconds.txt``, and
+counted again after each drop. No unit has changed since (``COV_UNJUDGED``
+is empty).
 
 Over those files, ``make coverage-report`` gives the same figures with and
 without the dropped sets:
@@ -1017,11 +1014,11 @@ without the dropped sets:
    :widths: 40 60
 
    * - measure
-     - commit a41d781, 20 kept sets
+     - RTL of commit 9abd725, 18 kept sets
    * - lines
-     - 3,315 of 3,317 (99.9%)
+     - 3,324 of 3,326 (99.9%)
    * - branches
-     - 1,294 of 1,310 (98.8%)
+     - 1,304 of 1,320 (98.8%)
    * - cover points
      - 32 points, 231 of 231 bins
 

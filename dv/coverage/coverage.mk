@@ -29,42 +29,49 @@ COV_SPACE := $(COV_NOTHING) $(COV_NOTHING)
 
 # DROPPED RUNS
 # A set leaves the coverage stage only when make coverage-redundant, run over
-# the coverage files of every set on commit a41d781, finds no line, branch or
-# cover point bin under rtl/ that it alone reaches. The sets were dropped in
-# the order below, the most expensive first by dv/ci_seconds.txt, and the rest
-# were counted again after every drop. The same target checks the whole list
-# against the sets that stay. Sets without a coverage file and the sets in
+# the coverage files of every set on the RTL of commit 9abd725, finds no line,
+# branch or cover point bin under rtl/ that it alone reaches. The sets were
+# dropped in the order below, the most expensive first by dv/ci_seconds.txt,
+# and the rest were counted again after every drop. The same target checks
+# the whole list against the sets that stay. Sets without a coverage file and the sets in
 # COV_UNJUDGED are never dropped. Every dropped set still runs in the test stage.
 COV_DROPPED :=
-COV_DROPPED += top_route_fill            # top_bankmove 4436 of 4437 points, top_wide_last_quad the rest
-COV_DROPPED += plo                       # all 876 points reached by plo_layout
-COV_DROPPED += writer                    # top_frozen_recovery 575 of 581 points, top_errors the rest
-COV_DROPPED += top_route_repair          # top_route 4496 of 4614 points, top_scrub_layout and five more the rest
-COV_DROPPED += csr                       # all 340 points reached by csr_layout
-COV_DROPPED += top_route_latency         # top_bankmove 4892 of 4893 points, top_wide_last_quad the rest
-COV_DROPPED += tcam_bank                 # all 75 points reached by top_scrub_layout
-COV_DROPPED += writer_layout             # top_frozen_recovery 575 of 581 points, top_errors the rest
-COV_DROPPED += plo_writer_layout         # top_acl 1348 of 1350 points, top_errors the rest
-COV_DROPPED += top_route_latency_layout  # top_bankmove 4898 of 4900 points, top_wide_last_quad the rest
-COV_DROPPED += cmd                       # cmd_layout 943 of 944 points, top_frozen_recovery the rest
-COV_DROPPED += prio                      # all 91 points reached by top_random_init
-COV_DROPPED += scrub                     # all 196 points reached by scrub_layout
-COV_DROPPED += tcam_bank_layout          # all 75 points reached by top_scrub_layout
-COV_DROPPED += plo_writer                # top_acl 1345 of 1347 points, top_errors the rest
+COV_DROPPED += top_route_fill            # 4572 points, none of them its own
+COV_DROPPED += cao                       # 1828 points, none of them its own
+COV_DROPPED += plo                       # 876 points, none of them its own
+COV_DROPPED += writer                    # 601 points, none of them its own
+COV_DROPPED += top_route_repair          # 4748 points, none of them its own
+COV_DROPPED += csr                       # 341 points, none of them its own
+COV_DROPPED += top_route_latency         # 5019 points, none of them its own
+COV_DROPPED += tcam_bank                 # 75 points, none of them its own
+COV_DROPPED += cmd_layout                # 949 points, none of them its own
+COV_DROPPED += writer_layout             # 601 points, none of them its own
+COV_DROPPED += plo_writer_layout         # 1372 points, none of them its own
+COV_DROPPED += top_route_latency_layout  # 5034 points, none of them its own
+COV_DROPPED += prio                      # 91 points, none of them its own
+COV_DROPPED += scrub                     # 194 points, none of them its own
+COV_DROPPED += tcam_bank_layout          # 75 points, none of them its own
+COV_DROPPED += plo_writer                # 1369 points, none of them its own
 COV_DROPPED += secded                    # reaches no point under rtl/ at all
-COV_DROPPED += top_frozen_recovery_nodes # top_frozen_recovery 4490 of 4562 points, cmd_layout the rest
-COV_DROPPED += prio_layout               # all 91 points reached by top_random_init
-COV_DROPPED += adram_macros              # adram 128 of 149 points, wrappers_macros the rest
-COV_DROPPED += wrappers                  # all 74 points reached by top_wide_last_quad
-COV_DROPPED += top_bankmove_errors       # top_frozen_recovery 4902 of 5082 points, cmd_layout and five more the rest
-COV_DROPPED += keybld_layout             # all 183 points reached by keybld
-COV_DROPPED += bankmap                   # all 165 points reached by top_random_init
-COV_DROPPED += bankmap_layout            # all 165 points reached by top_random_init
-COV_DROPPED += result                    # all 101 points reached by top_errors
-COV_DROPPED += top_scrub_shadow          # top_scrub_layout 3527 of 3530 points, top_wide_last_quad the rest
-COV_DROPPED += top_scrub                 # all 3580 points reached by top_scrub_layout
-COV_DROPPED += top_reset                 # top_errors 3596 of 3630 points, top_regs and top_random_init the rest
-COV_DROPPED += top_layout                # top_random 3578 of 3601 points, top_regs and top_wide_last_quad the rest
+COV_DROPPED += top_frozen_recovery_nodes # 4696 points, none of them its own
+COV_DROPPED += prio_layout               # 91 points, none of them its own
+COV_DROPPED += adram                     # 116 points, none of them its own
+COV_DROPPED += top_reg_edges             # 3684 points, none of them its own
+COV_DROPPED += top_refresh               # 3677 points, none of them its own
+COV_DROPPED += top_frozen_order          # 3995 points, none of them its own
+COV_DROPPED += top_acl_repair            # 4019 points, none of them its own
+COV_DROPPED += keybld                    # 185 points, none of them its own
+COV_DROPPED += adram_macros              # 126 points, none of them its own
+COV_DROPPED += wrappers                  # 74 points, none of them its own
+COV_DROPPED += top_bankmove_errors       # 5210 points, none of them its own
+COV_DROPPED += bankmap                   # 165 points, none of them its own
+COV_DROPPED += bankmap_layout            # 165 points, none of them its own
+COV_DROPPED += result                    # 101 points, none of them its own
+COV_DROPPED += top_scrub_shadow          # 3628 points, none of them its own
+COV_DROPPED += top_frozen_recovery       # 5153 points, none of them its own
+COV_DROPPED += top_scrub                 # 3674 points, none of them its own
+COV_DROPPED += top_reset                 # 3726 points, none of them its own
+COV_DROPPED += top_layout                # 3698 points, none of them its own
 
 # Sets whose unit changed after the coverage files above were taken
 COV_UNJUDGED :=

@@ -317,14 +317,6 @@ daa4bec (Measured results).
   the completion's commit sequence number, while the aimed phase finds the
   commit from the answers (doc/testplan.rst, Not covered yet). Traffic is
   not affected.
-- The coverage drop list was judged on the coverage data of commit a41d781
-  (the RTL of 10cc9f1). The slot writer's select copies, the key builder's
-  increment register and the defined defaults of the move walk and the trie
-  came after it. The coverage of `make ci` on the release commit still
-  meets every threshold, and the list was not judged again, so a set that
-  was dropped for reaching nothing new may reach something new in that
-  logic. Traffic is not affected.
-
 ### Implementation and process
 
 - The layout build is laid out unit by unit (`make pnr`), because it is far
