@@ -317,6 +317,7 @@ daa4bec (Measured results).
   the completion's commit sequence number, while the aimed phase finds the
   commit from the answers (doc/testplan.rst, Not covered yet). Traffic is
   not affected.
+
 ### Implementation and process
 
 - The layout build is laid out unit by unit (`make pnr`), because it is far
