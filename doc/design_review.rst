@@ -899,7 +899,7 @@ came after the RTL of the three fixes, and no finding changed that RTL.
      - serious
      - A refresh repairs an entry whose associated data is uncorrectable.
        The rules gave no edge after the writer's take from which lookups
-       see the repaired word, so a verifier had to accept either answer
+       see the repaired word, so a checker had to accept either answer
        for a window of any length.
      - A refresh taken at edge ``e`` that writes the entry is seen by every
        lookup accepted at ``e+32`` or later, and either word before that
