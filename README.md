@@ -5,7 +5,8 @@ Solstice-TCAM is a route and ACL lookup block for the packet processor of a
 answers one lookup per cycle, a route result and an ACL result, exactly 16
 cycles after each request. Updates arrive as commands and become visible at
 an exact lookup sequence number, so traffic never sees a stall or a state
-between two commands. This is release 1.0.
+between two commands. This is release 1.0 with the fixes of its known
+issues (Changes since release 1.0).
 
 ```
  s_axis_req ──► sol_keybld ──► sol_tcam_bank x16 ──► sol_prio ──► sol_adram ──► sol_result ──► m_axis_res
@@ -64,6 +65,42 @@ The ports, registers and command formats are in the Solstice-TCAM interface
 specification (doc/interface.rst). The units and the pipe are in the
 Solstice-TCAM architecture note (doc/architecture.rst). The register header
 is sw/sol_tcam_regs.h.
+
+## Changes since release 1.0
+
+The RTL now keeps to the interface specification in the three places where
+1.0 departed from it, and the top-level testbench checks what it took from
+the block before:
+
+- `ERR_INJECT[4]` plants the parity error in the first row of a pair or
+  quad entry only (rtl/sol_tcam_bank.sv).
+- The associated-data refresh requests wait in one ordered queue of four
+  places, with the merge, drop and order rules of the interface
+  specification (Result), and two drops at one edge count two
+  (rtl/sol_adram.sv).
+- A command of a frozen table is refused as frozen ahead of every state
+  check (rtl/sol_cmd.sv), and the commit-order assertion compares sequence
+  numbers modulo 2^32 (rtl/sol_cmd_chk.sv).
+- The top-level testbench checks the distance bound and the move limits
+  after every route command, with each known lapse recognised by its
+  condition, and the moves field of every completion against its own count
+  from the bank-write interface or the model. An ACL placement monitor
+  checks class order, the pool and single copies after every write, and
+  the commit of aimed ACL and route updates is found from the lookups'
+  answers.
+- New top-level sets: `top_reg_edges` (HIT clear, profile and range writes
+  at the edges of their timing rules, register map edges), `top_refresh`
+  (the refresh queue against its model, refresh visibility, shadow words
+  that stay uncorrectable), `top_acl_repair` (a scrub repair of a rule that
+  the ACL engine moves), `top_frozen_order` and `top_limits` (first-move
+  and slide failures, a full half bank of slides, a restore hop refused by
+  the move cap).
+- `SIM_SEED` shifts every stimulus seed of the top-level sets, and `make
+  regress` runs the compact sets under four other run seeds.
+- The register decode of rtl/sol_csr.sv uses named addresses, the unused
+  package constants and the scrub's shadow pass pulse are gone, the mutant
+  runner ends every process of a row, and the coverage drop list was judged
+  again on the current RTL.
 
 ## Use
 
