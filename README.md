@@ -164,9 +164,30 @@ commands and versions are in tools/README.rst.
 
 ## Measured results
 
+### Runs after release 1.0
+
+The fixes since release 1.0 were run on commit 285bcc0 (later commits change
+only documents), on a clean clone, on one eight-core machine:
+
+| run | cores | wall time | result |
+|---|---|---|---|
+| `.ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` (make -j2) | 2 | 95.9 minutes (5,751 s; target 90) | passed: lint and elaboration of both builds, 550 tests passed and 3 placement model cases skipped (the known conflicts of doc/placement.rst), 43 proof tasks, coverage, 47 mutants killed and 2 waived of 49. For its first 73 minutes `make regress` ran on the other six cores and the jobs took 1.75 times their expected seconds; for the rest only one long proof ran beside it and the jobs took their expected seconds. A two-core run alone on the machine was not made |
+| `make regress`, under `taskset -c 2-7` (make -j6), beside the two-core `.ci/run`, held stopped for 28 minutes while that run finished | 6 | not finished: 123 minutes when this table was written | 132 of its 145 jobs had ended. 98 test sets ran, with 351 tests passed and 2 failed (the two seed forms under Known issues), all 16 long proof tasks passed (route_part_shape_long in 5,251 s), and 15 coverage runs of the release model passed, while 6 were still running and 6 had not started. `make coverage-release` was not run |
+| `make coverage COV_DROPPED=` (every set under coverage) and `make coverage-redundant` | 7 | 31.7 minutes | passed: 54 sets, the same line, branch and bin figures with and without the 36 dropped sets (doc/testplan.rst, Coverage runs) |
+| `make synth`, in a tree with the same RTL | 8, shared | 9.0 minutes | passed: release build +56 ps estimated slack at 400 MHz (+239.6 ps by the ideal clock), 1,610,970 cells, 500,274 um2; layout build +58 ps (+352.2 ps), 216,535 cells, 46,539 um2 |
+
+`make pnr` and `make model` were not run after release 1.0. Their figures
+below are those of daa4bec, and the units changed since are the bank, the
+associated-data unit, the command unit, the register unit and the scrub.
+
+| result | value | measured by |
+|---|---|---|
+| ACL and route commit latency, found from the answers of lookups aimed every cycle at the rule or route being inserted or just deleted, from the acceptance of the last beat to the search of the first lookup that sees the change | A6 over 8 banks: worst 59, mean 44.8 cycles (28 updates); A4 of one bank at the release size, 95% full: worst 116, mean 70.5 (24 updates, up to 28 moves); layout build A4: worst 91, mean 55.1; A6: worst 56, mean 31.3 (target 384). R4 over 8 banks, 95% full: worst 65, mean 39.1 (target 256); R6 over 6 banks: worst 64, mean 38.0 (target 640) | `make ci` (top_acl, top_acl_fill, top_acl_layout, top_route_latency) |
+
+### Release 1.0
+
 Release 1.0 is commit daa4bec. Its release runs were all made on that
-commit, on a clean clone, on one eight-core machine (later commits change
-only documents):
+commit, on a clean clone, on one eight-core machine:
 
 | run | cores | wall time | result |
 |---|---|---|---|
@@ -354,6 +375,16 @@ daa4bec (Measured results).
   the completion's commit sequence number, while the aimed phase finds the
   commit from the answers (doc/testplan.rst, Not covered yet). Traffic is
   not affected.
+- Two seed forms of `make regress` fail on testbench faults, and both stay
+  in the suite as they are. `top_acl_seed2` (run seed 2): the aimed phase
+  of `acl_fill_a6` finds no key that tells an updated rule apart for any of
+  its 30 updates, runs them all unaimed, and then fails its own check that
+  at least one update was aimed. `top_acl_repair_seed5` (run seed 5): the
+  generator gives the class 2 rule of attempt 4 the value and mask of a
+  live rule of class 0, and the testbench names rules by value and mask,
+  so it finds the new rule at two positions and counts its commit write as
+  a copy (2 moves against the 1 the block reports). The block's writes
+  match the class rules in both runs. Traffic is not affected.
 
 ### Implementation and process
 
@@ -381,9 +412,12 @@ daa4bec (Measured results).
 - The trie's register path stack and the move list are sized for the
   longest IPv6 path and chain, about 5,300 flops at the release size. This
   costs area only.
-- The two-core `.ci/run` of the release took 85.3 minutes against the 90
-  of its target, while `make regress` ran on the other six cores. The list
-  schedule expects 75 minutes from the job times of an earlier two-core
-  run, and a two-core run of the release with the rest of the machine idle
-  was not made. A slower two-core machine could pass 90 minutes. This
-  touches no traffic.
+- The two-core `.ci/run` of commit 285bcc0 took 95.9 minutes against the
+  90 of its target (Measured results, Runs after release 1.0). For its
+  first 73 minutes `make regress` ran on the other six cores and every job
+  took about 1.75 times its expected seconds, against 1.14 times in the
+  two-core run of release 1.0 (85.3 minutes). The list schedule expects 74
+  minutes from the job times of dv/ci_seconds.txt, and a two-core run with
+  the rest of the machine idle was not made, so whether `make ci` meets 90
+  minutes on a two-core machine is not measured. The runs on eight cores
+  are not affected. This touches no traffic.
