@@ -173,8 +173,8 @@ only documents), on a clean clone, on one eight-core machine:
 |---|---|---|---|
 | `.ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` (make -j2) | 2 | 95.9 minutes (5,751 s; target 90) | passed: lint and elaboration of both builds, 550 tests passed and 3 placement model cases skipped (the known conflicts of doc/placement.rst), 43 proof tasks, coverage, 47 mutants killed and 2 waived of 49. For its first 73 minutes `make regress` ran on the other six cores and the jobs took 1.75 times their expected seconds; for the rest only one long proof ran beside it and the jobs took their expected seconds. A two-core run alone on the machine was not made |
 | `make regress`, under `taskset -c 2-7` (make -j6), beside the two-core `.ci/run`, held stopped for 28 minutes while that run finished | 6 | not finished: 123 minutes when this table was written | 132 of its 145 jobs had ended. 98 test sets ran, with 351 tests passed and 2 failed (the two seed forms under Known issues), all 16 long proof tasks passed (route_part_shape_long in 5,251 s), and 15 coverage runs of the release model passed, while 6 were still running and 6 had not started. `make coverage-release` was not run |
-| `make coverage COV_DROPPED=` (every set under coverage) and `make coverage-redundant` | 7 | 31.7 minutes | passed: 54 sets, the same line, branch and bin figures with and without the 36 dropped sets (doc/testplan.rst, Coverage runs) |
-| `make synth`, in a tree with the same RTL | 8, shared | 9.0 minutes | passed: release build +56 ps estimated slack at 400 MHz (+239.6 ps by the ideal clock), 1,610,970 cells, 500,274 um2; layout build +58 ps (+352.2 ps), 216,535 cells, 46,539 um2 |
+| `make coverage COV_DROPPED=` (every set under coverage) and `make coverage-redundant`, on commit b588cd1, whose RTL is that of 285bcc0 and whose `top_refresh` set lacked its two last tests | 7 | 31.7 minutes | passed: 54 sets, the same line, branch and bin figures with and without the 36 dropped sets (doc/testplan.rst, Coverage runs) |
+| `make synth`, on commit 2dffd83, whose RTL is that of 285bcc0 | 8, shared | 9.0 minutes | passed: release build +56 ps estimated slack at 400 MHz (+239.6 ps by the ideal clock), 1,610,970 cells, 500,274 um2; layout build +58 ps (+352.2 ps), 216,535 cells, 46,539 um2 |
 
 `make pnr` and `make model` were not run after release 1.0. Their figures
 below are those of daa4bec, and the units changed since are the bank, the
