@@ -29,7 +29,7 @@ module sol_bankmap
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lookup_count_q <= '0;
+      lookup_count_q <= SEQ_START;
     end else begin
       lookup_count_q <= lookup_count_next;
     end

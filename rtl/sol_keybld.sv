@@ -84,8 +84,8 @@ module sol_keybld
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_next_q <= '0;
-      seq_plus_q <= seq_t'(1);
+      seq_next_q <= SEQ_START;
+      seq_plus_q <= SEQ_START + 1'b1;
     end else if (req_accept) begin
       seq_next_q <= seq_plus_q;
       seq_plus_q <= seq_plus_next;

@@ -103,6 +103,14 @@ package sol_pkg;
   typedef logic [BANK_W-1:0] bank_idx_t;
   typedef logic [ROW_IDX_W-1:0] row_idx_t;
   typedef logic [SEQ_W-1:0] seq_t;
+  // Sequence number of the first lookup after reset. A test build sets
+  // SOL_SEQ_START to reach the 2^32 wrap in a short run; shipped builds start
+  // at 0.
+`ifdef SOL_SEQ_START
+  localparam seq_t SEQ_START = seq_t'(`SOL_SEQ_START);
+`else
+  localparam seq_t SEQ_START = '0;
+`endif
   typedef logic [ROW_W-1:0] row_bits_t;
   typedef logic [AD_W-1:0] ad_t;
   typedef logic [OWNER_W-1:0] owner_t;

@@ -600,8 +600,8 @@ module sol_slot_writer_commit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      writer_cmd_search_seq <= '0;
-      search_seq_plus_q <= seq_t'(1);
+      writer_cmd_search_seq <= SEQ_START;
+      search_seq_plus_q <= SEQ_START + 1'b1;
     end else if (keybld_writer_search_valid_q5) begin
       writer_cmd_search_seq <= search_seq_plus_q;
       search_seq_plus_q <= search_seq_plus_q + 1'b1;
