@@ -239,9 +239,11 @@ Slot operations
    * - INVALIDATE
      - bank group and shadow words invalid, hit-bit clear
    * - AD_WRITE
-     - associated data and its shadow copy only
+     - bank group, shadow words and associated data from the operation, as
+       WRITE, with the hit bit kept (the rewrite of a present route key)
    * - REFRESH
-     - group rewritten from the shadow store when it executes
+     - group rewritten from the shadow store when it executes, or its
+       associated data written poisoned when a shadow word is uncorrectable
    * - CHECK
      - shadow source read and checked, a corrected word written back and
        nothing else written
@@ -645,3 +647,20 @@ with the same value and data, so lookups answer as before an insert or
 after a delete. We freeze rather than
 roll back because a delete has already committed before its ripple runs,
 and undoing the ripple would leave a free slot outside the pool.
+
+Lost entries
+------------
+
+An entry whose shadow word is uncorrectable cannot be restored, and before
+this rule every lookup that won it with an associated-data error asked for
+a refresh that failed again. Four such entries could hold every place of
+the refresh queue. The writer now keeps a lost mark per row beside the
+valid mirror. A find of an uncorrectable shadow word marks its rows, and
+only a find that meets an unmarked row is counted, captured and raises
+cause 2. A refresh that meets an uncorrectable shadow word writes the
+entry's associated data with the poison bit set, which lookups report as
+an error without asking for a refresh. Every write of good data to a row
+removes its mark, and every write of associated data removes the poison.
+The rewrite of a present route key is an AD_WRITE that carries the whole
+entry, so it reads no shadow word and restores a lost entry too.
+

@@ -303,12 +303,12 @@ Associated data is protected by SECDED. A single-bit error is corrected in
 the result and counted. A syndrome that names no code position counts as
 uncorrectable. Any error seen by a lookup, correctable or not,
 raises its interrupt cause and requests a refresh of the entry from the
-shadow store. When the route and the ACL winner of one lookup both fail, both
+shadow store. A poisoned word (Lost entries) is the exception. When the route and the ACL winner of one lookup both fail, both
 are counted and both are requested, the route one first. When the shadow copy
 is correctable, lookups that win the entry after the refresh has executed get
-the correct value. When the shadow copy is uncorrectable too, the refresh
-writes nothing and reports an uncorrectable shadow word. A refresh leaves the
-hit bit as it is.
+the correct value. When the shadow copy is uncorrectable too, the entry is
+lost and the refresh poisons its associated data (Lost entries). A refresh
+leaves the hit bit as it is.
 
 Refresh requests wait in one queue of four places and are executed in queue
 order. The queue follows these rules:
@@ -330,13 +330,63 @@ order. The queue follows these rules:
   accepted at edge ``e+32`` or later. A lookup accepted before that edge can
   see the old or the refreshed word, and one that sees the old word makes a
   request again, which can take a place of its own.
-- A refresh that meets an uncorrectable shadow word counts in SHADOW_ERR_CNT
-  and raises cause 2 each time it is taken. The entry keeps its fault, so
-  lookups that win it keep requesting until a command writes the entry.
 - Reset drops every request in the queue.
 - A refresh that uses an armed ERR_INJECT field plants that fault again in
-  the entry it writes. A refresh that writes nothing leaves the fields
-  armed.
+  the entry it writes. A refresh that poisons an entry writes only its
+  associated data, so it uses an armed ``ERR_INJECT[1:0]`` and leaves
+  ``ERR_INJECT[4:2]`` armed.
+
+Lost entries
+~~~~~~~~~~~~
+
+An entry is lost when a shadow word of its group is uncorrectable, because
+neither copy can then be restored. The writer keeps a lost mark for every
+row, and the associated-data word carries a poison bit under its code.
+
+- Any slot operation that reads a shadow word and finds it uncorrectable (a
+  refresh, a check of the shadow sweep, a command's source check or move)
+  marks that row lost. When at least one of the rows it finds uncorrectable
+  was not marked before, the find counts one in SHADOW_ERR_CNT, captures the
+  lowest such row in SHADOW_ERR_SLOT and raises cause 2. A find of rows that
+  are all marked counts nothing, captures nothing and raises nothing. A
+  command that makes the find fails as the command's rules say, marked or
+  not.
+- A refresh that finds any shadow word of its group uncorrectable writes
+  the entry's associated data poisoned (data 0, poison bit set) and nothing
+  else, so the bank rows and shadow words stay as they were.
+- A lookup whose winner's word is poisoned, after the correction of any
+  single-bit error, gets that side's error flag and 0 in its field, as for
+  an uncorrectable word. It makes no refresh request, counts in neither
+  AD_CORR_CNT nor AD_UNCORR_CNT, leaves AD_ERR_SLOT as it is and raises no
+  cause. Its hit bit is set as for any winner. A word whose error is
+  uncorrectable is handled as above, poisoned or not.
+- Lookups accepted before edge ``e+32`` of the poisoning refresh's take can
+  still read the old word and request again. Such a request is taken as
+  any other, finds the rows marked, writes the poisoned word again and
+  counts nothing.
+- A row's lost mark is removed by every write of good data to its shadow
+  word: the WRITE of an insert, an ACL replace or a SLOT_WRITE, the rewrite
+  of a present route key, a MOVE or slide into the row, an INVALIDATE, the
+  initialization and reset. The poison lasts until the next write of the
+  entry's associated data, which every one of these but the INVALIDATE
+  makes. An invalidated entry is never won, so its stale poison is never
+  seen.
+- A command whose move source is lost fails as for any uncorrectable
+  source, with no moves (or frozen, Frozen tables), and the entry stays lost
+  and poisoned. A delete of a lost entry never reads its shadow word and
+  ends the loss.
+- Under lookups every cycle that win up to four lost entries and one entry
+  whose associated data has an error and whose shadow word is good, in any
+  order, with no command running, the good entry's refresh is taken within
+  256 cycles of the first lookup that sees its error.
+
+Software learns of a lost entry from cause 2 and SHADOW_ERR_SLOT, and
+recovers it by writing it again: ROUTE_INSERT of the same key, ACL_INSERT
+of the same rule id and class, or SLOT_WRITE of the same entry. A delete
+also ends the loss. The scrub's parity sweep cannot repair a bank row of a
+lost entry, so such a row with a parity error is found, counted in
+PARITY_ERR_CNT and refreshed again on every bank sweep. Each of those
+refreshes poisons the word again and counts nothing in SHADOW_ERR_CNT.
 
 Sequence numbers and commit
 ---------------------------
@@ -677,7 +727,9 @@ VRF in the route table, because the engine keeps every route ahead of the
 routes that cover it in table order (chain-ancestor order).
 
 - ROUTE_INSERT of a key that is present rewrites its next hop at one commit
-  with no moves, even in a full table. The hit bit is kept.
+  with no moves, even in a full table. The hit bit is kept. The rewrite
+  writes the whole entry (key, next hop and shadow word) from the command
+  and reads no shadow word, so it also restores a lost entry.
 - ROUTE_INSERT of a new key into a table with a free entry adds the route
   and completes OK with the number of moves it made.
 - ROUTE_INSERT of a new key into a table with no free entry or no bank fails
@@ -693,8 +745,8 @@ routes that cover it in table order (chain-ancestor order).
   word of the route it removes, and a delete that has committed completes
   OK unless a source turns uncorrectable after its check (Frozen tables).
   When the source of its restore hop (below) is uncorrectable, the hop is
-  skipped, the slot is reported in the detail, and the shadow-error counter
-  and interrupt cause 2 record it as for any failed check.
+  skipped, the slot is reported in the detail, and the find is counted as
+  any other (Lost entries).
 
 Moves. Let ``L`` be the number of routes on the longest chain of the
 table before or after the command, where a chain is a sequence of routes of
@@ -738,8 +790,8 @@ Frozen tables
 
 Every move source is checked before a command writes anything, but a
 second upset can make a checked source uncorrectable before its move. That
-move writes nothing and is counted and captured as any shadow error (cause
-2). Every later slot operation of the command writes nothing, the command
+move writes nothing, and the find is counted and captured as any other
+(Lost entries). Every later slot operation of the command writes nothing, the command
 completes with SHADOW_ERROR, detail[16] set and the source's slot, and its
 moves field counts the moves made before the failure. The command's table
 (for BANK_MOVE the table the slides ran in) is then frozen, as
@@ -906,7 +958,8 @@ write clearing it (reads never clear).
    * - 0x014C
      - SHADOW_ERR_CNT
      - WC
-     - uncorrectable shadow words found
+     - finds of uncorrectable shadow words not marked lost before (Lost
+       entries)
    * - 0x0150
      - AD_ERR_SLOT
      - RO
@@ -914,7 +967,8 @@ write clearing it (reads never clear).
    * - 0x0154
      - SHADOW_ERR_SLOT
      - RO
-     - [31] valid, [15:0] ``{bank, row}`` of the last uncorrectable shadow word
+     - [31] valid, [15:0] ``{bank, row}`` of the last counted uncorrectable
+       shadow word
    * - 0x0158
      - REFRESH_DROP_CNT
      - WC
@@ -994,7 +1048,7 @@ Interrupt causes (bit of IRQ_STATUS, IRQ_ENABLE and IRQ_TEST):
    * - 1
      - a lookup saw an uncorrectable associated-data error
    * - 2
-     - an uncorrectable shadow word was found
+     - an uncorrectable shadow word not marked lost was found
    * - 3
      - a completion carried a status other than OK
    * - 4
@@ -1017,8 +1071,11 @@ raises cause 4. A bank sweep covers every row within 20,000 cycles (release
 build) while lookups and commands run, and each completed sweep counts in
 SCRUB_PASSES. The scrub also asks the writer to check every shadow word in
 turn. A word with a single-bit error is corrected and written back (cause 5),
-and an uncorrectable word is counted in SHADOW_ERR_CNT, captured in
-SHADOW_ERR_SLOT and raises cause 2. ``ERR_INJECT[4]`` and ``ERR_INJECT[3:2]``
+and an uncorrectable word is marked lost and, when it was not marked
+before, counted in SHADOW_ERR_CNT, captured in SHADOW_ERR_SLOT and raises
+cause 2 (Lost entries). The sweep writes nothing for such a word and does
+not poison the entry, because its bank rows and associated data can still
+be good. ``ERR_INJECT[4]`` and ``ERR_INJECT[3:2]``
 let software plant a parity error or a shadow error and watch the repair.
 Clearing a SCRUB_CTRL bit stops that sweep at once, and setting it resumes
 the sweep where it stopped. Neither sweep starts before the initialization
@@ -1052,6 +1109,8 @@ Meeting points
        entry
      - executed in order by the single writer, and the refresh writes the
        entry's contents at the time it executes
+   * - a lookup's refresh request and a lost entry
+     - no request while the word is poisoned, see Lost entries
    * - a refresh request and a long command
      - the writer takes one repair after every eight command operations, so
        the repair at the head of its queue waits at most eight command

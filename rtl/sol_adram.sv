@@ -26,8 +26,9 @@ module sol_adram
   localparam int REFRESH_DEPTH = 4;
   localparam int REFRESH_COUNT_W = $clog2(REFRESH_DEPTH + 1);
 
-  if (AD_CODE_W != AD_W + $clog2(AD_W + $clog2(AD_W + 1) + 1) + 1) begin : g_bad_code_w
-    $error("AD_CODE_W does not match the SECDED code of AD_W bits");
+  if (AD_CODE_W != AD_WORD_W + $clog2(AD_WORD_W + $clog2(AD_WORD_W + 1) + 1) + 1)
+  begin : g_bad_code_w
+    $error("AD_CODE_W does not match the SECDED code of AD_WORD_W bits");
   end
 
   winner_t [NUM_SIDES-1:0] win_q8;
@@ -41,9 +42,9 @@ module sol_adram
   logic [AD_CODE_W-1:0] ram_wr_data;
 
   sol_secded_enc #(
-      .DATA_W(AD_W)
+      .DATA_W(AD_WORD_W)
   ) u_enc (
-      .data(writer_adram_write.data),
+      .data({writer_adram_write.poison, writer_adram_write.data}),
       .code(write_code)
   );
 
@@ -91,13 +92,15 @@ module sol_adram
   // CHECK AND CORRECT
   logic  [NUM_SIDES-1:0] hit_q9;
   slot_t [NUM_SIDES-1:0] slot_q9;
-  ad_t   [NUM_SIDES-1:0] fixed_data;
+  logic  [NUM_SIDES-1:0][AD_WORD_W-1:0] fixed_word;
   logic  [NUM_SIDES-1:0] single_error;
   logic  [NUM_SIDES-1:0] double_error;
+  logic  [NUM_SIDES-1:0] poisoned;
   logic  [NUM_SIDES-1:0] fail_q9;
   ad_t   [NUM_SIDES-1:0] data_q10;
   logic  [NUM_SIDES-1:0] corrected_q10;
   logic  [NUM_SIDES-1:0] uncorrectable_q10;
+  logic  [NUM_SIDES-1:0] poisoned_q10;
   slot_t [NUM_SIDES-1:0] fail_slot_q10;
 
   for (genvar side = 0; side < NUM_SIDES; side++) begin : g_side
@@ -116,29 +119,34 @@ module sol_adram
     end
 
     sol_secded_dec #(
-        .DATA_W(AD_W)
+        .DATA_W(AD_WORD_W)
     ) u_dec (
         .code        (ram_rd_data_q9[slot_q9[side].bank]),
-        .data        (fixed_data[side]),
+        .data        (fixed_word[side]),
         .single_error(single_error[side]),
         .double_error(double_error[side])
     );
 
-    assign fail_q9[side] = hit_q9[side] && (single_error[side] || double_error[side]);
+    // A poisoned word is an error of its own, with no count and no refresh
+    assign poisoned[side] = fixed_word[side][AD_W] && !double_error[side];
+    assign fail_q9[side] = hit_q9[side] && !poisoned[side] &&
+        (single_error[side] || double_error[side]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         corrected_q10[side] <= 1'b0;
         uncorrectable_q10[side] <= 1'b0;
+        poisoned_q10[side] <= 1'b0;
       end else begin
-        corrected_q10[side] <= hit_q9[side] && single_error[side];
+        corrected_q10[side] <= hit_q9[side] && single_error[side] && !poisoned[side];
         uncorrectable_q10[side] <= hit_q9[side] && double_error[side];
+        poisoned_q10[side] <= hit_q9[side] && poisoned[side];
       end
     end
 
     always_ff @(posedge clk) begin
       if (hit_q9[side]) begin
-        data_q10[side] <= fixed_data[side];
+        data_q10[side] <= fixed_word[side][AD_W-1:0];
       end
       if (fail_q9[side]) begin
         fail_slot_q10[side] <= slot_q9[side];
@@ -148,8 +156,8 @@ module sol_adram
 
   assign adram_result_route_data_q10 = data_q10[SIDE_ROUTE];
   assign adram_result_acl_data_q10 = data_q10[SIDE_ACL];
-  assign adram_result_route_err_q10 = uncorrectable_q10[SIDE_ROUTE];
-  assign adram_result_acl_err_q10 = uncorrectable_q10[SIDE_ACL];
+  assign adram_result_route_err_q10 = uncorrectable_q10[SIDE_ROUTE] || poisoned_q10[SIDE_ROUTE];
+  assign adram_result_acl_err_q10 = uncorrectable_q10[SIDE_ACL] || poisoned_q10[SIDE_ACL];
   assign adram_csr_corrected_q10 = corrected_q10;
   assign adram_csr_uncorrectable_q10 = uncorrectable_q10;
 

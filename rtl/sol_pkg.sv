@@ -70,8 +70,9 @@ package sol_pkg;
   localparam int NEXT_HOP_W = 20;
   localparam int ACTION_W = 24;
   localparam int AD_W = 24;
+  localparam int AD_WORD_W = AD_W + 1;  // stored word, poison bit above the data
   localparam int AD_ECC_W = 6;  // Hamming 5 plus overall parity
-  localparam int AD_CODE_W = AD_W + AD_ECC_W;
+  localparam int AD_CODE_W = AD_WORD_W + AD_ECC_W;
   localparam int OWNER_W = 13;
   localparam int RULE_ID_W = 12;
   localparam int NUM_CLASSES = 64;
@@ -230,6 +231,7 @@ package sol_pkg;
     logic       en;
     slot_t      slot;
     ad_t        data;
+    logic       poison;        // lost entry: data 0, reported as an error
     logic [1:0] inject_flips;  // error injection: code bits inverted, 0 to 2
   } ad_write_t;
 

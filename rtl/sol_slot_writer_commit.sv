@@ -442,6 +442,7 @@ module sol_slot_writer_commit
     ad_next.en = do_ad;
     ad_next.slot = dst_base;
     ad_next.data = (op_is_write || op_is_ad_write) ? commit_op.ad : shadow_rows[0].ad;
+    ad_next.poison = 1'b0;
     ad_next.inject_flips = csr_writer_inject_ad;
   end
 
