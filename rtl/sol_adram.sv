@@ -17,6 +17,7 @@ module sol_adram
     output logic            adram_writer_refresh_valid,
     input  logic            adram_writer_refresh_ready,
     output slot_t           adram_writer_refresh_slot,
+    output logic            adram_writer_refresh_poison,  // a lookup saw the word uncorrectable
     output logic      [1:0] adram_csr_refresh_drop        // requests dropped at this edge
 );
 
@@ -185,6 +186,9 @@ module sol_adram
   logic  [      NUM_SIDES-1:0]                    refresh_lost;
   logic  [  REFRESH_DEPTH-1:0]                    place_valid_q;
   slot_t [  REFRESH_DEPTH-1:0]                    place_slot_q;
+  logic  [  REFRESH_DEPTH-1:0]                    place_poison_q;
+  logic  [  REFRESH_DEPTH-1:0]                    place_merge_poison;
+  logic  [  REFRESH_DEPTH-1:0]                    place_poison_next;
   logic  [REFRESH_COUNT_W-1:0]                    place_count;
   logic  [REFRESH_COUNT_W-1:0]                    place_count_after_pop;
   logic  [REFRESH_COUNT_W-1:0]                    route_place;
@@ -205,6 +209,14 @@ module sol_adram
     end
 
     assign refresh_new[side] = refresh_request[side] && !(|refresh_same_slot[side]);
+  end
+
+  // A merged request that saw the word uncorrectable makes the waiting one
+  // poison too. Merged into the head taken at this edge, it changes nothing.
+  for (genvar place = 0; place < REFRESH_DEPTH; place++) begin : g_merge_poison
+    assign place_merge_poison[place] =
+        (refresh_same_slot[SIDE_ROUTE][place] && uncorrectable_q10[SIDE_ROUTE]) ||
+        (refresh_same_slot[SIDE_ACL][place] && uncorrectable_q10[SIDE_ACL]);
   end
 
   // Places taken and dropped
@@ -234,13 +246,18 @@ module sol_adram
 
   for (genvar place = 0; place < REFRESH_DEPTH; place++) begin : g_place
     slot_t shifted_slot;
+    logic  shifted_poison;
     logic  route_here;
     logic  acl_here;
 
     if (place == REFRESH_DEPTH - 1) begin : g_last
       assign shifted_slot = place_slot_q[place];
+      assign shifted_poison = !refresh_pop && (place_poison_q[place] || place_merge_poison[place]);
     end else begin : g_inner
       assign shifted_slot = refresh_pop ? place_slot_q[place+1] : place_slot_q[place];
+      assign shifted_poison = refresh_pop ?
+          (place_poison_q[place+1] || place_merge_poison[place+1]) :
+          (place_poison_q[place] || place_merge_poison[place]);
     end
 
     assign route_here = refresh_take[SIDE_ROUTE] && route_place == REFRESH_COUNT_W'(place);
@@ -249,13 +266,17 @@ module sol_adram
     assign place_load[place] = refresh_pop || route_here || acl_here;
     assign place_slot_next[place] = route_here ? fail_slot_q10[SIDE_ROUTE]
         : acl_here ? fail_slot_q10[SIDE_ACL] : shifted_slot;
+    assign place_poison_next[place] = route_here ? uncorrectable_q10[SIDE_ROUTE]
+        : acl_here ? uncorrectable_q10[SIDE_ACL] : shifted_poison;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      place_valid_q <= '0;
+      place_valid_q  <= '0;
+      place_poison_q <= '0;
     end else begin
-      place_valid_q <= place_valid_next;
+      place_valid_q  <= place_valid_next;
+      place_poison_q <= place_poison_next & place_valid_next;
     end
   end
 
@@ -270,5 +291,6 @@ module sol_adram
   // REFRESH OUTPUT
   assign adram_writer_refresh_valid = place_valid_q[0];
   assign adram_writer_refresh_slot  = place_slot_q[0];
+  assign adram_writer_refresh_poison = place_poison_q[0];
 
 endmodule

@@ -275,6 +275,7 @@ package sol_pkg;
     logic                            hit_clear;    // SOP_HIT_QUERY
     logic                            retire_moved; // dst held an entry now copied to moved_to
     slot_t                           moved_to;
+    logic                            poison;       // SOP_REFRESH: poison the data if the shadow fails
   } slot_op_t;
 
   typedef enum logic [1:0] {

@@ -321,6 +321,7 @@ module sol_slot_writer_commit
   logic do_error;
   logic do_write_back;
   logic do_fixed;
+  logic ad_poison;  // a refresh that meets a lost group
   slot_t dst_base;
   logic [MAX_GROUP-1:0] op_group;
   shadow_row_t [MAX_GROUP-1:0] write_rows;
@@ -341,7 +342,8 @@ module sol_slot_writer_commit
       shadow_single != '0;
   assign do_shadow = do_write_back || (commit_live && (op_is_write || op_is_invalidate ||
       ((op_is_move || op_is_refresh || op_is_ad_write) && !read_failed)));
-  assign do_ad = commit_live && (op_is_write ||
+  assign ad_poison = op_is_refresh && read_failed && commit_op.poison;
+  assign do_ad = commit_live && (op_is_write || ad_poison ||
       ((op_is_move || op_is_refresh || op_is_ad_write) && !read_failed));
   assign do_hit = commit_live && (op_is_write || op_is_invalidate || op_is_query ||
       (op_is_move && !read_failed));
@@ -441,8 +443,9 @@ module sol_slot_writer_commit
   always_comb begin
     ad_next.en = do_ad;
     ad_next.slot = dst_base;
-    ad_next.data = (op_is_write || op_is_ad_write) ? commit_op.ad : shadow_rows[0].ad;
-    ad_next.poison = 1'b0;
+    ad_next.data = ad_poison ? '0 : (op_is_write || op_is_ad_write) ? commit_op.ad :
+        shadow_rows[0].ad;
+    ad_next.poison = ad_poison;
     ad_next.inject_flips = csr_writer_inject_ad;
   end
 

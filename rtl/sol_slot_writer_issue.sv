@@ -10,6 +10,7 @@ module sol_slot_writer_issue
     input  logic            adram_writer_refresh_valid,
     output logic            writer_adram_refresh_ready,
     input  slot_t           adram_writer_refresh_slot,
+    input  logic            adram_writer_refresh_poison,
     input  logic            scrub_writer_refresh_valid,
     output logic            writer_scrub_refresh_ready,
     input  slot_t           scrub_writer_refresh_slot,
@@ -174,6 +175,7 @@ module sol_slot_writer_issue
       repair_op.width_log2 = 2'd2;
     end else begin
       repair_op.op = SOP_REFRESH;
+      repair_op.poison = repair_grant[REPAIR_ADRAM] ? adram_writer_refresh_poison : 1'b1;
       repair_op.dst = group_base(refresh_slot, refresh_width_log2);
       repair_op.src = group_base(refresh_slot, refresh_width_log2);
       repair_op.width_log2 = refresh_width_log2;

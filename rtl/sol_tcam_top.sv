@@ -91,6 +91,7 @@ module sol_tcam_top
   logic                                           adram_writer_refresh_valid;
   logic                                           writer_adram_refresh_ready;
   slot_t                                          adram_writer_refresh_slot;
+  logic                                           adram_writer_refresh_poison;
 
   logic           [NUM_TABLES-1:0]                result_csr_lookup_q11;
   logic           [NUM_TABLES-1:0]                result_csr_hit_q11;
@@ -243,6 +244,7 @@ module sol_tcam_top
       .adram_writer_refresh_valid (adram_writer_refresh_valid),
       .adram_writer_refresh_ready (writer_adram_refresh_ready),
       .adram_writer_refresh_slot  (adram_writer_refresh_slot),
+      .adram_writer_refresh_poison(adram_writer_refresh_poison),
       .adram_csr_refresh_drop     (adram_csr_refresh_drop)
   );
 
@@ -437,6 +439,7 @@ module sol_tcam_top
       .adram_writer_refresh_valid   (adram_writer_refresh_valid),
       .writer_adram_refresh_ready   (writer_adram_refresh_ready),
       .adram_writer_refresh_slot    (adram_writer_refresh_slot),
+      .adram_writer_refresh_poison  (adram_writer_refresh_poison),
       .scrub_writer_refresh_valid   (scrub_writer_refresh_valid),
       .writer_scrub_refresh_ready   (writer_scrub_refresh_ready),
       .scrub_writer_refresh_slot    (scrub_writer_refresh_slot),

@@ -128,6 +128,7 @@ module sol_fv_lookup
   slot_t adram_csr_err_slot_q10;
   logic adram_writer_refresh_valid;
   slot_t adram_writer_refresh_slot;
+  logic adram_writer_refresh_poison;
   logic [1:0] adram_csr_refresh_drop;
   logic m_axis_res_tvalid;
   logic [RES_W-1:0] m_axis_res_tdata;
@@ -171,6 +172,7 @@ module sol_fv_lookup
       .adram_writer_refresh_valid (adram_writer_refresh_valid),
       .adram_writer_refresh_ready (1'b1),
       .adram_writer_refresh_slot  (adram_writer_refresh_slot),
+      .adram_writer_refresh_poison(adram_writer_refresh_poison),
       .adram_csr_refresh_drop     (adram_csr_refresh_drop)
   );
 

@@ -119,6 +119,7 @@ module sol_fv_writer
       .adram_writer_refresh_valid   (adram_refresh_valid),
       .writer_adram_refresh_ready   (writer_adram_refresh_ready),
       .adram_writer_refresh_slot    (slot_t'{bank: '0, row: adram_refresh_row}),
+      .adram_writer_refresh_poison  (1'b0),
       .scrub_writer_refresh_valid   (scrub_refresh_valid),
       .writer_scrub_refresh_ready   (writer_scrub_refresh_ready),
       .scrub_writer_refresh_slot    (slot_t'{bank: '0, row: scrub_refresh_row}),

@@ -86,6 +86,7 @@ module sol_plo_writer_tb
       .adram_writer_refresh_valid   (adram_writer_refresh_valid),
       .writer_adram_refresh_ready   (writer_adram_refresh_ready),
       .adram_writer_refresh_slot    (adram_writer_refresh_slot),
+      .adram_writer_refresh_poison  (1'b0),
       .scrub_writer_refresh_valid   (scrub_writer_refresh_valid),
       .writer_scrub_refresh_ready   (writer_scrub_refresh_ready),
       .scrub_writer_refresh_slot    (scrub_writer_refresh_slot),

@@ -74,6 +74,7 @@ module sol_slot_writer_tb
       .adram_writer_refresh_valid   (adram_writer_refresh_valid),
       .writer_adram_refresh_ready   (writer_adram_refresh_ready),
       .adram_writer_refresh_slot    (slot_t'(adram_writer_refresh_slot)),
+      .adram_writer_refresh_poison  (1'b0),
       .scrub_writer_refresh_valid   (scrub_writer_refresh_valid),
       .writer_scrub_refresh_ready   (writer_scrub_refresh_ready),
       .scrub_writer_refresh_slot    (slot_t'(scrub_writer_refresh_slot)),
