@@ -242,17 +242,18 @@ Slot operations
      - bank group, shadow words and associated data from the operation, as
        WRITE, with the hit bit kept (the rewrite of a present route key)
    * - REFRESH
-     - group rewritten from the shadow store when it executes, or its
-       associated data written poisoned when a shadow word is uncorrectable
+     - group rewritten from the shadow store when it executes. When a shadow
+       word is uncorrectable, only the associated data is written, poisoned,
+       and only for a request of the parity scrub or of a lookup that saw
+       the word uncorrectable
    * - CHECK
      - shadow source read and checked, a corrected word written back and
        nothing else written
    * - HIT_QUERY
      - hit bit read and optionally cleared at the operation's boundary
    * - SHADOW_FIX
-     - the shadow words of an aligned quad read and checked, the quad
-       written back when a word was corrected, nothing written when a word
-       is uncorrectable
+     - the shadow words of an aligned quad read and checked, the corrected
+       words written back, an uncorrectable word left as it is
 
 An operation that retires the old copy of a moved entry carries the copy's
 slot, and its hit-bit operation ORs the retired bit into the copy.
@@ -263,7 +264,9 @@ is one access. Flat row ``f = bank * BANK_ROWS + row`` lives in RAM ``f mod
 owner, under SECDED.
 
 The writer serves the initialization first. After it, the engine port and
-the refresh and shadow-fix ports take turns. While the engine streams
+the three repair ports take turns. The repair ports are the lookups'
+refresh queue, the scrub's refresh and the shadow sweep's fix, served in a
+fixed round among themselves. While the engine streams
 operations (one taken within the last eight cycles), a repair waits until
 eight engine operations have passed since the last one and then goes first,
 so a command meets at most one repair in eight operations.
@@ -309,7 +312,7 @@ repair pacing and the initialization sweep.
      - the encoded words in RAM lane order, injected flips applied
 
 We close the read-after-write window by waiting, with no bypass. A shadow
-read (a MOVE source, a CHECK, an AD_WRITE, a REFRESH or a SHADOW_FIX) stays
+read (a MOVE source, a CHECK, a REFRESH or a SHADOW_FIX) stays
 in the read stage while either of these holds:
 
 * an operation other than HIT_QUERY in the RAM word, decode or commit stage
@@ -654,13 +657,18 @@ Lost entries
 An entry whose shadow word is uncorrectable cannot be restored, and before
 this rule every lookup that won it with an associated-data error asked for
 a refresh that failed again. Four such entries could hold every place of
-the refresh queue. The writer now keeps a lost mark per row beside the
-valid mirror. A find of an uncorrectable shadow word marks its rows, and
-only a find that meets an unmarked row is counted, captured and raises
-cause 2. A refresh that meets an uncorrectable shadow word writes the
-entry's associated data with the poison bit set, which lookups report as
-an error without asking for a refresh. Every write of good data to a row
-removes its mark, and every write of associated data removes the poison.
+the refresh queue. The writer now keeps a lost mark per row. A find of an
+uncorrectable shadow word marks the rows of the first entry of its group
+that has an unmarked bad row, and only such a find is counted, captured and
+raises cause 2, so every lost entry is reported once. A refresh that meets
+an uncorrectable shadow word writes the entry's associated data with the
+poison bit set, which lookups report as an error without asking for a
+refresh. It does so only when a lookup saw the word uncorrectable or the
+parity scrub asked for it, because a word that lookups can still correct
+gives right answers and must not be turned into an error. The refresh
+queue therefore keeps, with each request, whether its lookups saw the word
+uncorrectable. Every write of good data to a row removes its mark, and
+every write of associated data removes the poison.
 The rewrite of a present route key is an AD_WRITE that carries the whole
 entry, so it reads no shadow word and restores a lost entry too.
 

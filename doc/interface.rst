@@ -294,17 +294,20 @@ gaps.
      - the ACL table was searched and an entry matched
    * - [62]
      - route_error
-     - the route winner's associated data had an uncorrectable error
+     - the route winner's associated data had an uncorrectable error or
+       was poisoned (Lost entries)
    * - [63]
      - acl_error
-     - the ACL winner's associated data had an uncorrectable error
+     - the ACL winner's associated data had an uncorrectable error or was
+       poisoned
 
 Associated data is protected by SECDED. A single-bit error is corrected in
 the result and counted. A syndrome that names no code position counts as
 uncorrectable. Any error seen by a lookup, correctable or not,
 raises its interrupt cause and requests a refresh of the entry from the
-shadow store. A poisoned word (Lost entries) is the exception. When the route and the ACL winner of one lookup both fail, both
-are counted and both are requested, the route one first. When the shadow copy
+shadow store. A poisoned word (Lost entries) is the exception. When the
+route and the ACL winner of one lookup both have code errors, both are
+counted and both are requested, the route one first. When the shadow copy
 is correctable, lookups that win the entry after the refresh has executed get
 the correct value. When the shadow copy is uncorrectable too, the entry is
 lost and the refresh poisons its associated data (Lost entries). A refresh
@@ -327,9 +330,10 @@ order. The queue follows these rules:
   edge ``e`` counts as in the queue for requests made at ``e``, and its place
   is free for requests made at ``e+1`` and later.
 - A refresh taken at edge ``e`` that writes the entry is seen by every lookup
-  accepted at edge ``e+32`` or later. A lookup accepted before that edge can
-  see the old or the refreshed word, and one that sees the old word makes a
-  request again, which can take a place of its own.
+  accepted at edge ``e+32`` or later, until a later write of the entry
+  commits. A lookup accepted before that edge can see the old or the
+  refreshed word, and one that sees the old word makes a request again,
+  which can take a place of its own.
 - Reset drops every request in the queue.
 - A refresh that uses an armed ERR_INJECT field plants that fault again in
   the entry it writes. A refresh that poisons an entry writes only its
@@ -340,26 +344,35 @@ Lost entries
 ~~~~~~~~~~~~
 
 An entry is lost when a shadow word of its group is uncorrectable, because
-neither copy can then be restored. The writer keeps a lost mark for every
-row, and the associated-data word carries a poison bit under its code.
+its key and data can then no longer be restored. The writer keeps a lost
+mark for every row, and the associated-data word carries a poison bit
+under its code.
 
-- Any slot operation that reads a shadow word and finds it uncorrectable (a
+- Any slot operation that reads shadow words and finds one uncorrectable (a
   refresh, a check of the shadow sweep, a command's source check or move)
-  marks that row lost. When at least one of the rows it finds uncorrectable
-  was not marked before, the find counts one in SHADOW_ERR_CNT, captures the
-  lowest such row in SHADOW_ERR_SLOT and raises cause 2. A find of rows that
-  are all marked counts nothing, captures nothing and raises nothing. A
-  command that makes the find fails as the command's rules say, marked or
-  not.
-- A refresh that finds any shadow word of its group uncorrectable writes
-  the entry's associated data poisoned (data 0, poison bit set) and nothing
-  else, so the bank rows and shadow words stay as they were.
+  looks for the first entry of its group, in row order, that has an
+  uncorrectable row not yet marked. The entry width is that of the bank's
+  table, one row for a bank in no table. If there is one, the find marks
+  every uncorrectable row of that entry, counts one in SHADOW_ERR_CNT,
+  captures the lowest of those rows in SHADOW_ERR_SLOT and raises cause 2.
+  Other entries of the group are left as they are, so a later find reports
+  them. A find whose uncorrectable rows are all marked counts nothing,
+  captures nothing and raises nothing. A command that makes a find fails
+  as its own rules say, marked or not.
+- A refresh that finds any shadow word of its group uncorrectable writes no
+  bank row and no shadow word. It writes the entry's associated data
+  poisoned (data 0 with the poison bit set) when its request came from the
+  parity scrub or from a lookup that saw the word uncorrectable. A request
+  that merges with a waiting one makes it poisoning when its own lookup saw
+  the word uncorrectable. A refresh requested only by lookups that
+  corrected the word writes nothing, so the word stays correctable and
+  those lookups keep requesting.
 - A lookup whose winner's word is poisoned, after the correction of any
   single-bit error, gets that side's error flag and 0 in its field, as for
   an uncorrectable word. It makes no refresh request, counts in neither
   AD_CORR_CNT nor AD_UNCORR_CNT, leaves AD_ERR_SLOT as it is and raises no
-  cause. Its hit bit is set as for any winner. A word whose error is
-  uncorrectable is handled as above, poisoned or not.
+  cause. Its hit bit is set as for any winner. A word with an uncorrectable
+  code error is handled as above, poisoned or not.
 - Lookups accepted before edge ``e+32`` of the poisoning refresh's take can
   still read the old word and request again. Such a request is taken as
   any other, finds the rows marked, writes the poisoned word again and
@@ -374,19 +387,29 @@ row, and the associated-data word carries a poison bit under its code.
 - A command whose move source is lost fails as for any uncorrectable
   source, with no moves (or frozen, Frozen tables), and the entry stays lost
   and poisoned. A delete of a lost entry never reads its shadow word and
-  ends the loss.
-- Under lookups every cycle that win up to four lost entries and one entry
-  whose associated data has an error and whose shadow word is good, in any
-  order, with no command running, the good entry's refresh is taken within
-  256 cycles of the first lookup that sees its error.
+  ends the loss. The command's detail names its first failing source in
+  move order. Checks of later sources that were already issued still run,
+  and their finds count by the rules above, so SHADOW_ERR_CNT and
+  SHADOW_ERR_SLOT can also reflect them.
+- A free row whose shadow word is uncorrectable is marked, counted and
+  captured like any other row. Its word is replaced when the table next
+  writes the row.
+- With no command running, lookups every cycle whose winners are at most
+  four lost entries and one entry whose associated data has a code error
+  and whose shadow words are good, with that entry won at least once in
+  every eight lookups, take the good entry's refresh within 256 cycles of
+  the first lookup that sees its error.
 
-Software learns of a lost entry from cause 2 and SHADOW_ERR_SLOT, and
+Software learns of a lost entry from cause 2 and SHADOW_ERR_SLOT and
 recovers it by writing it again: ROUTE_INSERT of the same key, ACL_INSERT
 of the same rule id and class, or SLOT_WRITE of the same entry. A delete
-also ends the loss. The scrub's parity sweep cannot repair a bank row of a
-lost entry, so such a row with a parity error is found, counted in
-PARITY_ERR_CNT and refreshed again on every bank sweep. Each of those
-refreshes poisons the word again and counts nothing in SHADOW_ERR_CNT.
+also ends the loss. In a managed table nothing tells software which route
+or rule holds a slot, so it rewrites every route of the table (a present
+key costs one write and no moves) or replaces every live rule. The parity
+sweep cannot repair a bank row of a lost entry, so such a row with a
+parity error is found, counted in PARITY_ERR_CNT and refreshed again on
+every bank sweep. Each of those refreshes poisons the word again and
+counts nothing in SHADOW_ERR_CNT.
 
 Sequence numbers and commit
 ---------------------------
@@ -526,7 +549,8 @@ Completion
      - detail: the failing slot for SHADOW_ERROR (bank in [15:8], row in
        [7:0]) with [16] set when the command froze its table and [17] set
        (slot 0) when it was refused because its table is frozen, the
-       reason code for MALFORMED, 0 otherwise
+       reason code for MALFORMED, the source slot of a skipped restore hop
+       for a ROUTE_DELETE that completes OK, 0 otherwise
 
 .. list-table::
    :header-rows: 1
@@ -999,8 +1023,9 @@ after its W transfer and no later than its B transfer. An event in the
 cycle of the clear is counted after it, and an event between the W and the
 B transfer can fall on either side of the clear. LOOKUP_CNT counts every lookup whose
 profile selects the table, whether or not the table owns banks. When the
-route and the ACL winner of one lookup both have associated-data errors, the
-error counters go up by two and AD_ERR_SLOT keeps the route slot. Slots in
+route and the ACL winner of one lookup both have associated-data code
+errors, the error counters go up by two and AD_ERR_SLOT keeps the route
+slot. A poisoned winner is not counted (Lost entries). Slots in
 AD_ERR_SLOT and SHADOW_ERR_SLOT have the bank in [15:8] and the row in
 [7:0]. UPDATE_CNT, CMD_ERR_CNT and interrupt cause 3 change when the
 completion is queued.
@@ -1111,6 +1136,9 @@ Meeting points
        entry's contents at the time it executes
    * - a lookup's refresh request and a lost entry
      - no request while the word is poisoned, see Lost entries
+   * - a refresh and a command write that both wait while ``ERR_INJECT``
+       holds an armed field
+     - either uses the field, whichever the writer executes first
    * - a refresh request and a long command
      - the writer takes one repair after every eight command operations, so
        the repair at the head of its queue waits at most eight command
