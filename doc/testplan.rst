@@ -727,7 +727,10 @@ follow one with the old answer in the cycle before, its sequence number
 (counted by the testbench from 0 after reset) must equal the completion's
 ``commit_seq``, and every later aimed lookup must keep the new answer.
 An update for which no such key is found in a few tries runs unaimed and
-is counted in the log.
+is counted in the log. An ACL rule with mask 0 matches every key, so it
+ties with every update of its class and hides every update of a later
+class. The ACL fill tests therefore delete such rules before the aimed
+updates, and an aimed insert or replace never draws one.
 
 The route engine has a unit testbench of its own (``dv/cao``), which drives
 ``sol_cao`` with a model of the slot writer and compares every operation

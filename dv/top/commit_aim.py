@@ -195,6 +195,9 @@ def acl_aim(aimer, rules, table, fill):
             old = live[rule_id]
             if replace:
                 value, mask = rules.random_rule(table)
+                if not mask:
+                    # A rule that matches every key would hide the updates after it
+                    continue
                 new = AclRule(table, old.rule_class, value, mask, rules.next_action(rule_id))
                 after_live = {**live, rule_id: new}
                 found = acl_key_for(rules, after_live, table, rule_id)
@@ -218,6 +221,8 @@ def acl_aim(aimer, rules, table, fill):
     for _ in range(RULE_TRIES):
         rule_id = rules.free_id()
         value, mask = rules.random_rule(table)
+        if not mask:
+            continue
         new = AclRule(table, rng.choice(rules.classes), value, mask, rules.next_action(rule_id))
         after_live = {**live, rule_id: new}
         found = acl_key_for(rules, after_live, table, rule_id)

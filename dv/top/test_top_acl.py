@@ -318,6 +318,14 @@ async def run_fill(dut, config, seed, table, banks, fill, commands, classes=None
         while env.cmd_source.count() >= 2:
             await env.cycles(1)
 
+    # Rules that match every key leave before the aimed updates. Such a rule ties with every update of its
+    # class and hides every update of a later class, so no lookup could tell those updates apart.
+    for rule_id in rules.rules_of(table):
+        if not rules.live[rule_id].mask:
+            bench.send(rules.delete(table, rule_id))
+            while env.cmd_source.count() >= 2:
+                await env.cycles(1)
+
     # Updates one at a time at the fill level, each under lookups aimed at the rule it changes
     await bench.drain()
     aimer = CommitAimer(env, bench.request)
