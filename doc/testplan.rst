@@ -713,8 +713,11 @@ that:
 After every command the table must hold exactly its rules, once each. The
 bank-write bus carries no associated data, so the monitor cannot tell two
 rules of equal value and mask apart, and takes such an entry as either of
-them. The checks are skipped during a BANK_MOVE for the free run only,
-because the slides leave the joining bank's free rows apart from the pool.
+them. A refresh that rewrites such an entry would then count as a copy, so
+``top_acl_repair``, which plants faults under ACL updates, never draws a
+rule with the value and mask of a live rule of its table. The checks are
+skipped during a BANK_MOVE for the free run only, because the slides leave
+the joining bank's free rows apart from the pool.
 
 The aimed tests (``dv/top/commit_aim.py``) measure commit latency from the
 lookups alone. Updates run one at a time with a lookup in every cycle aimed

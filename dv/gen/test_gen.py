@@ -77,11 +77,11 @@ def test_view_follows_model():
     assert Command(beats).opcode in (5, 6, 8)
 
 
-def managed(seed, banks=1):
+def managed(seed, banks=1, distinct=False):
     rng = random.Random(seed)
     profiles = standard_profiles()
     ranges = standard_ranges()
-    rules = AclRules(RELEASE, rng, profiles, ranges)
+    rules = AclRules(RELEASE, rng, profiles, ranges, distinct=distinct)
     model = TcamModel(RELEASE)
     for number, profile in profiles.items():
         model.set_profile(number, profile)
@@ -127,6 +127,17 @@ def test_acl_view_follows_model_to_full():
     assert len(model.rules) == len(rules.live)
     actions = [rule.action for rule in rules.live.values()]
     assert len(set(actions)) == len(actions)
+
+
+def test_distinct_rules_never_share_rows():
+    rules, model = managed(6, distinct=True)
+    for table in (Table.A4, Table.A6):
+        while not rules.is_full(table):
+            assert model.command(rules.insert(table), model.next_seq).status == Status.OK
+        for _ in range(300):
+            assert model.command(rules.random_command(table), model.next_seq).status == Status.OK
+        patterns = [(rule.value, rule.mask) for rule in rules.live.values() if rule.table == table]
+        assert len(set(patterns)) == len(patterns)
 
 
 def test_acl_lookups_hit_and_overlap():

@@ -108,7 +108,11 @@ class RouteChecks:
     # BANK WRITES
 
     def wrote(self, table, position, key, copied):
-        """A valid entry written: a copy when the same entry was valid elsewhere before the write."""
+        """A valid entry written: a copy when the same entry was valid elsewhere before the write.
+
+        Entries are named by their rows, so a refresh that rewrites an entry whose rows another live rule
+        shares also counts as a copy. Benches that plant faults under ACL updates keep the rows of their rules apart.
+        """
         monitor = self.monitor
         record = monitor.commands[monitor.window] if 0 <= monitor.window < len(monitor.commands) else None
         if record is None or not copied:

@@ -37,7 +37,9 @@ class AclRepairBench:
             await env.write_profile(number, profile)
         for index, port_range in enumerate(ranges):
             await env.write(Reg.RANGE + 4 * index, port_range.to_word())
-        bench.rules = AclRules(config, env.rng, profiles, ranges)
+        # The bus carries no rule id, so the bench follows rules by their rows. A refresh that rewrites a rule
+        # whose rows another live rule shares would look like a copy, so no two live rules share them.
+        bench.rules = AclRules(config, env.rng, profiles, ranges, distinct=True)
         rules = bench.rules
         record = await env.command(table_mode(rules.next_tag(), Table.A4, True))
         if record.seen.status != Status.OK:

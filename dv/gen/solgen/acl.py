@@ -64,10 +64,12 @@ class AclRules:
     Rules overlap on nested address prefixes, protocol, port ranges and exact
     ports, and take their classes from a short list, so that lookups often
     match several rules and several of one class. The view assumes that every
-    command it proposes succeeds as planned; the model decides.
+    command it proposes succeeds as planned; the model decides. When distinct
+    is set, no two live rules of a table share a value and mask, for benches
+    that tell rules apart by their rows on the bank-write bus.
     """
 
-    def __init__(self, config, rng, profiles, ranges, classes=None):
+    def __init__(self, config, rng, profiles, ranges, classes=None, distinct=False):
         self.config = config
         self.rng = rng
         self.headers = HeaderBuilder(rng)
@@ -77,6 +79,7 @@ class AclRules:
         self.banks = {Table.A4: 0, Table.A6: 0}
         self.serial = 0
         self.tag = 0
+        self.distinct = distinct
         self.classes = classes or sorted({0, 1, 31, 32, 62, 63} | set(rng.sample(range(NUM_CLASSES), 6)))
         self.searching = {
             table: [n for n, pair in STANDARD_PAIRS.items() if pair[1] == table.name and n in profiles]
@@ -176,6 +179,11 @@ class AclRules:
         if rule_class is None:
             rule_class = live.rule_class if live else self.rng.choice(self.classes)
         value, mask = self.random_rule(table)
+        if self.distinct:
+            taken = {(rule.value, rule.mask) for other, rule in self.live.items()
+                     if rule.table == table and other != rule_id}
+            while (value, mask) in taken:
+                value, mask = self.random_rule(table)
         action = self.next_action(rule_id)
         replace = live is not None and live.table == table and live.rule_class == rule_class
         if replace or (live is None and not self.is_full(table)):
