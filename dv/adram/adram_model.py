@@ -13,23 +13,31 @@ def pack_winner(hit, bank, row):
     return (int(hit) << SLOT_W) | pack_slot(bank, row)
 
 
-def pack_write(en, bank, row, data, flips):
-    return (int(en) << (SLOT_W + AD_W + 2)) | (pack_slot(bank, row) << (AD_W + 2)) | (data << 2) | flips
+def pack_write(en, bank, row, data, poison, flips):
+    return ((int(en) << (SLOT_W + AD_W + 3)) | (pack_slot(bank, row) << (AD_W + 3)) | (data << 3)
+            | (int(poison) << 2) | flips)
 
 
 class Outcome:
     """What one lookup side shows at stage 10."""
 
-    def __init__(self, hit, slot=None, data=None, flips=0):
+    def __init__(self, hit, slot=None, data=None, flips=0, poison=False):
         self.hit = hit
         self.slot = slot
         self.data = data
-        self.corrected = hit and flips == 1
         self.uncorrectable = hit and flips >= 2
+        self.poisoned = hit and poison and not self.uncorrectable
+        self.corrected = hit and flips == 1 and not self.poisoned
 
     @property
     def failed(self):
+        """Counted, captured and requested for refresh"""
         return self.corrected or self.uncorrectable
+
+    @property
+    def error(self):
+        """The result error flag, with the data field of no meaning"""
+        return self.uncorrectable or self.poisoned
 
 
 class AdramModel:
@@ -40,12 +48,12 @@ class AdramModel:
         self.words = {}
         self.err_slot = 0
 
-    def write(self, slot, data, flips):
-        self.words[slot] = (data, flips)
+    def write(self, slot, data, flips, poison=False):
+        self.words[slot] = (data, flips, poison)
 
     def cycle(self, write, lookups):
-        """write: None or (slot, data, flips); lookups: per side None or slot.
-        Returns the per-side outcomes."""
+        """write: None or (slot, data, flips, poison); lookups: per side None
+        or slot. Returns the per-side outcomes."""
         if write is not None:
             self.write(*write)
         outcomes = []
@@ -53,8 +61,8 @@ class AdramModel:
             if slot is None:
                 outcomes.append(Outcome(False))
             else:
-                data, flips = self.words[slot]
-                outcomes.append(Outcome(True, slot, data, flips))
+                data, flips, poison = self.words[slot]
+                outcomes.append(Outcome(True, slot, data, flips, poison))
         return outcomes
 
     def capture(self, outcomes):

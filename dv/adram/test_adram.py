@@ -29,6 +29,7 @@ class Bench:
         self.pending = deque()  # outcomes waiting for their stage-10 cycle
         self.queue = RefreshQueue()
         self.requested = {"route": [], "acl": []}
+        self.poisoned = {"route": 0, "acl": 0}
         self.delivered = []
         self.expected_takes = []
         self.drops = 0
@@ -52,20 +53,22 @@ class Bench:
         self.dut.writer_adram_write.value = 0
 
     async def step(self, write=None, route=None, acl=None, ready=None):
-        """One cycle: sample the outputs, then drive this cycle's inputs."""
+        """One cycle: sample the outputs, then drive this cycle's inputs.
+        write is (slot, data, flips) or (slot, data, flips, poison)."""
         await FallingEdge(self.dut.clk)
         if ready is not None:
             self.ready = ready
         self.sample()
         self.dut.adram_writer_refresh_ready.value = self.ready
+        write_model = None
         if write is None:
             self.dut.writer_adram_write.value = 0
         else:
-            slot, data, flips = write
-            self.dut.writer_adram_write.value = pack_write(1, *slot, data, flips)
+            slot, data, flips, poison = (*write, False)[:4]
+            self.dut.writer_adram_write.value = pack_write(1, *slot, data, poison, flips)
+            write_model = (pack_slot(*slot), data, flips, poison)
         self.dut.prio_adram_route_win_q8.value = pack_winner(route is not None, *(route or (0, 0)))
         self.dut.prio_adram_acl_win_q8.value = pack_winner(acl is not None, *(acl or (0, 0)))
-        write_model = None if write is None else (pack_slot(*write[0]), write[1], write[2])
         lookups = [None if side is None else pack_slot(*side) for side in (route, acl)]
         self.pending.append(self.model.cycle(write_model, lookups))
         self.cycle_count += 1
@@ -87,8 +90,10 @@ class Bench:
                 where = f"cycle {self.cycle_count} {name}"
                 assert (corrected >> side) & 1 == outcome.corrected, f"{where}: corrected flag"
                 assert (uncorrectable >> side) & 1 == outcome.uncorrectable, f"{where}: uncorrectable flag"
-                assert errors[side] == outcome.uncorrectable, f"{where}: result error"
-                if outcome.hit and not outcome.uncorrectable:
+                assert errors[side] == outcome.error, f"{where}: result error"
+                if outcome.poisoned:
+                    self.poisoned[name] += 1
+                if outcome.hit and not outcome.error:
                     assert datas[side].is_resolvable, f"{where}: data {datas[side]}"
                     assert int(datas[side]) == outcome.data, (
                         f"{where}: data {int(datas[side]):#x}, expected {outcome.data:#x}"
@@ -201,18 +206,19 @@ async def test_injected_errors(dut):
 
 @cocotb.test()
 async def test_random_traffic(dut):
-    """Lookups, writes with and without injected flips, collisions and a
-    slow refresh consumer that stalls for long stretches. Half of the
-    lookups aim at words written with flips, so the queue fills and merges."""
+    """Lookups, writes with and without injected flips or poison, collisions
+    and a slow refresh consumer that stalls for long stretches. Half of the
+    lookups aim at words written with flips or poison, so the queue fills
+    and merges."""
     bench = Bench(dut, random.Random(204))
     await bench.start()
     await bench.fill()
     rng = bench.rng
-    flipped = {"route": deque(maxlen=8), "acl": deque(maxlen=8)}
+    faulty = {"route": deque(maxlen=8), "acl": deque(maxlen=8)}
 
     def pick(name, banks):
-        if flipped[name] and rng.random() < 0.5:
-            return rng.choice(flipped[name])
+        if faulty[name] and rng.random() < 0.5:
+            return rng.choice(faulty[name])
         return random_slot(rng, banks)
 
     for cycle in range(6000):
@@ -229,19 +235,22 @@ async def test_random_traffic(dut):
             else:
                 slot = random_slot(rng, range(16))
             flips = rng.choices((0, 1, 2), weights=(90, 6, 4))[0]
-            write = (slot, rng.getrandbits(AD_W), flips)
+            poison = rng.random() < 0.05
+            write = (slot, 0 if poison else rng.getrandbits(AD_W), flips, poison)
             name = "route" if slot[0] in ROUTE_BANKS else "acl"
-            if flips:
-                flipped[name].append(slot)
-            elif slot in flipped[name]:
-                flipped[name].remove(slot)
+            if flips or poison:
+                faulty[name].append(slot)
+            elif slot in faulty[name]:
+                faulty[name].remove(slot)
         ready = rng.random() < (0.05 if stalled else 0.6)
         await bench.step(write=write, route=route, acl=acl, ready=int(ready))
     await bench.drain()
     asked = sum(len(slots) for slots in bench.requested.values())
-    dut._log.info("%d refresh requests, %d taken, %d merged, %d dropped, %d edges with two drops",
-                  asked, len(bench.delivered), bench.queue.merged, bench.drops, bench.double_drops)
-    assert asked > 100
+    poisoned = sum(bench.poisoned.values())
+    dut._log.info("%d refresh requests, %d taken, %d merged, %d dropped, %d edges with two drops, "
+                  "%d poisoned lookups", asked, len(bench.delivered), bench.queue.merged, bench.drops,
+                  bench.double_drops, poisoned)
+    assert asked > 100 and poisoned > 100
     assert bench.drops > 0 and bench.queue.merged > 0, "the stalls never filled the queue"
     bench.check_refresh(expect_drops=True)
 
@@ -404,3 +413,191 @@ async def test_repeated_failures_merge(dut):
     await bench.drain()
     assert bench.delivered == [pack_slot(*slot), pack_slot(*other), pack_slot(*slot)], (
         f"delivered {bench.delivered}")
+
+
+async def write_words(bench, words):
+    """Write (slot, data, flips, poison) words with no lookups"""
+    for word in words:
+        await bench.step(write=word)
+
+
+@cocotb.test()
+async def test_poisoned_both_sides(dut):
+    """Poisoned winners on both sides in one cycle and back to back, and
+    beside good and failing winners of the other side. They raise the error
+    flag only, and the error slot keeps the last failing slot."""
+    bench = Bench(dut, random.Random(208))
+    await bench.start()
+    rng = bench.rng
+    route_poisoned = [(bank, 20 + bank) for bank in ROUTE_BANKS[:4]]
+    acl_poisoned = [(bank, 30 + bank) for bank in ACL_BANKS[:4]]
+    route_good = (ROUTE_BANKS[4], 50)
+    acl_good = (ACL_BANKS[4], 51)
+    route_bad = (ROUTE_BANKS[5], 52)
+    acl_bad = (ACL_BANKS[5], 53)
+    words = [(slot, 0, 0, True) for slot in route_poisoned + acl_poisoned]
+    words += [(route_good, rng.getrandbits(AD_W), 0), (acl_good, rng.getrandbits(AD_W), 0)]
+    words += [(route_bad, rng.getrandbits(AD_W), 1), (acl_bad, rng.getrandbits(AD_W), 1)]
+    await write_words(bench, words)
+
+    # A failure first, so that the error slot holds something to keep
+    await bench.step(route=route_bad)
+    for _ in range(3):
+        await bench.step()
+
+    # Both sides in one cycle, back to back, then one slot twice
+    for route_slot, acl_slot in zip(route_poisoned, acl_poisoned):
+        await bench.step(route=route_slot, acl=acl_slot)
+    await bench.step(route=route_poisoned[0], acl=acl_poisoned[0])
+    await bench.step(route=route_poisoned[0], acl=acl_poisoned[0])
+
+    # Beside a good and a failing winner. The ACL failure is captured even
+    # though the route side looks up in the same cycle.
+    await bench.step(route=route_poisoned[1], acl=acl_good)
+    await bench.step(route=route_good, acl=acl_poisoned[1])
+    await bench.step(route=route_poisoned[2], acl=acl_bad)
+    await bench.step(route=route_bad, acl=acl_poisoned[2])
+    await bench.drain()
+
+    assert bench.poisoned == {"route": 8, "acl": 8}, f"poisoned lookups {bench.poisoned}"
+    assert bench.requested == {"route": [pack_slot(*route_bad)] * 2, "acl": [pack_slot(*acl_bad)]}, (
+        f"requests {bench.requested}")
+    bench.check_refresh(expect_drops=False)
+
+
+@cocotb.test()
+async def test_poisoned_flips(dut):
+    """A poisoned word with one flipped code bit is corrected and still
+    poisoned, and with two it is uncorrectable, counted and requested."""
+    bench = Bench(dut, random.Random(209))
+    await bench.start()
+    route_one = (ROUTE_BANKS[0], 70)
+    route_two = (ROUTE_BANKS[1], 71)
+    acl_one = (ACL_BANKS[0], 72)
+    acl_two = (ACL_BANKS[1], 73)
+    await write_words(bench, [(route_one, 0, 1, True), (route_two, 0, 2, True),
+                              (acl_one, 0, 1, True), (acl_two, 0, 2, True)])
+    for route_slot, acl_slot in [(route_one, acl_two), (route_two, acl_one),
+                                 (route_one, acl_one), (route_two, acl_two)]:
+        await bench.step(route=route_slot, acl=acl_slot)
+    await bench.drain()
+
+    assert bench.poisoned == {"route": 2, "acl": 2}, f"poisoned lookups {bench.poisoned}"
+    assert bench.requested == {"route": [pack_slot(*route_two)] * 2, "acl": [pack_slot(*acl_two)] * 2}, (
+        f"requests {bench.requested}")
+    bench.check_refresh(expect_drops=False)
+
+
+@cocotb.test()
+async def test_poison_write_collision(dut):
+    """A poisoned word written in the cycle of a read of its slot reaches
+    that read through the bypass, and so does the good word that ends it."""
+    bench = Bench(dut, random.Random(210))
+    await bench.start()
+    rng = bench.rng
+    route_slot = (ROUTE_BANKS[2], 90)
+    acl_slot = (ACL_BANKS[2], 91)
+    await write_words(bench, [(route_slot, rng.getrandbits(AD_W), 0), (acl_slot, rng.getrandbits(AD_W), 0)])
+    for trial in range(12):
+        target = (route_slot, acl_slot)[trial % 2]
+        for word in [(target, 0, trial % 3, True), (target, rng.getrandbits(AD_W), 0)]:
+            await bench.step(route=route_slot, acl=acl_slot)
+            await bench.step(write=word, route=route_slot, acl=acl_slot)
+            await bench.step(route=route_slot, acl=acl_slot)
+    await bench.drain()
+
+    # Four poisoned words per side, the others uncorrectable, each seen by
+    # the read of its write cycle and the two reads after it
+    assert bench.poisoned == {"route": 3 * 4, "acl": 3 * 4}, f"poisoned lookups {bench.poisoned}"
+    bench.check_refresh(expect_drops=False)
+
+
+@cocotb.test()
+async def test_poison_toggle(dut):
+    """Writes turn one slot per side from poisoned to good and back, in
+    adjacent cycles at times, with both slots looked up in every cycle."""
+    bench = Bench(dut, random.Random(211))
+    await bench.start()
+    rng = bench.rng
+    slots = [(ROUTE_BANKS[3], 110), (ACL_BANKS[3], 111)]
+    poison = {slot: False for slot in slots}
+    await write_words(bench, [(slot, rng.getrandbits(AD_W), 0) for slot in slots])
+    writes = 0
+    for _ in range(200):
+        write = None
+        if rng.random() < 0.4:
+            slot = rng.choice(slots)
+            poison[slot] = not poison[slot]
+            data = 0 if poison[slot] else rng.getrandbits(AD_W)
+            write = (slot, data, 0, poison[slot])
+            writes += 1
+        await bench.step(write=write, route=slots[0], acl=slots[1])
+    await bench.drain()
+
+    dut._log.info("%d writes, poisoned lookups %s", writes, bench.poisoned)
+    for name, count in bench.poisoned.items():
+        assert 20 < count < 180, f"{name}: {count} poisoned lookups of 200"
+    assert bench.requested == {"route": [], "acl": []}, f"requests {bench.requested}"
+    bench.check_refresh(expect_drops=False)
+
+
+@cocotb.test()
+async def test_poison_full_queue(dut):
+    """Poisoned winners between failing winners while the writer stalls:
+    they neither take nor merge with a place, so the failing requests are
+    kept, merged and dropped as if the poisoned lookups were misses."""
+    bench = Bench(dut, random.Random(212))
+    await bench.start()
+    rng = bench.rng
+    route_fail = [(ROUTE_BANKS[index], 130 + index) for index in range(4)]
+    acl_fail = [(ACL_BANKS[index], 140 + index) for index in range(4)]
+    route_poisoned = [(ROUTE_BANKS[4 + index], 150 + index) for index in range(4)]
+    acl_poisoned = [(ACL_BANKS[4 + index], 160 + index) for index in range(4)]
+    words = [(slot, rng.getrandbits(AD_W), 1 + index % 2) for index, slot in enumerate(route_fail + acl_fail)]
+    words += [(slot, 0, index % 2, True) for index, slot in enumerate(route_poisoned + acl_poisoned)]
+    for word in words:
+        await bench.step(write=word, ready=0)
+    f0, f1, f2, f3 = route_fail
+    g0, g1, g2, g3 = acl_fail
+    p0, p1, p2, p3 = route_poisoned
+    q0, q1, q2, q3 = acl_poisoned
+
+    # Stalled writer, queue after each request edge:
+    # (f0 g0) f0 g0
+    # (f1 q0) f0 g0 f1
+    # (p0 g1) f0 g0 f1 g1, the last place to g1
+    # (p1 q1) unchanged
+    # (f2 q2) f2 dropped
+    # (p2 g2) g2 dropped
+    # (f0 q3) f0 merged
+    # (p3 g0) g0 merged
+    # (f3 g3) both dropped at one edge
+    # (p0 q0) unchanged
+    lookups = [(f0, g0), (f1, q0), (p0, g1), (p1, q1), (f2, q2),
+               (p2, g2), (f0, q3), (p3, g0), (f3, g3), (p0, q0)]
+    for route_slot, acl_slot in lookups:
+        await bench.step(route=route_slot, acl=acl_slot, ready=0)
+    for _ in range(4):
+        await bench.step(ready=0)
+    expected = [pack_slot(*slot) for slot in (f0, g0, f1, g1)]
+    assert bench.queue.places == expected, f"queue {[hex(s) for s in bench.queue.places]}"
+    assert bench.drops == 4 and bench.double_drops == 1, f"{bench.drops} drops, {bench.double_drops} double"
+    assert bench.queue.merged == 2, f"{bench.queue.merged} merges"
+    assert bench.poisoned == {"route": 5, "acl": 5}, f"poisoned lookups {bench.poisoned}"
+
+    # The writer takes f0. Poisoned lookups after the take leave the free
+    # place to the next failure, f2, which is not dropped this time.
+    await bench.step(ready=1)
+    for route_slot, acl_slot in [(p1, q1), (p2, q2), (p3, q3)]:
+        await bench.step(route=route_slot, acl=acl_slot, ready=0)
+    await bench.step(route=f2, acl=q0, ready=0)
+    for _ in range(4):
+        await bench.step(ready=0)
+    expected = [pack_slot(*slot) for slot in (g0, f1, g1, f2)]
+    assert bench.queue.places == expected, f"queue {[hex(s) for s in bench.queue.places]}"
+    assert bench.drops == 4, f"{bench.drops} drops"
+
+    await bench.drain()
+    expected = [pack_slot(*slot) for slot in (f0, g0, f1, g1, f2)]
+    assert bench.delivered == expected, f"took {[hex(s) for s in bench.delivered]}"
+    bench.check_refresh(expect_drops=True)
