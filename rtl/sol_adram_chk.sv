@@ -6,23 +6,27 @@ module sol_adram_chk
 #(
     parameter int QUEUE_PLACES = 4
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input winner_t                    prio_adram_route_win_q8,
-    input winner_t                    prio_adram_acl_win_q8,
-    input logic                       write_en,
-    input logic                       adram_result_route_err_q10,
-    input logic                       adram_result_acl_err_q10,
-    input logic    [             1:0] adram_csr_corrected_q10,
-    input logic    [             1:0] adram_csr_uncorrectable_q10,
-    input logic                       adram_writer_refresh_valid,
-    input logic                       adram_writer_refresh_ready,
-    input slot_t                      adram_writer_refresh_slot,
-    input logic    [             1:0] adram_csr_refresh_drop,
-    input logic    [   NUM_BANKS-1:0] ram_rd_en,
-    input slot_t   [             1:0] fail_slot_q10,
-    input logic    [QUEUE_PLACES-1:0] place_valid_q,
-    input slot_t   [QUEUE_PLACES-1:0] place_slot_q
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input winner_t                                   prio_adram_route_win_q8,
+    input winner_t                                   prio_adram_acl_win_q8,
+    input logic                                      write_en,
+    input logic                                      adram_result_route_err_q10,
+    input logic                                      adram_result_acl_err_q10,
+    input logic    [             1:0]                adram_csr_corrected_q10,
+    input logic    [             1:0]                adram_csr_uncorrectable_q10,
+    input slot_t                                     adram_csr_err_slot_q10,
+    input logic                                      adram_writer_refresh_valid,
+    input logic                                      adram_writer_refresh_ready,
+    input slot_t                                     adram_writer_refresh_slot,
+    input logic    [             1:0]                adram_csr_refresh_drop,
+    input logic    [   NUM_BANKS-1:0]                ram_rd_en,
+    input logic    [             1:0][AD_WORD_W-1:0] fixed_word,
+    input logic    [             1:0]                double_error,
+    input logic    [             1:0]                refresh_request,
+    input slot_t   [             1:0]                fail_slot_q10,
+    input logic    [QUEUE_PLACES-1:0]                place_valid_q,
+    input slot_t   [QUEUE_PLACES-1:0]                place_slot_q
 );
 
   localparam int QUEUE_PTR_W = $clog2(QUEUE_PLACES);
@@ -32,19 +36,30 @@ module sol_adram_chk
   logic [1:0] hit_q9;
   logic [1:0] hit_q10;
   logic [1:0] error_q10;
+  logic [1:0] result_error_q10;
+  logic [1:0] poisoned_q9;
+  logic [1:0] poisoned_q10;
   logic refresh_stall;
 
   assign hit_q8 = {prio_adram_acl_win_q8.hit, prio_adram_route_win_q8.hit};
   assign error_q10 = adram_csr_corrected_q10 | adram_csr_uncorrectable_q10;
+  assign result_error_q10 = {adram_result_acl_err_q10, adram_result_route_err_q10};
   assign refresh_stall = adram_writer_refresh_valid && !adram_writer_refresh_ready;
+
+  // Winner's word poisoned after correction
+  for (genvar side = 0; side < 2; side++) begin : g_poisoned
+    assign poisoned_q9[side] = hit_q9[side] && fixed_word[side][AD_W] && !double_error[side];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hit_q9  <= '0;
+      hit_q9 <= '0;
       hit_q10 <= '0;
+      poisoned_q10 <= '0;
     end else begin
-      hit_q9  <= hit_q8;
+      hit_q9 <= hit_q8;
       hit_q10 <= hit_q9;
+      poisoned_q10 <= poisoned_q9;
     end
   end
 
@@ -75,7 +90,17 @@ module sol_adram_chk
   assert property ((error_q10 & ~hit_q10) == '0);
 
   a_result_error :
-  assert property ({adram_result_acl_err_q10, adram_result_route_err_q10} == adram_csr_uncorrectable_q10);
+  assert property (result_error_q10 == (adram_csr_uncorrectable_q10 | poisoned_q10));
+
+  a_error_slot_hold :
+  assert property (error_q10 == '0 |-> $stable(adram_csr_err_slot_q10));
+
+  // POISONED WORDS
+  a_poison_no_count :
+  assert property ((poisoned_q10 & error_q10) == '0);
+
+  a_poison_no_request :
+  assert property ((poisoned_q10 & refresh_request) == '0);
 
   // REFRESH HANDSHAKE
   a_refresh_known :
