@@ -381,6 +381,7 @@ module sol_fv_writer
           en: 1'b1,
           slot: captured.dst,
           data: captured_rows[0].ad,
+          poison: 1'b0,
           inject_flips: 2'd0
       };
     end
@@ -483,6 +484,7 @@ module sol_fv_writer
               en: 1'b1,
               slot: slot_t'{bank: '0, row: op_dst},
               data: op_ad,
+              poison: 1'b0,
               inject_flips: 2'd0
           },
           cycle: cycle_q,
