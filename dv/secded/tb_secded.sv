@@ -6,10 +6,10 @@ module tb_secded
         SHADOW_DATA_W + $clog2(SHADOW_DATA_W + 1) + 1
     ) + 1
 ) (
-    input  logic [         AD_W-1:0] ad_data,
+    input  logic [    AD_WORD_W-1:0] ad_data,
     input  logic [    AD_CODE_W-1:0] ad_flip,
     output logic [    AD_CODE_W-1:0] ad_code,
-    output logic [         AD_W-1:0] ad_fixed,
+    output logic [    AD_WORD_W-1:0] ad_fixed,
     output logic                     ad_single_error,
     output logic                     ad_double_error,
     input  logic [SHADOW_DATA_W-1:0] shadow_data,
@@ -22,14 +22,14 @@ module tb_secded
 
   // ASSOCIATED DATA
   sol_secded_enc #(
-      .DATA_W(AD_W)
+      .DATA_W(AD_WORD_W)
   ) u_ad_enc (
       .data(ad_data),
       .code(ad_code)
   );
 
   sol_secded_dec #(
-      .DATA_W(AD_W)
+      .DATA_W(AD_WORD_W)
   ) u_ad_dec (
       .code        (ad_code ^ ad_flip),
       .data        (ad_fixed),

@@ -5,7 +5,7 @@ from cocotb.triggers import Timer
 
 from secded_model import check_width, code_width, data_positions, encode
 
-AD_W = 24
+AD_WORD_W = 25  # associated data and its poison bit
 SHADOW_DATA_W = 198  # owner, associated data, valid, x and y of one row
 DOUBLE_TRIALS = 3000
 TRIPLE_TRIALS = 300
@@ -45,7 +45,7 @@ class Port:
 
 
 def check_widths(dut):
-    assert len(dut.ad_code) == code_width(AD_W) == 30
+    assert len(dut.ad_code) == code_width(AD_WORD_W) == 31
     assert len(dut.shadow_data) == SHADOW_DATA_W
     assert len(dut.shadow_code) == code_width(SHADOW_DATA_W)
 
@@ -92,17 +92,17 @@ async def run_triple_past_end(port, rng):
 @cocotb.test()
 async def test_ad_clean(dut):
     check_widths(dut)
-    await run_clean(Port(dut, "ad", AD_W), random.Random(11))
+    await run_clean(Port(dut, "ad", AD_WORD_W), random.Random(11))
 
 
 @cocotb.test()
 async def test_ad_single_exhaustive(dut):
-    await run_single(Port(dut, "ad", AD_W), random.Random(12), 40)
+    await run_single(Port(dut, "ad", AD_WORD_W), random.Random(12), 40)
 
 
 @cocotb.test()
 async def test_ad_double_random(dut):
-    await run_double(Port(dut, "ad", AD_W), random.Random(13))
+    await run_double(Port(dut, "ad", AD_WORD_W), random.Random(13))
 
 
 @cocotb.test()
@@ -123,7 +123,7 @@ async def test_shadow_double_random(dut):
 
 @cocotb.test()
 async def test_ad_triple_past_end(dut):
-    await run_triple_past_end(Port(dut, "ad", AD_W), random.Random(14))
+    await run_triple_past_end(Port(dut, "ad", AD_WORD_W), random.Random(14))
 
 
 @cocotb.test()
