@@ -19,6 +19,7 @@ module sol_adram_chk
     input logic                                      adram_writer_refresh_valid,
     input logic                                      adram_writer_refresh_ready,
     input slot_t                                     adram_writer_refresh_slot,
+    input logic                                      adram_writer_refresh_poison,
     input logic    [             1:0]                adram_csr_refresh_drop,
     input logic    [   NUM_BANKS-1:0]                ram_rd_en,
     input logic    [             1:0][AD_WORD_W-1:0] fixed_word,
@@ -26,7 +27,8 @@ module sol_adram_chk
     input logic    [             1:0]                refresh_request,
     input slot_t   [             1:0]                fail_slot_q10,
     input logic    [QUEUE_PLACES-1:0]                place_valid_q,
-    input slot_t   [QUEUE_PLACES-1:0]                place_slot_q
+    input slot_t   [QUEUE_PLACES-1:0]                place_slot_q,
+    input logic    [QUEUE_PLACES-1:0]                place_poison_q
 );
 
   localparam int QUEUE_PTR_W = $clog2(QUEUE_PLACES);
@@ -115,10 +117,15 @@ module sol_adram_chk
   a_refresh_hold_slot :
   assert property (refresh_stall |=> $stable(adram_writer_refresh_slot));
 
+  a_refresh_hold_poison :
+  assert property (refresh_stall && adram_writer_refresh_poison |=> adram_writer_refresh_poison);
+
   // OWN REFRESH QUEUE
   // A ring of the requests in the order the rules give, kept apart from the
   // shifting places of the design.
   slot_t [QUEUE_PLACES-1:0] own_slot_q;
+  logic [QUEUE_PLACES-1:0] own_poison_q;  // by ring index
+  logic [QUEUE_PLACES-1:0] own_poison_merge;  // by place
   logic [QUEUE_PTR_W-1:0] own_head_q;
   logic [QUEUE_COUNT_W-1:0] own_count_q;
   logic [QUEUE_PLACES-1:0][QUEUE_PTR_W-1:0] own_index;
@@ -155,6 +162,13 @@ module sol_adram_chk
   assign own_tail = own_head_q + own_count_q[QUEUE_PTR_W-1:0];
   assign own_tail_acl = own_take[0] ? own_tail + 1'b1 : own_tail;
 
+  // Uncorrectable merges, none into the head taken at this edge
+  for (genvar place = 0; place < QUEUE_PLACES; place++) begin : g_own_merge
+    assign own_poison_merge[place] = !(place == 0 && own_pop)
+        && ((own_same_slot[0][place] && adram_csr_uncorrectable_q10[0])
+        || (own_same_slot[1][place] && adram_csr_uncorrectable_q10[1]));
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       own_head_q  <= '0;
@@ -167,11 +181,18 @@ module sol_adram_chk
   end
 
   always_ff @(posedge clk) begin
+    for (int place = 0; place < QUEUE_PLACES; place++) begin
+      if (own_poison_merge[place]) begin
+        own_poison_q[own_index[place]] <= 1'b1;
+      end
+    end
     if (own_take[0]) begin
-      own_slot_q[own_tail] <= fail_slot_q10[0];
+      own_slot_q[own_tail]   <= fail_slot_q10[0];
+      own_poison_q[own_tail] <= adram_csr_uncorrectable_q10[0];
     end
     if (own_take[1]) begin
-      own_slot_q[own_tail_acl] <= fail_slot_q10[1];
+      own_slot_q[own_tail_acl]   <= fail_slot_q10[1];
+      own_poison_q[own_tail_acl] <= adram_csr_uncorrectable_q10[1];
     end
   end
 
@@ -188,9 +209,15 @@ module sol_adram_chk
   a_queue_order :
   assert property (adram_writer_refresh_valid |-> adram_writer_refresh_slot == own_slot_q[own_index[0]]);
 
+  a_queue_poison :
+  assert property (adram_writer_refresh_valid |-> adram_writer_refresh_poison == own_poison_q[own_index[0]]);
+
   for (genvar place = 1; place < QUEUE_PLACES; place++) begin : g_queue_place
     a_queue_place_order :
     assert property (place_valid_q[place] |-> place_slot_q[place] == own_slot_q[own_index[place]]);
+
+    a_queue_place_poison :
+    assert property (place_valid_q[place] |-> place_poison_q[place] == own_poison_q[own_index[place]]);
 
     for (genvar other = 0; other < place; other++) begin : g_queue_pair
       a_queue_slot_once :

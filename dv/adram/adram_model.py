@@ -79,36 +79,57 @@ REFRESH_PLACES = 4
 class RefreshQueue:
     """The refresh queue at one edge: the requests are decided against the
     places as they stood before the edge, the head the writer takes at that
-    edge included, and the place it frees is offered from the next edge on."""
+    edge included, and the place it frees is offered from the next edge on.
+    Each place keeps whether a lookup saw its word uncorrectable."""
 
     def __init__(self):
         self.places = []
+        self.poison = []
         self.merged = 0
+        self.poison_merges = 0
+        self.head_merges = 0
         self.dropped = 0
 
     @property
     def head(self):
         return self.places[0] if self.places else None
 
+    @property
+    def head_poison(self):
+        return self.poison[0] if self.poison else None
+
     def edge(self, requests, ready):
-        """requests: slots in request order (route first), None for no
-        request. Returns the slot taken by the writer or None, and the
-        number of requests dropped at this edge."""
+        """requests: (slot, uncorrectable) in request order (route first),
+        None for no request. Returns the slot taken by the writer or None,
+        and the number of requests dropped at this edge."""
         waiting = list(self.places)
+        poison = list(self.poison)
+        taking = bool(ready and waiting)
         added = []
         drops = 0
-        for slot in requests:
-            if slot is None:
+        for request in requests:
+            if request is None:
                 continue
+            slot, uncorrectable = request
             if slot in waiting:
                 self.merged += 1
+                place = waiting.index(slot)
+
+                # The head taken at this edge leaves with the flag it was offered with
+                if place == 0 and taking:
+                    self.head_merges += 1
+                elif uncorrectable and not poison[place]:
+                    poison[place] = True
+                    self.poison_merges += 1
             elif len(waiting) + len(added) < REFRESH_PLACES:
-                added.append(slot)
+                added.append((slot, uncorrectable))
             else:
                 drops += 1
         taken = None
-        if ready and waiting:
+        if taking:
             taken = waiting.pop(0)
-        self.places = waiting + added
+            poison.pop(0)
+        self.places = waiting + [slot for slot, _ in added]
+        self.poison = poison + [uncorrectable for _, uncorrectable in added]
         self.dropped += drops
         return taken, drops

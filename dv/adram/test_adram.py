@@ -31,6 +31,8 @@ class Bench:
         self.requested = {"route": [], "acl": []}
         self.poisoned = {"route": 0, "acl": 0}
         self.delivered = []
+        self.delivered_poison = []
+        self.poisoned_offers = 0
         self.expected_takes = []
         self.drops = 0
         self.double_drops = 0
@@ -75,7 +77,8 @@ class Bench:
 
     def sample(self):
         """Check the cycle ahead of the next edge: the stage-10 flags, the
-        queue head offered to the writer and the drops of that edge."""
+        queue head offered to the writer with its poison flag and the drops
+        of that edge."""
         dut = self.dut
         outcomes = self.pending.popleft() if len(self.pending) >= 2 else None
         requests = [None, None]
@@ -100,7 +103,7 @@ class Bench:
                     )
                 if outcome.failed:
                     self.requested[name].append(outcome.slot)
-                    requests[side] = outcome.slot
+                    requests[side] = (outcome.slot, outcome.uncorrectable)
             assert int(dut.adram_csr_err_slot_q10.value) == self.model.err_slot, (
                 f"cycle {self.cycle_count}: err slot"
             )
@@ -111,8 +114,15 @@ class Bench:
         if valid:
             slot = int(dut.adram_writer_refresh_slot.value)
             assert slot == head, f"cycle {self.cycle_count}: refresh slot {slot:#x}, expected {head:#x}"
+            poison = int(dut.adram_writer_refresh_poison.value)
+            assert poison == self.queue.head_poison, (
+                f"cycle {self.cycle_count}: refresh poison {poison} for slot {slot:#x}, "
+                f"expected {int(self.queue.head_poison)}"
+            )
+            self.poisoned_offers += poison
             if self.ready:
                 self.delivered.append(slot)
+                self.delivered_poison.append(bool(poison))
         taken, drops = self.queue.edge(requests, self.ready)
         if taken is not None:
             self.expected_takes.append(taken)
@@ -143,6 +153,7 @@ class Bench:
 
     def clear_refresh(self):
         self.delivered.clear()
+        self.delivered_poison.clear()
         self.expected_takes.clear()
         self.requested = {"route": [], "acl": []}
         self.drops = 0
@@ -248,9 +259,12 @@ async def test_random_traffic(dut):
     asked = sum(len(slots) for slots in bench.requested.values())
     poisoned = sum(bench.poisoned.values())
     dut._log.info("%d refresh requests, %d taken, %d merged, %d dropped, %d edges with two drops, "
-                  "%d poisoned lookups", asked, len(bench.delivered), bench.queue.merged, bench.drops,
-                  bench.double_drops, poisoned)
+                  "%d poisoned lookups, %d cycles offering a poisoned head, %d merges setting the flag, "
+                  "%d merges with the head taken", asked, len(bench.delivered), bench.queue.merged,
+                  bench.drops, bench.double_drops, poisoned, bench.poisoned_offers,
+                  bench.queue.poison_merges, bench.queue.head_merges)
     assert asked > 100 and poisoned > 100
+    assert bench.poisoned_offers > 0 and bench.queue.poison_merges > 0, "no poisoned refresh request"
     assert bench.drops > 0 and bench.queue.merged > 0, "the stalls never filled the queue"
     bench.check_refresh(expect_drops=True)
 
@@ -601,3 +615,153 @@ async def test_poison_full_queue(dut):
     expected = [pack_slot(*slot) for slot in (f0, g0, f1, g1, f2)]
     assert bench.delivered == expected, f"took {[hex(s) for s in bench.delivered]}"
     bench.check_refresh(expect_drops=True)
+
+
+@cocotb.test()
+async def test_refresh_poison_merge(dut):
+    """Corrected requests wait with the flag clear. An uncorrectable request
+    of the same slot sets it, at the head and further back, and a corrected
+    request after that leaves it set."""
+    bench = Bench(dut, random.Random(213))
+    await bench.start()
+    rng = bench.rng
+    route_slot = (ROUTE_BANKS[0], 180)
+    acl_slot = (ACL_BANKS[0], 181)
+    other = (ROUTE_BANKS[1], 182)
+    await write_words(bench, [(slot, rng.getrandbits(AD_W), 1) for slot in (route_slot, acl_slot, other)])
+    r, a, o = (pack_slot(*slot) for slot in (route_slot, acl_slot, other))
+
+    # Three corrected requests against a stalled writer
+    await bench.step(route=route_slot, acl=acl_slot, ready=0)
+    await bench.step(route=other, ready=0)
+    for _ in range(4):
+        await bench.step(ready=0)
+    assert bench.queue.places == [r, a, o] and bench.queue.poison == [False] * 3
+
+    # Uncorrectable lookups of the head and of place 1
+    await bench.step(write=(route_slot, rng.getrandbits(AD_W), 2), route=route_slot, ready=0)
+    await bench.step(write=(acl_slot, rng.getrandbits(AD_W), 2), acl=acl_slot, ready=0)
+    for _ in range(4):
+        await bench.step(ready=0)
+    assert bench.queue.poison == [True, True, False], f"flags {bench.queue.poison}"
+    assert bench.queue.poison_merges == 2 and bench.poisoned_offers > 0
+
+    # Corrected again, and the third place still only corrected
+    await bench.step(write=(route_slot, rng.getrandbits(AD_W), 1), route=route_slot, acl=acl_slot, ready=0)
+    await bench.step(route=other, acl=acl_slot, ready=0)
+    for _ in range(4):
+        await bench.step(ready=0)
+    assert bench.queue.places == [r, a, o], f"queue {[hex(s) for s in bench.queue.places]}"
+    assert bench.queue.poison == [True, True, False], f"flags {bench.queue.poison}"
+    assert bench.queue.merged == 6, f"{bench.queue.merged} merges"
+
+    await bench.drain()
+    assert bench.delivered == [r, a, o], f"took {[hex(s) for s in bench.delivered]}"
+    assert bench.delivered_poison == [True, True, False], f"flags taken {bench.delivered_poison}"
+    bench.check_refresh(expect_drops=False)
+
+
+@cocotb.test()
+async def test_refresh_poison_head_taken(dut):
+    """An uncorrectable request that merges with the head taken at its edge
+    changes nothing. The head leaves with its clear flag, the slot is not
+    queued again and the place behind it keeps its own flag."""
+    bench = Bench(dut, random.Random(214))
+    await bench.start()
+    rng = bench.rng
+    route_slot = (ROUTE_BANKS[2], 190)
+    acl_slot = (ACL_BANKS[2], 191)
+    route_next = (ROUTE_BANKS[3], 192)
+    await write_words(bench, [(slot, rng.getrandbits(AD_W), 1) for slot in (route_slot, acl_slot, route_next)])
+    r, a, n = (pack_slot(*slot) for slot in (route_slot, acl_slot, route_next))
+
+    # Route slot at the head. Its uncorrectable request reaches stage 10 in
+    # the take cycle, two cycles after the lookup.
+    await bench.step(route=route_slot, acl=acl_slot, ready=0)
+    for _ in range(4):
+        await bench.step(ready=0)
+    await bench.step(write=(route_slot, rng.getrandbits(AD_W), 2), route=route_slot, ready=0)
+    await bench.step(ready=0)
+    await bench.step(ready=1)
+    for _ in range(4):
+        await bench.step(ready=0)
+    assert bench.delivered == [r] and bench.delivered_poison == [False], (
+        f"took {[hex(s) for s in bench.delivered]} with flags {bench.delivered_poison}")
+    assert bench.queue.places == [a] and bench.queue.poison == [False], (
+        f"queue {[hex(s) for s in bench.queue.places]} with flags {bench.queue.poison}")
+    assert bench.queue.head_merges == 1
+
+    # ACL slot at the head, with a corrected route slot behind it
+    await bench.step(route=route_next, ready=0)
+    for _ in range(4):
+        await bench.step(ready=0)
+    await bench.step(write=(acl_slot, rng.getrandbits(AD_W), 2), acl=acl_slot, ready=0)
+    await bench.step(ready=0)
+    await bench.step(ready=1)
+    for _ in range(4):
+        await bench.step(ready=0)
+    assert bench.delivered == [r, a] and bench.delivered_poison == [False, False], (
+        f"took {[hex(s) for s in bench.delivered]} with flags {bench.delivered_poison}")
+    assert bench.queue.places == [n] and bench.queue.poison == [False], (
+        f"queue {[hex(s) for s in bench.queue.places]} with flags {bench.queue.poison}")
+    assert bench.queue.head_merges == 2 and bench.queue.poison_merges == 0
+
+    await bench.drain()
+    assert bench.delivered == [r, a, n] and bench.delivered_poison == [False] * 3
+    bench.check_refresh(expect_drops=False)
+
+
+@cocotb.test()
+async def test_refresh_poison_shift(dut):
+    """Flags set while the writer stalls move with their places when it
+    takes, including flags set at the take edge in places 2 and 3 and a
+    new request placed behind the shift."""
+    bench = Bench(dut, random.Random(215))
+    await bench.start()
+    rng = bench.rng
+    route = [(ROUTE_BANKS[index], 200 + index) for index in range(3)]
+    acl = [(ACL_BANKS[index], 210 + index) for index in range(3)]
+    flips = {route[0]: 1, acl[0]: 2, route[1]: 1, acl[1]: 1, route[2]: 1, acl[2]: 2}
+    await write_words(bench, [(slot, rng.getrandbits(AD_W), count) for slot, count in flips.items()])
+    r0, r1, r2 = (pack_slot(*slot) for slot in route)
+    a0, a1, a2 = (pack_slot(*slot) for slot in acl)
+
+    async def take_at_request(route_slot=None, acl_slot=None):
+        """A lookup whose requests meet a take, then a stalled writer"""
+        await bench.step(route=route_slot, acl=acl_slot, ready=0)
+        await bench.step(ready=0)
+        await bench.step(ready=1)
+        for _ in range(3):
+            await bench.step(ready=0)
+
+    # Stalled writer: a full queue with the flag set at place 1 only
+    await bench.step(route=route[0], acl=acl[0], ready=0)
+    await bench.step(route=route[1], acl=acl[1], ready=0)
+    for _ in range(4):
+        await bench.step(ready=0)
+    assert bench.queue.places == [r0, a0, r1, a1] and bench.queue.poison == [False, True, False, False]
+
+    # Places 2 and 3 turn uncorrectable at the edge that takes r0
+    await bench.step(write=(route[1], rng.getrandbits(AD_W), 2), ready=0)
+    await bench.step(write=(acl[1], rng.getrandbits(AD_W), 2), ready=0)
+    await take_at_request(route[1], acl[1])
+    assert bench.queue.places == [a0, r1, a1] and bench.queue.poison == [True] * 3, (
+        f"queue {[hex(s) for s in bench.queue.places]} with flags {bench.queue.poison}")
+
+    # New requests at a take: a poisoned one, then a corrected one
+    await take_at_request(acl_slot=acl[2])
+    assert bench.queue.places == [r1, a1, a2] and bench.queue.poison == [True] * 3
+    await take_at_request(route_slot=route[2])
+    assert bench.queue.places == [a1, a2, r2] and bench.queue.poison == [True, True, False]
+
+    # Single takes with stalls between them
+    for _ in range(3):
+        await bench.step(ready=1)
+        await bench.step(ready=0)
+        await bench.step(ready=0)
+    await bench.drain()
+    assert bench.delivered == [r0, a0, r1, a1, a2, r2], f"took {[hex(s) for s in bench.delivered]}"
+    assert bench.delivered_poison == [False, True, True, True, True, False], (
+        f"flags taken {bench.delivered_poison}")
+    assert bench.queue.poison_merges == 2 and bench.queue.head_merges == 0
+    bench.check_refresh(expect_drops=False)
