@@ -222,17 +222,20 @@ def test_sources():
 
 
 def draw(unit, share, rows, next_id):
-    """Draw the unit's control and data lines separately and return their rows."""
+    """Draw the unit's control and data lines separately and return their rows.
+    A unit with rows in the table gets only the rows its share still lacks,
+    because a row leaves the table when its line is gone or does not build."""
     tests = share["tests"].split()
     sources = test_sources()
     if not tests or not set(tests) <= set(sources):
         raise SystemExit(f"FAIL: {unit}: test sets {share['tests']} are not all declared in dv/tests.mk")
-    if any(row["unit"] == unit for row in rows):
-        raise SystemExit(f"FAIL: {unit}: its share is already drawn")
 
     taken = {(row["file"], row["old"]) for row in rows}
     counts = {"control": int(share["control"])}
     counts["data"] = int(share["share"]) - counts["control"]
+    for kind in counts:
+        present = sum(1 for row in rows if row["unit"] == unit and row["kind"] == kind)
+        counts[kind] = max(counts[kind] - present, 0)
     new_rows = []
     for kind in ("control", "data"):
         pool = []
@@ -241,10 +244,10 @@ def draw(unit, share, rows, next_id):
                 found = "control" if CONTROL.search(split_comment(text)[0]) else "data"
                 if (relative, text) not in taken and found == kind:
                     pool.append(f"{relative}\t{number}")
-        if len(pool) < counts[kind]:
-            raise SystemExit(f"FAIL: {unit}: only {len(pool)} {kind} lines for {counts[kind]} mutants")
         if counts[kind] == 0:
             continue
+        if len(pool) < counts[kind]:
+            raise SystemExit(f"FAIL: {unit}: only {len(pool)} {kind} lines for {counts[kind]} mutants")
 
         drawn = subprocess.run(
             ["shuf", "-n", str(counts[kind]), f"--random-source={RANDOM_SOURCE}"],
@@ -266,7 +269,8 @@ def draw(unit, share, rows, next_id):
 
 
 def main() -> int:
-    parser = argparse.ArgumentParser(description="Draw each unit's share of mutant lines from shares.tsv.")
+    parser = argparse.ArgumentParser(
+        description="Draw each unit's share of mutant lines from shares.tsv, or top it up.")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, leave the table alone")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
