@@ -25,6 +25,8 @@ module sol_bankmap_chk
   logic out_of_reset_q;
   logic move_accept;
   seq_t lookups_seen_q;
+  seq_t stamp_before_q;
+  seq_t stamp_step;
   logic move_open_q;
   logic ranks_ok;
 
@@ -40,9 +42,15 @@ module sol_bankmap_chk
     end
   end
 
+  always_ff @(posedge clk) begin
+    stamp_before_q <= bankmap_cmd_move_stamp;
+  end
+
+  assign stamp_step = bankmap_cmd_move_stamp - stamp_before_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lookups_seen_q <= '0;
+      lookups_seen_q <= SEQ_START;
     end else if (keybld_bankmap_valid_q4) begin
       lookups_seen_q <= lookups_seen_q + 1'b1;
     end
@@ -133,10 +141,9 @@ module sol_bankmap_chk
   a_done_pulse :
   assert property (bankmap_cmd_move_done |=> !bankmap_cmd_move_done);
 
+  // Ordered by the sign of the difference, as stamps wrap at 2^32
   a_stamp_order :
-  assert property (bankmap_cmd_move_done |-> bankmap_cmd_move_stamp >= $past(
-      bankmap_cmd_move_stamp
-  ));
+  assert property (bankmap_cmd_move_done |-> !stamp_step[SEQ_W-1]);
 
   a_stamp_count :
   assert property (bankmap_cmd_move_done |-> bankmap_cmd_move_stamp == lookups_seen_q);
