@@ -23,7 +23,7 @@ from solmodel import (
     acl_insert,
     acl_delete,
 )
-from solmodel.spec import Opcode
+from solmodel.spec import SEQ_MODULUS, Opcode, seq_add, seq_before, seq_diff
 
 FULL80 = (1 << 80) - 1
 VRF_MASK_R4 = ((1 << 12) - 1) << 68
@@ -49,9 +49,9 @@ def route_profile(default_next_hop=0x777):
 class Harness:
     """Drives the model the way the testbench does, one sequence number at a time."""
 
-    def __init__(self, config=None):
-        self.model = TcamModel(config) if config else TcamModel()
-        self.seq = 0
+    def __init__(self, config=None, seq_start=0):
+        self.model = TcamModel(config, seq_start=seq_start) if config else TcamModel(seq_start=seq_start)
+        self.seq = seq_start
         self.cycle = 100
 
     def run(self, beats):
@@ -62,7 +62,7 @@ class Harness:
         answers = self.model.answers(self.cycle, header, tuser)
         assert len(answers) == 1
         self.model.accept_lookup(self.seq, self.cycle, answers[0])
-        self.seq += 1
+        self.seq = seq_add(self.seq, 1)
         self.cycle += 1
         return answers[0]
 
@@ -172,6 +172,38 @@ def test_sequence_alignment(harness):
     assert after.route.slot == (0, 0)
     with pytest.raises(ModelError):
         harness.model.command(hit_query(3, Table.R4, 0, 0), harness.seq - 1)
+
+
+def test_sequence_order_modulo():
+    assert seq_diff(0, SEQ_MODULUS - 1) == 1
+    assert seq_diff(SEQ_MODULUS - 1, 0) == -1
+    assert seq_before(SEQ_MODULUS - 16, 5) and not seq_before(5, SEQ_MODULUS - 16)
+    assert not seq_before(7, 7)
+    assert seq_add(SEQ_MODULUS - 1, 3) == 2
+
+
+def test_sequence_wrap():
+    h = Harness(seq_start=SEQ_MODULUS - 2)
+    model = h.model
+    model.set_profile(0, route_profile())
+    header = header_v4(5, 0x0A000001)
+    assert model.read_register(Reg.SEQ).value == SEQ_MODULUS - 2
+    assert h.run(bank_move(1, 0, Table.R4, 0)).commit_seq == SEQ_MODULUS - 2
+    assert h.lookup(header, 0).route is None
+    assert h.lookup(header, 0).route is None
+    assert h.seq == 0 and model.read_register(Reg.SEQ).value == 0
+
+    # Two commits at 0, seen from lookup 0 on
+    assert h.run(slot_write(2, Table.R4, 0, 0, r4_value(5, 0x0A000000), r4_mask(8), 0x42)).commit_seq == 0
+    assert h.run(hit_query(3, Table.R4, 0, 0)).commit_seq == 0
+    assert h.lookup(header, 0).route.slot == (0, 0)
+    assert model.read_register(Reg.SEQ).value == 1
+
+    # A commit behind the last one modulo 2^32 is out of order
+    with pytest.raises(ModelError):
+        model.command(hit_query(4, Table.R4, 0, 0), SEQ_MODULUS - 1)
+    model.reset()
+    assert model.next_seq == SEQ_MODULUS - 2 and model.read_register(Reg.SEQ).value == SEQ_MODULUS - 2
 
 
 def test_hit_bits_and_hit_query(harness):

@@ -34,8 +34,8 @@ class Aim:
     after: set
     answer: object
     record: object = None
-    first_seq: int = None
-    end_seq: int = None
+    first_index: int = None
+    end_index: int = None
     latency: int = None
 
 
@@ -43,9 +43,9 @@ class CommitAimer:
     """Updates run one at a time under a lookup every cycle aimed at the key each one changes.
 
     The first lookup whose answer shows the change is found from the results
-    alone. Its sequence number, counted by the testbench from 0 after reset,
-    must be the completion's commit number, and the latency runs from the edge
-    that takes the last beat to the edge of that lookup's search.
+    alone. Its sequence number, counted by the testbench from the start value
+    after reset, must be the completion's commit number, and the latency runs
+    from the edge that takes the last beat to the edge of that lookup's search.
     """
 
     def __init__(self, env, fallback):
@@ -66,13 +66,13 @@ class CommitAimer:
 
     async def run(self, aim):
         env = self.env
-        aim.first_seq = env.req_count
+        aim.first_index = env.req_count
         self.current = aim
         await env.cycles(LEAD)
         aim.record = env.send_command(aim.beats)
         await env.wait_command(aim.record)
         await env.cycles(TAIL)
-        aim.end_seq = env.req_count
+        aim.end_index = env.req_count
         self.aims.append(aim)
 
     # RESULTS
@@ -86,7 +86,7 @@ class CommitAimer:
         if seen.status != Status.OK:
             env.error(f"{what}: aimed update completed {seen.describe()}")
             return
-        aimed = [record for record in env.lookups[aim.first_seq:aim.end_seq]
+        aimed = [record for record in env.lookups[aim.first_index:aim.end_index]
                  if (record.header, record.tuser) == (aim.header, aim.tuser)]
         first = None
         for record in aimed:
@@ -107,7 +107,7 @@ class CommitAimer:
         if first is None:
             env.error(f"{what}: none of the {len(aimed)} aimed lookups saw the change")
             return
-        earlier = env.lookups[first.seq - 1] if first.seq else None
+        earlier = env.lookups[first.index - 1] if first.index else None
         if earlier is None or earlier not in aimed or earlier.cycle != first.cycle - 1:
             env.error(f"{what}: lookup {first.seq} saw the change, but the lookup before it was not aimed "
                       "in the cycle before, so the edge is not exact")

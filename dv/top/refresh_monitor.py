@@ -134,9 +134,10 @@ class RefreshMonitor:
     def process(self, now):
         env = self.env
         limit = now
-        if env.model.next_seq < env.req_count:
+        index = env.scored
+        if index < env.req_count:
             # Requests of lookups not yet scored are still unknown
-            limit = min(limit, env.lookups[env.model.next_seq].cycle + REQUEST_DELAY - 1)
+            limit = min(limit, env.lookups[index].cycle + REQUEST_DELAY - 1)
         for edge in range(self.done + 1, limit + 1):
             self._edge(edge)
         self.done = max(self.done, limit)

@@ -41,7 +41,7 @@ from solmodel.routes import ChainForest, decode_route  # noqa: E402
 from solmodel.spec import ACL_TABLES, DEST_NONE, NUM_CLASSES, ROUTE_TABLES, ROWS_PER_ENTRY, ROW_BITS, ones  # noqa: E402
 from solgen import RawTables, run_seed, standard_profiles, standard_ranges, stimulus_seed  # noqa: E402
 from solmodel.model import OKAY  # noqa: E402
-from solmodel.spec import BUILDS, Reg  # noqa: E402
+from solmodel.spec import BUILDS, Reg, seq_add, seq_before, seq_diff  # noqa: E402
 
 import tcam_coverage as coverage  # noqa: E402
 from acl_monitor import AclMonitor  # noqa: E402
@@ -100,6 +100,7 @@ def random_pause(rng, busy):
 
 @dataclass
 class LookupRecord:
+    index: int  # lookups accepted since reset before this one
     seq: int
     cycle: int
     header: int
@@ -174,14 +175,14 @@ def build_config(dut):
 class TcamEnv:
     """Drivers, monitors and scoreboard around sol_tcam_top."""
 
-    def __init__(self, dut, seed=1, config=None):
+    def __init__(self, dut, seed=1, config=None, seq_start=0):
         self.dut = dut
         self.log = logging.getLogger("cocotb.tb")
         self.config = config or build_config(dut)
         self.seed = stimulus_seed(seed)
         self.rng = random.Random(self.seed)
         self.log.info("stimulus seed %d (test seed %d, run seed %d)", self.seed, seed, run_seed())
-        self.model = TcamModel(self.config)
+        self.model = TcamModel(self.config, seq_start=seq_start)
         self.cycle = 0
         self.errors = []
         self.error_event = Event()
@@ -226,7 +227,7 @@ class TcamEnv:
         self.cmd_beats = []
         self.cmd_inflight = deque()
         self.cmd_done = deque()
-        self.last_commit = 0
+        self.last_commit = self.seq_start
         self.cpl_valid_count = None
         self.aw_queue = deque()
         self.w_queue = deque()
@@ -242,6 +243,25 @@ class TcamEnv:
     @property
     def req_count(self):
         return len(self.lookups)
+
+    # SEQUENCE NUMBERS
+    # Lists and the model's order use the index of a lookup since reset. The
+    # block's numbers start at seq_start and wrap at 2^32.
+
+    @property
+    def seq_start(self):
+        return self.model.seq_start
+
+    def seq_of(self, index):
+        return seq_add(self.seq_start, index)
+
+    def index_of(self, seq):
+        return seq_diff(seq, self.seq_start)
+
+    @property
+    def scored(self):
+        """Index of the next lookup the model evaluates."""
+        return self.index_of(self.model.next_seq)
 
     def error(self, message):
         text = f"cycle {self.cycle}: {message}"
@@ -303,7 +323,8 @@ class TcamEnv:
             self.error(f"s_axis_req_tready low {self.post_reset - 3} cycles after E3")
         if self._control("s_axis_req_tvalid") and req_ready:
             record = LookupRecord(
-                seq=self.req_count,
+                index=self.req_count,
+                seq=self.seq_of(self.req_count),
                 cycle=self.cycle,
                 header=int(dut.s_axis_req_tdata.value),
                 tuser=int(dut.s_axis_req_tuser.value),
@@ -462,12 +483,12 @@ class TcamEnv:
         return not self.sent_commands and not self.cmd_inflight and not self.cmd_done and not self.cmd_beats
 
     def idle(self):
-        return not self.inflight and self.commands_idle() and self.model.next_seq == self.req_count
+        return not self.inflight and self.commands_idle() and self.scored == self.req_count
 
     def _lookup_safe(self, record):
         if self.cmd_done:
             commit = Completion.from_int(self.cmd_done[0].raw).commit_seq
-            return record.seq < max(commit, self.model.next_seq)
+            return seq_before(record.seq, commit) or seq_before(record.seq, self.model.next_seq)
         if self.cmd_inflight:
             result_cycle = record.cycle + LOOKUP_LATENCY
             return self.cmd_inflight[0].accept_cycle > result_cycle
@@ -481,9 +502,9 @@ class TcamEnv:
                 self.cmd_done.popleft()
                 progress = True
                 continue
-            seq = self.model.next_seq
-            if seq < self.req_count and self.lookups[seq].known and self._lookup_safe(self.lookups[seq]):
-                self._check_lookup(self.lookups[seq])
+            index = self.scored
+            if index < self.req_count and self.lookups[index].known and self._lookup_safe(self.lookups[index]):
+                self._check_lookup(self.lookups[index])
                 progress = True
 
     def _check_lookup(self, record):
@@ -517,32 +538,35 @@ class TcamEnv:
     def _try_command(self, record):
         seen = Completion.from_int(record.raw)
         commit = seen.commit_seq
-        if commit >= self.model.next_seq and self.results_known < min(commit, self.req_count):
+        index = self.index_of(commit)
+        if index >= self.scored and self.results_known < min(index, self.req_count):
             return False
 
-        if commit < self.last_commit:
+        if seq_before(commit, self.last_commit):
             self.error(f"commit {commit} of command tag 0x{seen.tag:04x} is below the previous {self.last_commit}")
-        if record.accepted_when_valid is not None and commit > record.accepted_when_valid:
+        if record.accepted_when_valid is not None and seq_before(self.seq_of(record.accepted_when_valid), commit):
             self.error(
                 f"commit {commit} of command tag 0x{seen.tag:04x} is beyond the "
-                f"{record.accepted_when_valid} requests accepted when it completed"
+                f"{record.accepted_when_valid} requests accepted when it completed (next number "
+                f"{self.seq_of(record.accepted_when_valid)})"
             )
-        if commit < record.results_before:
+        if seq_before(commit, self.seq_of(record.results_before)):
             self.error(
                 f"commit {commit} of command tag 0x{seen.tag:04x} is below lookups whose "
-                f"results had left before it was accepted ({record.results_before})"
+                f"results had left before it was accepted (up to number {self.seq_of(record.results_before - 1)})"
             )
         if Completion.reserved_bits(record.raw):
             self.error(f"completion 0x{record.raw:032x} has reserved bits [95:81] set")
-        self.last_commit = max(self.last_commit, commit)
+        if not seq_before(commit, self.last_commit):
+            self.last_commit = commit
 
         # Lookups below the commit see the state before the command
-        target = min(max(commit, self.model.next_seq), self.req_count)
-        while self.model.next_seq < target:
-            self._check_lookup(self.lookups[self.model.next_seq])
+        target = min(max(index, self.scored), self.req_count)
+        while self.scored < target:
+            self._check_lookup(self.lookups[self.scored])
         placement = getattr(record, "placement", None)
-        predicted = self.model.command(record.beats, target, seen=seen, cycles=(record.accept_cycle, self.cycle),
-                                       placement=placement)
+        predicted = self.model.command(record.beats, self.seq_of(target), seen=seen,
+                                       cycles=(record.accept_cycle, self.cycle), placement=placement)
         predicted = Completion(**{**predicted.__dict__, "commit_seq": commit})
         record.seen = seen
         record.predicted = predicted
@@ -553,11 +577,11 @@ class TcamEnv:
             predicted = Completion(**{**predicted.__dict__, "moves": seen.moves})
         if seen != predicted:
             self.error(f"completion {seen.describe()}, expected {predicted.describe()}")
-        self._cover_command(record, commit)
+        self._cover_command(record, index)
         record.done.set()
         return True
 
-    def _cover_command(self, record, commit):
+    def _cover_command(self, record, index):
         seen = record.seen
         opcode = Opcode(seen.opcode).name if seen.opcode in set(Opcode) else "UNKNOWN"
         status = Status(seen.status).name if seen.status in set(Status) else None
@@ -584,7 +608,7 @@ class TcamEnv:
             self._cover_bank_move()
         if seen.status != Status.OK:
             return
-        straddled = 0 < commit < self.req_count and self.lookups[commit].cycle == self.lookups[commit - 1].cycle + 1
+        straddled = 0 < index < self.req_count and self.lookups[index].cycle == self.lookups[index - 1].cycle + 1
         if seen.opcode == Opcode.SLOT_WRITE:
             coverage.entry_width(command.table.name)
             if straddled:
@@ -713,7 +737,7 @@ class TcamEnv:
         value, resp = await self.read(addr)
         read = self.reads[-1]
         cycles = (read.ar_cycle, read.r_cycle)
-        expect = self.model.read_register(addr, seq=self.req_count, cycles=cycles)
+        expect = self.model.read_register(addr, seq=self.seq_of(self.req_count), cycles=cycles)
         if not expect.accepts(value, resp):
             self.error(
                 f"read of 0x{addr:04x} {what}gave 0x{value:08x} response {resp}, "
@@ -831,14 +855,14 @@ class TcamEnv:
 
     def commit_write_cycle(self, record):
         """Cycle of the bank write that the completion's commit number names, with a request every cycle."""
-        commit = Completion.from_int(record.raw).commit_seq
-        if not 0 < commit < self.req_count or self.lookups[commit - 1].cycle != self.lookups[commit].cycle - 1:
+        index = self.index_of(Completion.from_int(record.raw).commit_seq)
+        if not 0 < index < self.req_count or self.lookups[index - 1].cycle != self.lookups[index].cycle - 1:
             return None
-        return self.lookups[commit].cycle + SEARCH_STAGE - 1
+        return self.lookups[index].cycle + SEARCH_STAGE - 1
 
-    def request_gaps(self, first_seq=0):
+    def request_gaps(self, first_index=0):
         """Cycles without a request between the first and the last accepted one."""
-        cycles = [record.cycle for record in self.lookups[first_seq:]]
+        cycles = [record.cycle for record in self.lookups[first_index:]]
         return sum(later - earlier - 1 for earlier, later in zip(cycles, cycles[1:]))
 
     def summary(self):

@@ -360,7 +360,7 @@ async def run_fill(dut, config, seed, table, banks, fill, commands, classes=None
     env.cpl_sink.clear_pause_generator()
     env.cpl_sink.pause = False
     await env.quiet()
-    first = next(record.seq for record in env.lookups if record.cycle >= bench.measure_from)
+    first = next(record.index for record in env.lookups if record.cycle >= bench.measure_from)
     if env.request_gaps(first):
         env.error(f"{env.request_gaps(first)} cycles without a request, so the latency is not exact")
     bench.check_latency(f"{table.name} with {len(banks)} bank(s)")

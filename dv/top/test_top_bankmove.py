@@ -427,9 +427,10 @@ class BankBench:
             seen = record.seen
             if seen is None or seen.status != Status.OK or record.destination not in list(Table):
                 continue
-            if not 0 < seen.commit_seq < env.req_count:
+            index = env.index_of(seen.commit_seq)
+            if not 0 < index < env.req_count:
                 continue
-            commit = env.lookups[seen.commit_seq].cycle - record.accept_cycle
+            commit = env.lookups[index].cycle - record.accept_cycle
             done = record.cpl_cycle - record.accept_cycle
             table = Table(record.destination)
             worst = MEASURED.setdefault(table, {"commit": (0, 0), "done": (0, 0)})

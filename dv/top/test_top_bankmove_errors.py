@@ -34,7 +34,7 @@ from solmodel.commands import beat0
 from solmodel.keys import acl_key, route_key, table_key
 from solmodel.routes import VRF_BITS
 from solmodel.scrub import REPAIR_MARGIN
-from solmodel.spec import DEST_NONE, ID_VALUE, ROW_BITS, ones
+from solmodel.spec import DEST_NONE, ID_VALUE, ROW_BITS, ones, seq_before
 
 FROZEN = 1 << 16
 REFUSED = 1 << 17
@@ -286,25 +286,26 @@ class Bench(TcamEnv):
         while self.cmd_done:
             record = self.cmd_done.popleft()
             record.seen = Completion.from_int(record.raw)
-            if record.seen.commit_seq < self.last_commit:
+            if seq_before(record.seen.commit_seq, self.last_commit):
                 self.error(f"commit {record.seen.commit_seq} of tag 0x{record.seen.tag:04x} is below "
                            f"the previous {self.last_commit}")
-            self.last_commit = max(self.last_commit, record.seen.commit_seq)
+            else:
+                self.last_commit = record.seen.commit_seq
             if Completion.reserved_bits(record.raw):
                 self.error(f"completion 0x{record.raw:032x} has reserved bits set")
             record.done.set()
 
-    def seq_at(self, cycle):
-        """Sequence number of the first lookup accepted in or after the cycle."""
+    def index_at(self, cycle):
+        """Index of the first lookup accepted in or after the cycle."""
         return bisect.bisect_left([record.cycle for record in self.lookups], cycle)
 
     def change(self, earliest, latest):
-        """The present contents become visible at a sequence number from earliest to latest."""
+        """The present contents become visible at a lookup index from earliest to latest."""
         self.timeline.append((self.contents.copy(), earliest, latest))
 
     def commit(self, record):
-        seq = record.seen.commit_seq
-        self.change(seq, seq)
+        index = self.index_of(record.seen.commit_seq)
+        self.change(index, index)
 
     def check_lookups(self, records, timeline, profiles):
         """Every answer comes from the states in order, each state inside its window."""
@@ -312,13 +313,13 @@ class Bench(TcamEnv):
         for record in records:
             if record.result is None:
                 continue
-            seq = record.seq
-            forced = max(i for i, (_, _, latest) in enumerate(timeline) if latest <= seq)
+            position = record.index
+            forced = max(i for i, (_, _, latest) in enumerate(timeline) if latest <= position)
             start = max(index, forced)
             fit = None
             for i in range(start, len(timeline)):
                 state, earliest, _ = timeline[i]
-                if earliest > seq:
+                if earliest > position:
                     break
                 if record.result in state.answers(record.header, record.tuser, profiles):
                     fit = i
@@ -643,7 +644,7 @@ async def upset_acl_delete(dut):
     bench.contents.items[Table.A4].pop(0x101)
     bench.aims.remove((Table.A4, rules[0x101]))
     record = await upset(bench, acl_delete(bench.next_tag(), Table.A4, 0x101), (3, 4), 1, "ACL delete")
-    bench.change(bench.seq_at(record.accept_cycle - SEARCH_LEAD), record.seen.commit_seq)
+    bench.change(bench.index_at(record.accept_cycle - SEARCH_LEAD), bench.index_of(record.seen.commit_seq))
     bench.expect_places(Table.A4, [3, 4], rules[0x101], 0, "rule 0x101")
     bench.expect_places(Table.A4, [3, 4], rules[0x102], 2, "rule 0x102")
     bench.expect_places(Table.A4, [3, 4], rules[0x103], 1, "rule 0x103")
@@ -751,7 +752,7 @@ async def upset_route_delete(dut):
     bench.aims.remove((Table.R4, items[3, 0x60000000]))
     record = await upset(bench, route_delete(bench.next_tag(), Table.R4, 3, VRF, 0x60000000), source, 1,
                          "route delete")
-    bench.change(bench.seq_at(record.accept_cycle - SEARCH_LEAD), record.seen.commit_seq)
+    bench.change(bench.index_at(record.accept_cycle - SEARCH_LEAD), bench.index_of(record.seen.commit_seq))
     bench.expect_places(Table.R4, banks, items[6, 0x80000000], 2, "128.0.0.0/6")
     for length in (5, 4, 3, 1):
         bench.expect_places(Table.R4, banks, items[length, 0x80000000], 1, f"128.0.0.0/{length}")

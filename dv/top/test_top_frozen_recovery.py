@@ -183,8 +183,8 @@ class RecoveryBench(Bench):
         for record in records:
             if record.result is None:
                 continue
-            seq = record.seq
-            while forced + 1 < len(timeline) and timeline[forced + 1][2] <= seq:
+            position = record.index
+            while forced + 1 < len(timeline) and timeline[forced + 1][2] <= position:
                 forced += 1
             while reached < forced:
                 reached += 1
@@ -196,7 +196,7 @@ class RecoveryBench(Bench):
                 if record.result in view.answers(record.header, record.tuser, profiles):
                     fit = state
                     break
-                if state + 1 >= len(timeline) or timeline[state + 1][1] > seq:
+                if state + 1 >= len(timeline) or timeline[state + 1][1] > position:
                     break
                 state += 1
                 trial.append(view.apply(timeline[state][0]))
@@ -517,7 +517,7 @@ async def route_delete_frozen_recovery(dut):
     bench.focus = [(Table.R4, items[3, 0x60000000])]
     record = await upset(bench, route_delete(bench.next_tag(), Table.R4, 3, VRF, 0x60000000), source, 1,
                          "route delete")
-    bench.change(bench.seq_at(record.accept_cycle - SEARCH_LEAD), record.seen.commit_seq)
+    bench.change(bench.index_at(record.accept_cycle - SEARCH_LEAD), bench.index_of(record.seen.commit_seq))
     bench.expect_places(Table.R4, banks, items[6, 0x80000000], 2, "128.0.0.0/6")
     refusals = [
         (route_insert(bench.next_tag(), Table.R4, 8, VRF, 0x2A000000, 0x5A), "new route"),

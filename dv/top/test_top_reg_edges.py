@@ -83,7 +83,7 @@ async def raw_check_read(env, addr):
     await env.axil.read(addr, 4 - addr % 4)
     await RisingEdge(env.dut.clk)
     read = env.reads[-1]
-    expect = env.model.read_register(addr, seq=env.req_count, cycles=(read.ar_cycle, read.r_cycle))
+    expect = env.model.read_register(addr, seq=env.seq_of(env.req_count), cycles=(read.ar_cycle, read.r_cycle))
     if read.addr != addr or not expect.accepts(read.data, read.resp):
         env.error(
             f"read of 0x{addr:04x} gave 0x{read.data:08x} response {read.resp}, "

@@ -127,11 +127,14 @@ async def registers(dut):
             read = env.reads[-1]
             low = sum(1 for r in env.lookups[base:] if r.result_cycle is not None and r.result_cycle <= read.ar_cycle)
             high = sum(1 for r in env.lookups[base:] if r.cycle <= read.r_cycle)
+            counted, shown = value, (low, high)
             if addr == Reg.SEQ:
                 low = sum(1 for r in env.lookups if r.cycle < read.ar_cycle)
                 high = sum(1 for r in env.lookups if r.cycle <= read.r_cycle)
-            if resp != 0 or not low <= value <= high:
-                env.error(f"read of 0x{addr:04x} during traffic gave {value} response {resp}, expected {low} to {high}")
+                counted, shown = env.index_of(value), (env.seq_of(low), env.seq_of(high))
+            if resp != 0 or not low <= counted <= high:
+                env.error(f"read of 0x{addr:04x} during traffic gave {value} response {resp}, "
+                          f"expected {shown[0]} to {shown[1]}")
     env.stop_traffic()
     await env.check_read(Reg.LOOKUP_CNT)
     await env.check_read(Reg.SEQ)

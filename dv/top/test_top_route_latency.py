@@ -51,7 +51,7 @@ async def latency_phase(bench, table, route_banks, acl_table, acl_bank, updates,
         else:
             await aimer.run(aim)
     await bench.quiet()
-    first = next(record.seq for record in env.lookups if record.cycle >= bench.measure_from)
+    first = next(record.index for record in env.lookups if record.cycle >= bench.measure_from)
     if env.request_gaps(first):
         env.error(f"{what}: {env.request_gaps(first)} cycles without a request, so the stamps are not exact")
     return [bench.report(table, what), aimer.report(table, ROUTE_COMMIT_BOUND[table], f"{what}, aimed lookups")]

@@ -110,7 +110,7 @@ class RouterBench(RouteBench):
 
     def check_gaps(self, what):
         env = self.env
-        first = next(record.seq for record in env.lookups if record.cycle >= self.measure_from)
+        first = next(record.index for record in env.lookups if record.cycle >= self.measure_from)
         if env.request_gaps(first):
             env.error(f"{what}: {env.request_gaps(first)} cycles without a request, so the stamps are not exact")
 

@@ -33,6 +33,8 @@ from .spec import (
     ROW_BITS,
     SEQ_MODULUS,
     VERSION_VALUE,
+    seq_add,
+    seq_before,
     DEST_NONE,
     Cause,
     Opcode,
@@ -267,8 +269,9 @@ class Counters:
 class TcamModel:
     """Transaction-level model of the lookup block, driven in sequence order."""
 
-    def __init__(self, config=RELEASE):
+    def __init__(self, config=RELEASE, seq_start=0):
         self.config = config
+        self.seq_start = seq_start % SEQ_MODULUS  # number of the first lookup after reset
         self.follow_refresh = False  # the writer's refresh takes are reported by refresh_taken
         self.reset()
 
@@ -299,8 +302,8 @@ class TcamModel:
         self.planted_slot = None
         self.passes_seen = (0, 0, 0)
         self.passes_cleared = 0
-        self.next_seq = 0
-        self.last_commit = 0
+        self.next_seq = self.seq_start
+        self.last_commit = self.seq_start
         self.moves_bound = 0
         self.history = []
         self.config_log = [
@@ -536,7 +539,7 @@ class TcamModel:
         """Apply the side effects of the answer the block gave for lookup seq."""
         if seq != self.next_seq:
             raise ModelError(f"lookup {seq} evaluated out of order (expected {self.next_seq})")
-        self.next_seq += 1
+        self.next_seq = seq_add(self.next_seq, 1)
         for table in (answer.route_table, answer.acl_table):
             if table is not None:
                 self.counters.lookup[table] = (self.counters.lookup[table] + 1) & ones(32)
@@ -738,7 +741,7 @@ class TcamModel:
         monitor counts them. placement is what the bank-write monitor knows of the
         managed tables, which fixes where a bank joins one that holds entries.
         """
-        if commit_seq < self.last_commit:
+        if seq_before(commit_seq, self.last_commit):
             raise ModelError(f"commit {commit_seq} below the previous {self.last_commit}")
         if self.next_seq != commit_seq:
             raise ModelError(

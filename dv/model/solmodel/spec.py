@@ -205,6 +205,22 @@ COMPACT = Config(num_banks=16, bank_rows=32)
 BUILDS = (RELEASE, COMPACT, LAYOUT)
 
 
+# SEQUENCE NUMBERS
+# Two numbers are ordered by the sign of their difference modulo 2^32.
+
+def seq_add(seq, count):
+    return (seq + count) % SEQ_MODULUS
+
+
+def seq_diff(later, earlier):
+    """Signed distance from earlier to later, in -2^31 to 2^31 - 1."""
+    return (later - earlier + SEQ_MODULUS // 2) % SEQ_MODULUS - SEQ_MODULUS // 2
+
+
+def seq_before(first, second):
+    return seq_diff(first, second) < 0
+
+
 def field(value, high, low):
     return (value >> low) & ((1 << (high - low + 1)) - 1)
 
