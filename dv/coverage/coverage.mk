@@ -98,8 +98,9 @@ COV_FILE_DEFINES_dv/top/tb_compact.f := +define+SOL_CFG_COMPACT
 
 # MODELS
 # Test sets with the same toplevel, file list and defines share one model,
-# named by those three.
-cov_name = $(subst /,.,$(subst $(COV_SPACE),~,$(strip $(1))))
+# named by those three. The name becomes a target, so the = of a define with
+# a value is written as a dot, as make would read it as an assignment.
+cov_name = $(subst =,.,$(subst /,.,$(subst $(COV_SPACE),~,$(strip $(1)))))
 cov_big = $(filter $($(1)_TOP),$(COV_BIG_TOPS))
 cov_random = $(and $(SIM_RANDOM_INIT),$(findstring $(SIM_RANDOM_INIT),$($(1)_SIM_ARGS)))
 
