@@ -439,6 +439,16 @@ top_frozen_order_F = dv/top/tb_compact.f
 top_frozen_order_MOD = test_top_frozen_order
 top_frozen_order_PYDIR = dv/top
 
+# SEQUENCE WRAP
+# The counters start 4,096 lookups below 2^32, so that a short run crosses the
+# wrap. The test module starts its model at the same number.
+TESTS += top_seq_wrap
+top_seq_wrap_TOP = sol_tcam_top
+top_seq_wrap_F = dv/top/tb_compact.f
+top_seq_wrap_MOD = test_top_seq_wrap
+top_seq_wrap_PYDIR = dv/top
+top_seq_wrap_DEFS = +define+SOL_SEQ_START=-4096
+
 # WIDE ENTRIES AT THE END OF A BANK
 TESTS += top_wide_last_quad
 top_wide_last_quad_TOP = sol_tcam_top
@@ -471,7 +481,7 @@ REGRESS_TESTS += top_router_sizes
 # RELEASE FORMS
 # The release build itself keeps top_smoke, top_latency, top_tables,
 # top_acl_fill and top_wide_last_quad_release in make ci.
-COMPACT_TESTS := top_errors top_regs top_reg_edges top_reset top_random top_random_init top_scrub top_scrub_shadow top_refresh top_acl top_acl_repair top_route top_route_latency top_bankmove top_bankmove_errors top_frozen_order top_limits top_frozen_recovery top_frozen_recovery_nodes cao plo
+COMPACT_TESTS := top_errors top_regs top_reg_edges top_reset top_random top_random_init top_scrub top_scrub_shadow top_refresh top_acl top_acl_repair top_route top_route_latency top_bankmove top_bankmove_errors top_frozen_order top_limits top_frozen_recovery top_frozen_recovery_nodes top_seq_wrap cao plo
 $(foreach name,$(COMPACT_TESTS),$(eval $(call release_form,$(name))))
 
 # SEED FORMS
