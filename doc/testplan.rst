@@ -51,8 +51,12 @@ master. ``m_axis_res`` has no TREADY, so a plain monitor records every cycle
 in which its TVALID is high. Every monitor samples at the falling edge of the
 400 MHz clock, so a transfer belongs to the cycle whose closing edge takes it.
 
-The scoreboard numbers each accepted request from 0 after reset. It evaluates
-lookups and commands strictly in sequence order. A command is applied to the
+The scoreboard numbers each accepted request from the start value after
+reset, which is 0 in every build but that of ``top_seq_wrap``, and the
+numbers wrap at 2\ :sup:`32` as the block's do. Two numbers are compared by
+the sign of their difference modulo 2\ :sup:`32`. The lists of the
+testbench are indexed by the count of requests since reset instead. The
+scoreboard evaluates lookups and commands strictly in sequence order. A command is applied to the
 model at the ``commit_seq`` its completion reports, after every lookup below
 that number. A lookup is evaluated once no outstanding command can commit at
 or below its number, which holds when the oldest outstanding command was
@@ -122,7 +126,7 @@ Checks on every test
   detail, and its reserved bits [95:81] are zero.
 - Commit numbers never decrease, never exceed the requests accepted when the
   completion became valid, and never fall below a lookup whose result had
-  left before the command was accepted.
+  left before the command was accepted, each compared modulo 2\ :sup:`32`.
 - Each register write response matches the model. Reads made in a quiet state
   match the model exactly, or one of its outcomes for open scrub events.
 - An ACL update makes the moves of the model's class count, a route update
@@ -520,6 +524,14 @@ forms of ``make regress`` (CI and regress runs).
        (reason 14 for a live rule id of another class or table, reason 12
        for a BANK_MOVE of a bank that holds rules): each is refused as
        frozen
+   * - ``frozen_rank_change``
+     - ``top_frozen_order``
+     - BANK_MOVEs of the banks of an A4 frozen by an insert to A4 itself,
+       each a rank change inside the table (the empty bank to rank 0, the
+       bank holding the rules to rank 1) or to its own rank, under a lookup
+       every cycle: each completes with SHADOW_ERROR, detail[17] and no
+       moves, and BANK_MAP, TABLE_MODES, VALID_COUNT, the bank writes and
+       every answer stay as they were
    * - ``first_move_acl_insert``, ``first_move_route_insert``
      - ``top_limits``
      - the first move source of an A4 insert and of an R4 insert made
@@ -569,6 +581,28 @@ forms of ``make regress`` (CI and regress runs).
        moves the rule runs, from five cycles before its last beat to its
        completion, a lookup is accepted in every cycle and each one is aimed
        at the moving rule, which must answer every one of them
+   * - ``wrap_under_traffic``
+     - ``top_seq_wrap``
+     - a build whose counters start 4,096 lookups below 2\ :sup:`32`, with
+       managed R4 and A4 and a raw R6 bank. A lookup every cycle across the
+       wrap, route and ACL updates, an R4 BANK_MOVE and a scrub repair of a
+       planted parity error on each side of it. An uncorrectable
+       associated-data word is found 24 lookups before the wrap, and the
+       window of its refresh must hold both 2\ :sup:`32` - 1 and 0, with
+       every lookup after it answering the new word. SEQ is read against
+       the testbench's count before and after the wrap, commands with the
+       request port idle must commit at the next request's number, and
+       every route commit the bank-write monitor saw must be the write its
+       commit number names
+   * - ``wrap_commit_numbers``
+     - ``top_seq_wrap``
+     - the same build, with route and ACL updates under lookups aimed at
+       what each one changes on both sides of the wrap, so that each commit
+       number is found from the answers. With the request port idle a
+       route insert, an ACL insert and a BANK_MOVE commit at
+       2\ :sup:`32` - 1 and lookup 2\ :sup:`32` - 1 sees them, then a route
+       delete and a BANK_MOVE commit at 0 and lookup 0 no longer finds the
+       route
    * - ``router_sizes_r4``, ``router_sizes_r6``, ``router_sizes_acl``
      - ``top_router_sizes``
      - tables of router size in the release build at 95%: R4 over eight
@@ -863,7 +897,10 @@ from the same RTL:
      - the layout sets of ``make ci``
 
 The compact build is a test build only. The release and layout builds are
-the shipped ones, and ``make ci`` keeps their lint and elaboration. The
+the shipped ones, and ``make ci`` keeps their lint and elaboration.
+``top_seq_wrap`` and its release form add the define
+``SOL_SEQ_START=-4096``, which starts the sequence counters 4,096 lookups
+below the wrap. The
 ``cao`` and ``plo`` unit sets take the compact size by the same define.
 
 ``make ci`` runs lint and elaboration of the two shipped builds, every test
@@ -1114,9 +1151,6 @@ Not covered yet
   bank that changes rank within its own managed table. The top-level
   upset tests fail the first move of an insert and later moves or slides
   only.
-- Sequence numbers past 2\ :sup:`32` at the top level. The command unit's
-  testbench starts its sequence input just below the wrap and commits on
-  both sides of it (``test_commit_order_wrap``).
 - Reads of ``BANK_MAP``, ``VALID_COUNT`` and ``TABLE_MODES`` while commands
   run.
 
