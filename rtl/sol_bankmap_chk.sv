@@ -25,6 +25,7 @@ module sol_bankmap_chk
   logic out_of_reset_q;
   logic move_accept;
   seq_t lookups_seen_q;
+  logic stamp_seen_q;
   seq_t stamp_before_q;
   seq_t stamp_step;
   logic move_open_q;
@@ -42,8 +43,19 @@ module sol_bankmap_chk
     end
   end
 
+  // Stamp of the last switch since reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_seen_q <= 1'b0;
+    end else if (bankmap_cmd_move_done) begin
+      stamp_seen_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    stamp_before_q <= bankmap_cmd_move_stamp;
+    if (bankmap_cmd_move_done) begin
+      stamp_before_q <= bankmap_cmd_move_stamp;
+    end
   end
 
   assign stamp_step = bankmap_cmd_move_stamp - stamp_before_q;
@@ -143,7 +155,7 @@ module sol_bankmap_chk
 
   // Ordered by the sign of the difference, as stamps wrap at 2^32
   a_stamp_order :
-  assert property (bankmap_cmd_move_done |-> !stamp_step[SEQ_W-1]);
+  assert property (bankmap_cmd_move_done && stamp_seen_q |-> !stamp_step[SEQ_W-1]);
 
   a_stamp_count :
   assert property (bankmap_cmd_move_done |-> bankmap_cmd_move_stamp == lookups_seen_q);
