@@ -356,7 +356,8 @@ under its code.
   every uncorrectable row of that entry, counts one in SHADOW_ERR_CNT,
   captures the lowest of those rows in SHADOW_ERR_SLOT and raises cause 2.
   Other entries of the group are left as they are, so a later find reports
-  them. A find whose uncorrectable rows are all marked counts nothing,
+  them. The group of a shadow sweep check is an aligned quad, and that of
+  every other operation is the one entry it reads. A find whose uncorrectable rows are all marked counts nothing,
   captures nothing and raises nothing. A command that makes a find fails
   as its own rules say, marked or not.
 - A refresh that finds any shadow word of its group uncorrectable writes no
@@ -365,14 +366,15 @@ under its code.
   parity scrub or from a lookup that saw the word uncorrectable. A request
   that merges with a waiting one makes it poisoning when its own lookup saw
   the word uncorrectable. A refresh requested only by lookups that
-  corrected the word writes nothing, so the word stays correctable and
-  those lookups keep requesting.
+  corrected the word writes nothing and leaves every ERR_INJECT field
+  armed, so the word stays correctable and those lookups keep requesting.
 - A lookup whose winner's word is poisoned, after the correction of any
   single-bit error, gets that side's error flag and 0 in its field, as for
   an uncorrectable word. It makes no refresh request, counts in neither
   AD_CORR_CNT nor AD_UNCORR_CNT, leaves AD_ERR_SLOT as it is and raises no
   cause. Its hit bit is set as for any winner. A word with an uncorrectable
-  code error is handled as above, poisoned or not.
+  code error is counted, captured and requested as in Result, whether or
+  not its poison bit was set.
 - Lookups accepted before edge ``e+32`` of the poisoning refresh's take can
   still read the old word and request again. Such a request is taken as
   any other, finds the rows marked, writes the poisoned word again and
@@ -917,7 +919,7 @@ write clearing it (reads never clear).
      - RW
      - [1:0] number of code bits (0 to 2, 3 acting as 2) to invert in the
        next associated-data write, [3:2] likewise in the next shadow word
-       write, [4] invert the parity of the first row of
+       write (the first row that it stores), [4] invert the parity of the first row of
        the next bank write; each field clears itself when used by a slot
        operation (refreshes included, the initialization excluded), and an
        arming write in the cycle of a use wins
