@@ -400,6 +400,7 @@ module sol_cao
   route_pos_t                  op_dst_pos;
   logic                        op_retire;
   logic        [MAX_GROUP-1:0] op_valid_rows;
+  logic        [MAX_GROUP-1:0] route_rows;
   logic                        op_check;
   logic                        op_commit;
   logic                        insert_final;
@@ -412,6 +413,7 @@ module sol_cao
   assign move_first = issue_index == '0;
   assign move_last = issue_index == list_count - 1'b1;
   assign insert_final = kind_q == KIND_INSERT && !hop_q;
+  assign route_rows = request_r6 ? 4'b0011 : 4'b0001;
 
   assign list_load = state == C_LOAD || (state == C_CHECK && checks_clean);
   assign list_step = issue && (state == C_CHECK || state == C_MOVE);
@@ -445,12 +447,17 @@ module sol_cao
         op_dst_pos = (list_count != '0) ? last_source_pos_q : first_dst_q;
         op_retire = list_count != '0;
         if (insert_final) begin
-          op_valid_rows = request_r6 ? 4'b0011 : 4'b0001;
+          op_valid_rows = route_rows;
         end
       end
+      // A present key is rewritten whole, under the node that holds it, so
+      // the rewrite needs no shadow word.
       C_SINGLE: begin
         op_kind = (kind_q == KIND_INSERT) ? SOP_AD_WRITE : SOP_HIT_QUERY;
         op_dst_pos = route_pos_q;
+        if (kind_q == KIND_INSERT) begin
+          op_valid_rows = route_rows;
+        end
       end
       default: ;
     endcase

@@ -99,7 +99,7 @@ module sol_cao_chk
 
   assign request_accept = cmd_cao_req_valid && cao_cmd_req_ready;
   assign op_accept = cao_cmd_op_valid && cmd_cao_op_ready;
-  assign op_is_write = cao_cmd_op.op inside {SOP_WRITE, SOP_MOVE, SOP_INVALIDATE};
+  assign op_is_write = cao_cmd_op.op inside {SOP_WRITE, SOP_MOVE, SOP_INVALIDATE, SOP_AD_WRITE};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -685,8 +685,13 @@ module sol_cao_chk
   assert property (cao_cmd_op_valid |-> slots_in_table);
 
   a_write_valid :
-  assert property (cao_cmd_op_valid && cao_cmd_op.op == SOP_WRITE |->
+  assert property (cao_cmd_op_valid && cao_cmd_op.op inside {SOP_WRITE, SOP_AD_WRITE} |->
       cao_cmd_op.valid == ((request_table_q == TBL_R6) ? 4'b0011 : 4'b0001));
+
+  // The rewrite of a present key is the command's only operation.
+  a_rewrite_alone :
+  assert property (cao_cmd_op_valid && cao_cmd_op.op == SOP_AD_WRITE |->
+      !op_seen_q && !cao_cmd_op.retire_moved);
 
   a_retire_chain :
   assert property (cao_cmd_op_valid && cao_cmd_op.retire_moved |->

@@ -904,11 +904,20 @@ class CaoBench:
             self.owners[owner] = (table, key)
             self.rules[table][key] = Rule(command.ad, x_rows[:rows], y_rows[:rows])
         elif kind == cm.SOP_AD_WRITE:
+            # The rewrite carries the whole entry and keeps its hit bit.
+            x_rows, y_rows = command.route.rows()
+            rows = cm.rows_of(table)
+            op_x = self.layout.unpack_rows(op["x"])
+            op_y = self.layout.unpack_rows(op["y"])
             assert op["ad"] == command.ad, f"{where}: ad {op['ad']:#x}, expected {command.ad:#x}"
             key = command.route.trie_key()
             assert old is not None and old.prefix == key and not others, \
                 f"{where}: rewrites another slot"
-            old.ad = command.ad
+            assert op["valid"] == (1 << rows) - 1, f"{where}: valid {op['valid']:#x}"
+            assert op_x[:rows] == x_rows[:rows] and op_y[:rows] == y_rows[:rows], \
+                f"{where}: key rows differ"
+            assert op["owner"] == old.owner, f"{where}: owner {op['owner']}, the route's node is {old.owner}"
+            self.set_slot(dst, Stored(table, key, old.owner, x_rows[:rows], y_rows[:rows], command.ad))
             self.rules[table][key].ad = command.ad
         elif kind == cm.SOP_INVALIDATE:
             assert old is not None, f"{where}: slot already empty"

@@ -314,8 +314,8 @@ module sol_fv_route
   end
 
   // ABSTRACT ARRAY
-  // A WRITE stores the command's route with the owner it names. The source
-  // of the last MOVE is the only entry that may be valid twice.
+  // A WRITE or AD_WRITE stores the command's route with the owner it names.
+  // The source of the last MOVE is the only entry that may be valid twice.
   route_t command_route_q;
   kind_e  command_kind_q;
   route_t moving_route_q;
@@ -328,7 +328,7 @@ module sol_fv_route
       moving_route_q <= '0;
     end else if (op_accept) begin
       case (cao_cmd_op.op)
-        SOP_WRITE: begin
+        SOP_WRITE, SOP_AD_WRITE: begin
           array_q[op_dst] <= '{
               valid: 1'b1,
               route: command_route_q,
@@ -558,9 +558,13 @@ module sol_fv_route
   end
 
   // Operations name R4 entries of the one bank, and a WRITE a valid entry.
+  // An AD_WRITE rewrites the command's own route under its own node.
   assign op_form_ok = !cao_cmd_op_valid || (cao_cmd_op.dst.bank == '0
       && cao_cmd_op.width_log2 == 2'd0 && cao_cmd_op.op <= SOP_HIT_QUERY
-      && (cao_cmd_op.op != SOP_WRITE || cao_cmd_op.valid == 4'b0001)
+      && (!(cao_cmd_op.op inside {SOP_WRITE, SOP_AD_WRITE}) || cao_cmd_op.valid == 4'b0001)
+      && (cao_cmd_op.op != SOP_AD_WRITE || (array_q[op_dst].valid
+      && array_q[op_dst].route == command_route_q
+      && array_q[op_dst].owner == node_id_t'(cao_cmd_op.owner)))
       && (cao_cmd_op.op != SOP_MOVE && cao_cmd_op.op != SOP_CHECK || cao_cmd_op.src.bank == '0));
 
   // A successful command commits once, at its commit_seq. A failed one
