@@ -94,6 +94,7 @@ module sol_slot_writer
       .issue_commit_op_engine       (issue_commit_op_engine),
       .issue_commit_op              (issue_commit_op),
       .issue_commit_query_wait      (issue_commit_query_wait),
+      .bankmap_writer_map           (bankmap_writer_map),
       .commit_issue_read_blocked    (commit_issue_read_blocked),
       .commit_issue_query_done      (commit_issue_query_done),
       .commit_issue_query_skipped   (commit_issue_query_skipped),

@@ -14,6 +14,7 @@ module sol_slot_writer_commit
     input  logic                                     issue_commit_op_engine,
     input  slot_op_t                                 issue_commit_op,
     input  logic                                     issue_commit_query_wait,
+    input  bank_map_t                                bankmap_writer_map,
     output logic                                     commit_issue_read_blocked,
     output logic                                     commit_issue_query_done,
     output logic                                     commit_issue_query_skipped,
@@ -84,15 +85,11 @@ module sol_slot_writer_commit
   endfunction
 
   function automatic logic reads_shadow(slot_op_e op);
-    return op inside {SOP_MOVE, SOP_REFRESH, SOP_CHECK, SOP_AD_WRITE, SOP_SHADOW_FIX};
+    return op inside {SOP_MOVE, SOP_REFRESH, SOP_CHECK, SOP_SHADOW_FIX};
   endfunction
 
   function automatic logic writes_bank(slot_op_e op);
-    return op inside {SOP_WRITE, SOP_MOVE, SOP_INVALIDATE, SOP_REFRESH};
-  endfunction
-
-  function automatic slot_t shadow_source(slot_op_e op, slot_t dst, slot_t src);
-    return (op == SOP_AD_WRITE) ? dst : src;
+    return op inside {SOP_WRITE, SOP_MOVE, SOP_INVALIDATE, SOP_AD_WRITE, SOP_REFRESH};
   endfunction
 
   // Every operation but HIT_QUERY can write the shadow words of its
@@ -235,7 +232,6 @@ module sol_slot_writer_commit
   logic op_is_query;
   logic op_is_fix;
   logic op_reads_shadow;
-  slot_t commit_source;
   slot_t error_slot;
   shadow_row_t [MAX_GROUP-1:0] shadow_rows;
   logic [MAX_GROUP-1:0] shadow_single;
@@ -254,7 +250,6 @@ module sol_slot_writer_commit
   assign op_is_query = commit_op.op == SOP_HIT_QUERY;
   assign op_is_fix = commit_op.op == SOP_SHADOW_FIX;
   assign op_reads_shadow = reads_shadow(commit_op.op);
-  assign commit_source = shadow_source(commit_op.op, commit_op.dst, commit_op.src);
   assign read_failed = shadow_double != '0;
 
   // SQUASH
@@ -296,8 +291,8 @@ module sol_slot_writer_commit
     for (int row = MAX_GROUP - 1; row >= 0; row--) begin
       if (shadow_double[row]) first_failed_row = LANE_W'(row);
     end
-    error_slot = commit_source;
-    error_slot.row[LANE_W-1:0] = commit_source.row[LANE_W-1:0] | first_failed_row;
+    error_slot = commit_op.src;
+    error_slot.row[LANE_W-1:0] = commit_op.src.row[LANE_W-1:0] | first_failed_row;
   end
 
   // VALID MIRROR
@@ -318,12 +313,14 @@ module sol_slot_writer_commit
   logic do_bank;
   logic do_ad;
   logic do_hit;
-  logic do_error;
   logic do_write_back;
   logic do_fixed;
+  logic shadow_find;  // the read found an uncorrectable word
   logic ad_poison;  // a refresh that meets a lost group
   slot_t dst_base;
   logic [MAX_GROUP-1:0] op_group;
+  logic [MAX_GROUP-1:0] write_row_en;  // group rows whose shadow words are written
+  logic [MAX_GROUP-1:0] shadow_lanes;
   shadow_row_t [MAX_GROUP-1:0] write_rows;
   bank_write_t bank_next;
   bank_write_t bank_init;
@@ -333,21 +330,24 @@ module sol_slot_writer_commit
   assign dst_base = commit_op.dst;
   assign op_group = group_mask(commit_op.width_log2);
 
-  assign do_bank = commit_live && (op_is_write || op_is_invalidate ||
+  assign do_bank = commit_live && (op_is_write || op_is_invalidate || op_is_ad_write ||
       ((op_is_move || op_is_refresh) && !read_failed));
   // A CHECK that corrects its source writes it back in its own commit.
   // Otherwise a second upset before the move would make the word
-  // uncorrectable after the command has passed its checks.
-  assign do_write_back = commit_live && !read_failed && (op_is_fix || op_is_check) &&
-      shadow_single != '0;
+  // uncorrectable after the command has passed its checks. A shadow fix
+  // writes back its quad around any uncorrectable word.
+  assign do_write_back = commit_live && shadow_single != '0 &&
+      (op_is_fix || (op_is_check && !read_failed));
   assign do_shadow = do_write_back || (commit_live && (op_is_write || op_is_invalidate ||
-      ((op_is_move || op_is_refresh || op_is_ad_write) && !read_failed)));
+      op_is_ad_write || ((op_is_move || op_is_refresh) && !read_failed)));
+  assign write_row_en = op_is_fix ? ~shadow_double : '1;
+  assign shadow_lanes = (op_group & write_row_en) << dst_base.row[LANE_W-1:0];
   assign ad_poison = op_is_refresh && read_failed && commit_op.poison;
-  assign do_ad = commit_live && (op_is_write || ad_poison ||
-      ((op_is_move || op_is_refresh || op_is_ad_write) && !read_failed));
+  assign do_ad = commit_live && (op_is_write || op_is_ad_write || ad_poison ||
+      ((op_is_move || op_is_refresh) && !read_failed));
   assign do_hit = commit_live && (op_is_write || op_is_invalidate || op_is_query ||
       (op_is_move && !read_failed));
-  assign do_error = commit_live && op_reads_shadow && read_failed;
+  assign shadow_find = commit_live && op_reads_shadow && read_failed;
   assign do_fixed = do_write_back || (commit_live && !read_failed && op_is_refresh &&
       shadow_single != '0);
 
@@ -361,26 +361,23 @@ module sol_slot_writer_commit
   // encoders.
   logic rows_from_op_q;
   logic rows_shadow_q;
-  logic ad_from_op_q;
   (* keep *) logic [MAX_GROUP*WORD_PARTS-1:1] rows_from_op_copy_q;
   (* keep *) logic [MAX_GROUP*WORD_PARTS-1:1] rows_shadow_copy_q;
-  (* keep *) logic [MAX_GROUP-1:1] ad_from_op_copy_q;
   logic [MAX_GROUP-1:0][WORD_PARTS-1:0] row_from_op;
   logic [MAX_GROUP-1:0][WORD_PARTS-1:0] row_from_shadow;
-  logic [MAX_GROUP-1:0] row_ad_from_op;
+  logic decode_from_op;
   logic decode_from_shadow;
 
-  assign decode_from_shadow = !(decode_q.op.op inside {SOP_WRITE, SOP_INVALIDATE});
+  assign decode_from_op = decode_q.op.op inside {SOP_WRITE, SOP_AD_WRITE};
+  assign decode_from_shadow = !(decode_q.op.op inside {SOP_WRITE, SOP_AD_WRITE, SOP_INVALIDATE});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rows_from_op_q <= 1'b0;
       rows_shadow_q  <= 1'b0;
-      ad_from_op_q   <= 1'b0;
     end else if (decode_valid_q) begin
-      rows_from_op_q <= decode_q.op.op == SOP_WRITE;
+      rows_from_op_q <= decode_from_op;
       rows_shadow_q  <= decode_from_shadow;
-      ad_from_op_q   <= decode_q.op.op == SOP_AD_WRITE;
     end
   end
 
@@ -388,17 +385,14 @@ module sol_slot_writer_commit
     if (!rst_n) begin
       rows_from_op_copy_q <= '0;
       rows_shadow_copy_q  <= '0;
-      ad_from_op_copy_q   <= '0;
     end else if (decode_valid_q) begin
-      rows_from_op_copy_q <= {(MAX_GROUP * WORD_PARTS - 1) {decode_q.op.op == SOP_WRITE}};
+      rows_from_op_copy_q <= {(MAX_GROUP * WORD_PARTS - 1) {decode_from_op}};
       rows_shadow_copy_q  <= {(MAX_GROUP * WORD_PARTS - 1) {decode_from_shadow}};
-      ad_from_op_copy_q   <= {(MAX_GROUP - 1) {decode_q.op.op == SOP_AD_WRITE}};
     end
   end
 
   assign row_from_op = {rows_from_op_copy_q, rows_from_op_q};
   assign row_from_shadow = {rows_shadow_copy_q, rows_shadow_q};
-  assign row_ad_from_op = {ad_from_op_copy_q, ad_from_op_q};
 
   // The two row selects are never set together, so each field is an OR of
   // two masked sources.
@@ -406,9 +400,8 @@ module sol_slot_writer_commit
     for (int row = 0; row < MAX_GROUP; row++) begin
       write_rows[row].owner = (row_from_op[row][PART_OWNER] ? commit_op.owner : '0) |
           (row_from_shadow[row][PART_OWNER] ? shadow_rows[row].owner : '0);
-      write_rows[row].ad =
-          (row_from_op[row][PART_OWNER] || row_ad_from_op[row] ? commit_op.ad : '0) |
-          (row_from_shadow[row][PART_OWNER] && !row_ad_from_op[row] ? shadow_rows[row].ad : '0);
+      write_rows[row].ad = (row_from_op[row][PART_OWNER] ? commit_op.ad : '0) |
+          (row_from_shadow[row][PART_OWNER] ? shadow_rows[row].ad : '0);
       write_rows[row].valid = (row_from_op[row][PART_OWNER] && commit_op.valid[row]) ||
           (row_from_shadow[row][PART_OWNER] && shadow_rows[row].valid);
       write_rows[row].x = (row_from_op[row][PART_X] ? commit_op.x[row] : '0) |
@@ -514,6 +507,7 @@ module sol_slot_writer_commit
       .writer_shadow_write_en        (shadow_write_request),
       .writer_shadow_write_slot      (init_active_q ? init_slot : dst_base),
       .writer_shadow_write_width_log2(init_active_q ? 2'd2 : commit_op.width_log2),
+      .writer_shadow_write_row_en    (init_active_q ? '1 : write_row_en),
       .writer_shadow_write_rotate    (shadow_rotate_q),
       .writer_shadow_write_rows      (write_rows),
       .writer_shadow_write_flips     (init_active_q ? 2'd0 : csr_writer_inject_shadow),
@@ -678,6 +672,32 @@ module sol_slot_writer_commit
     writer_cmd_resp.owner = resp_owner_q;
   end
 
+  // LOST MARKS
+  // Only a find that meets an entry with an unmarked uncorrectable row is
+  // counted. The marks of a source quad are read in the decode stage.
+  logic  lost_read_en;
+  logic  shadow_count;
+  slot_t shadow_count_slot;
+
+  assign lost_read_en = decode_valid_q && reads_shadow(decode_q.op.op);
+
+  sol_writer_lost u_lost (
+      .clk                    (clk),
+      .writer_lost_map        (bankmap_writer_map),
+      .writer_lost_init_en    (init_active_q),
+      .writer_lost_init_quad  (init_quad_q),
+      .writer_lost_read_en    (lost_read_en),
+      .writer_lost_read_slot  (decode_q.op.src),
+      .writer_lost_find_en    (shadow_find),
+      .writer_lost_find_slot  (commit_op.src),
+      .writer_lost_find_rows  (shadow_double),
+      .writer_lost_clear_en   (do_shadow),
+      .writer_lost_clear_slot (dst_base),
+      .writer_lost_clear_lanes(shadow_lanes),
+      .lost_writer_count      (shadow_count),
+      .lost_writer_count_slot (shadow_count_slot)
+  );
+
   // SHADOW ERROR REPORTS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -685,10 +705,10 @@ module sol_slot_writer_commit
       writer_csr_shadow_err_slot <= '0;
       writer_csr_shadow_fixed <= 1'b0;
     end else begin
-      writer_csr_shadow_err   <= do_error;
+      writer_csr_shadow_err   <= shadow_count;
       writer_csr_shadow_fixed <= do_fixed;
-      if (do_error) begin
-        writer_csr_shadow_err_slot <= error_slot;
+      if (shadow_count) begin
+        writer_csr_shadow_err_slot <= shadow_count_slot;
       end
     end
   end

@@ -55,11 +55,7 @@ module sol_slot_writer_issue
   endfunction
 
   function automatic logic reads_shadow(slot_op_e op);
-    return op inside {SOP_MOVE, SOP_REFRESH, SOP_CHECK, SOP_AD_WRITE, SOP_SHADOW_FIX};
-  endfunction
-
-  function automatic slot_t shadow_source(slot_op_e op, slot_t dst, slot_t src);
-    return (op == SOP_AD_WRITE) ? dst : src;
+    return op inside {SOP_MOVE, SOP_REFRESH, SOP_CHECK, SOP_SHADOW_FIX};
   endfunction
 
   function automatic logic [NUM_REPAIR-1:0] first_port(logic [NUM_REPAIR-1:0] ports);
@@ -200,11 +196,9 @@ module sol_slot_writer_issue
   // HIT_QUERY is the last operation taken until its hit bit returns, so
   // answers stay in order.
   stage_op_t read_q;
-  slot_t read_slot;
   logic read_uses_shadow;
   logic read_hold;
 
-  assign read_slot = shadow_source(read_q.op.op, read_q.op.dst, read_q.op.src);
   assign read_uses_shadow = reads_shadow(read_q.op.op);
   assign read_hold = read_uses_shadow && commit_issue_read_blocked;
   assign read_advance = read_valid_q && !read_hold;
@@ -234,7 +228,7 @@ module sol_slot_writer_issue
   end
 
   assign issue_commit_read_en = read_advance && read_uses_shadow;
-  assign issue_commit_read_slot = read_slot;
+  assign issue_commit_read_slot = read_q.op.src;
   assign issue_commit_read_width_log2 = read_q.op.width_log2;
   assign issue_commit_op_valid = read_advance;
   assign issue_commit_op_engine = read_q.engine;

@@ -39,6 +39,7 @@ sol_bankmap.sv
 sol_writer_stage.sv
 sol_shadow.sv
 sol_slot_writer_issue.sv
+sol_writer_lost.sv
 sol_slot_writer_commit.sv
 sol_slot_writer.sv
 sol_bank_wdec.sv

@@ -13,6 +13,7 @@ module sol_writer_stage
     input  logic        [$clog2(MAX_GROUP)-1:0]                    writer_stage_write_lane_base,
     input  logic        [     LANE_SELECTS-1:0][    MAX_GROUP-1:0] writer_stage_write_rotate,
     input  logic        [                  1:0]                    writer_stage_write_width_log2,
+    input  logic        [        MAX_GROUP-1:0]                    writer_stage_write_row_en,
     input  shadow_row_t [        MAX_GROUP-1:0]                    writer_stage_write_rows,
     input  logic        [                  1:0]                    writer_stage_write_flips,
     output logic                                                   stage_ram_write_valid_q,
@@ -40,9 +41,19 @@ module sol_writer_stage
   shadow_row_t [MAX_GROUP-1:0] lane_rows;
   code_t [MAX_GROUP-1:0] lane_code;
   code_t flip_mask;
+  logic [MAX_GROUP-1:0] write_lanes;
+  logic [MAX_GROUP-1:0] flip_lanes;
 
-  // Injected flips land in the two lowest code bits of the group's first word.
+  // A shadow fix leaves its uncorrectable words out of the write.
+  assign write_lanes = (group_mask(
+      writer_stage_write_width_log2
+  ) & writer_stage_write_row_en) << writer_stage_write_lane_base;
+
+  // Injected flips land in the two lowest code bits of the first word
+  // written, which is the group's first word unless a shadow fix leaves it
+  // out.
   assign flip_mask = SHADOW_CODE_W'({writer_stage_write_flips[1], |writer_stage_write_flips});
+  assign flip_lanes = write_lanes & (~write_lanes + 1'b1);
 
   for (genvar lane = 0; lane < MAX_GROUP; lane++) begin : g_lane
     code_t encoded;
@@ -69,8 +80,7 @@ module sol_writer_stage
         .code(encoded)
     );
 
-    assign lane_code[lane] =
-        writer_stage_write_rotate[lane*ROTATE_COPIES][lane] ? encoded ^ flip_mask : encoded;
+    assign lane_code[lane] = flip_lanes[lane] ? encoded ^ flip_mask : encoded;
   end
 
   // WRITE STAGE
@@ -85,9 +95,7 @@ module sol_writer_stage
       write_lanes_q <= '0;
     end else begin
       write_valid_q <= writer_stage_write_en;
-      write_lanes_q <= writer_stage_write_en ? group_mask(
-          writer_stage_write_width_log2
-      ) << writer_stage_write_lane_base : '0;
+      write_lanes_q <= writer_stage_write_en ? write_lanes : '0;
     end
   end
 

@@ -227,14 +227,14 @@ shadow: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_ram_1p.sv sol_secde
 shadow_cover: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_ram_1p.sv sol_secded_enc.sv sol_secded_dec.sv sol_writer_stage.sv sol_shadow.sv sol_fv_shadow_model.sv sol_fv_shadow.sv --top sol_fv_shadow
 # The writer proofs read the uncoded shadow model, which the shadow task
 # checks against the shadow store.
-writer_zero: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
-writer_upsets: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_SHADOW_UPSETS sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
+writer_zero: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_writer_lost.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
+writer_upsets: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_SHADOW_UPSETS sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_writer_lost.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
 # slang leaves the anyseq wires of the uncorrectable-word proof undriven, so
 # they are made free here.
 writer_upsets: setundef -anyseq
-writer_keys: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_KEYS sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
-writer_ad_data: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_AD sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
-writer_full: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_KEYS -D SOL_FV_DATA_AD sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
+writer_keys: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_KEYS sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_writer_lost.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
+writer_ad_data: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_AD sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_writer_lost.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
+writer_full: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_SHADOW_MODEL -D SOL_FV_DATA_KEYS -D SOL_FV_DATA_AD sol_pkg.sv sol_ram_1p.sv sol_ram_1r1w.sv sol_fv_shadow_model.sv sol_slot_writer_issue.sv sol_writer_lost.sv sol_slot_writer_commit.sv sol_slot_writer.sv sol_fv_writer.sv --top sol_fv_writer
 # The route engine's files come from the source list, so that a split of
 # its modules needs no change here. The fast writer takes every operation at
 # once and answers it in the next cycle, which reaches further into the

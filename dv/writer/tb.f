@@ -6,6 +6,7 @@
 ../../rtl/sol_writer_stage.sv
 ../../rtl/sol_shadow.sv
 ../../rtl/sol_slot_writer_issue.sv
+../../rtl/sol_writer_lost.sv
 ../../rtl/sol_slot_writer_commit.sv
 ../../rtl/sol_slot_writer.sv
 ../../rtl/sol_slot_writer_chk.sv
