@@ -55,6 +55,13 @@ def entry(bench, dst, width_log2, ad=None, owner=None, valid=None, retire_to=Non
     return op
 
 
+def rewrite(bench, dst, width_log2, ad=None):
+    """An AD_WRITE that carries the whole group, as the route engine sends it."""
+    op = entry(bench, dst, width_log2, ad=ad)
+    op.kind = SOP_AD_WRITE
+    return op
+
+
 def move(src, dst, width_log2, retire_to=None):
     op = Op(SOP_MOVE, dst=dst, src=src, width_log2=width_log2)
     if retire_to is not None:
@@ -126,7 +133,7 @@ async def every_operation(dut):
         move(a, b, 0),
         move(wide, at(cfg, last, 0), 2, retire_to=at(cfg, 2, 0)),
         entry(bench, a, 0, retire_to=b),
-        Op(SOP_AD_WRITE, dst=at(cfg, 1, 2), width_log2=1, ad=0xABCDE),
+        rewrite(bench, at(cfg, 1, 2), 1, ad=0xABCDE),
         move(at(cfg, 1, 2), at(cfg, 1, 6), 1),
         Op(SOP_CHECK, src=wide, width_log2=2),
         Op(SOP_INVALIDATE, dst=wide, width_log2=2),
@@ -170,7 +177,7 @@ async def stamp_against_search_collisions(dut):
         ops.append(move(slot, at(cfg, (index + 1) % cfg.num_banks, 0), index % 3))
         if index % 5 == 0:
             ops.append(Op(SOP_CHECK, src=slot, width_log2=index % 3))
-            ops.append(Op(SOP_AD_WRITE, dst=slot, width_log2=index % 3, ad=index))
+            ops.append(rewrite(bench, slot, index % 3, ad=index))
             ops.append(Op(SOP_HIT_QUERY, dst=slot))
     bench.send(*ops)
     await bench.start()
@@ -180,7 +187,7 @@ async def stamp_against_search_collisions(dut):
     for pattern in [lambda cycle: 1, lambda cycle: 0, lambda cycle: cycle % 2, lambda cycle: cycle % 3 == 1]:
         bench.search = pattern
         bench.send(entry(bench, at(cfg, 2, 16), 2), move(at(cfg, 2, 16), at(cfg, 2, 20), 2),
-                   Op(SOP_HIT_QUERY, dst=at(cfg, 2, 20)), Op(SOP_AD_WRITE, dst=at(cfg, 2, 20), width_log2=2, ad=7))
+                   Op(SOP_HIT_QUERY, dst=at(cfg, 2, 20)), rewrite(bench, at(cfg, 2, 20), 2, ad=7))
         await bench.drain()
     bench.check()
 
@@ -298,7 +305,8 @@ async def shadow_fix_whole_quad(dut):
     await bench.drain()
     assert [event.value["status"] for event in bench.responses[-MAX_GROUP:]] == [SOP_OK] * MAX_GROUP
 
-    # A correctable and an uncorrectable word in one quad: nothing is written
+    # A correctable and an uncorrectable word in one quad: the correctable
+    # one is written back around the other, which stays as it was
     await flip(second)
     await flip(second + 2, 2)
     await bench.run(2)
@@ -306,9 +314,10 @@ async def shadow_fix_whole_quad(dut):
     fixes = len(bench.shadow_fixes)
     bench.request("scrub_fix", second + 3)
     await bench.drain()
-    assert [bench.shadow_code(second + row) for row in range(MAX_GROUP)] == before, \
-        "a fix with an uncorrectable word wrote the shadow store"
-    assert len(bench.shadow_fixes) == fixes
+    after = [bench.shadow_code(second + row) for row in range(MAX_GROUP)]
+    assert after[0] != before[0] and after[1:] == before[1:], \
+        "a fix around an uncorrectable word wrote the wrong words"
+    assert len(bench.shadow_fixes) == fixes + 1
     assert bench.shadow_errors[-1].value["slot"] == second + 2
     bench.check()
 
@@ -332,7 +341,7 @@ async def injected_shadow_errors(dut):
         move(double, at(cfg, 9, 44), 1),
         Op(SOP_CHECK, src=single, width_log2=1),
         Op(SOP_CHECK, src=double, width_log2=1),
-        Op(SOP_AD_WRITE, dst=double, width_log2=1, ad=5),
+        rewrite(bench, double, 1, ad=5),
     ]
     plan = {0: Inject(shadow=1), 1: Inject(shadow=2), 2: Inject(ad=1, parity=1)}
     bench.inject_after_accept = lambda accept: plan.get(len(bench.accepts) - 1)
@@ -353,7 +362,7 @@ async def injected_shadow_errors(dut):
     await bench.drain()
     bench.inject_after_accept = None
     bench.send(move(pair, at(cfg, 10, 8), 1), Op(SOP_CHECK, src=pair, width_log2=1),
-               Op(SOP_AD_WRITE, dst=pair, width_log2=1, ad=9))
+               rewrite(bench, pair, 1, ad=9))
     bench.request("scrub_refresh", pair)
     await bench.drain()
 
@@ -435,7 +444,7 @@ async def check_writes_back_corrected_source(dut):
 
 # PIPELINE
 SHADOW_WRITERS = [SOP_WRITE, SOP_MOVE, SOP_INVALIDATE, SOP_AD_WRITE, SOP_REFRESH, SOP_CHECK, SOP_SHADOW_FIX]
-SHADOW_READERS = [SOP_MOVE, SOP_AD_WRITE, SOP_REFRESH, SOP_CHECK, SOP_SHADOW_FIX]
+SHADOW_READERS = [SOP_MOVE, SOP_REFRESH, SOP_CHECK, SOP_SHADOW_FIX]
 
 
 def shadow_reads(cfg, op):
@@ -444,7 +453,7 @@ def shadow_reads(cfg, op):
         base, width = cfg.base(op.dst, 2), 2
     elif op.kind in (SOP_MOVE, SOP_CHECK):
         base, width = cfg.base(op.src, op.width_log2), op.width_log2
-    elif op.kind in (SOP_AD_WRITE, SOP_REFRESH):
+    elif op.kind == SOP_REFRESH:
         base, width = cfg.base(op.dst, op.width_log2), op.width_log2
     else:
         return set()
@@ -580,7 +589,9 @@ async def read_after_write_every_mix(dut):
             return Op(SOP_CHECK, src=random_slot(width), width_log2=width)
         if kind == SOP_HIT_QUERY:
             return Op(SOP_HIT_QUERY, dst=random_slot(width), width_log2=width)
-        return Op(kind, dst=random_slot(width), width_log2=width, ad=rng.getrandbits(24))
+        if kind == SOP_AD_WRITE:
+            return rewrite(bench, random_slot(width), width)
+        return Op(kind, dst=random_slot(width), width_log2=width)
 
     # Single flips often, so that checks, moves, refreshes and fixes write back
     def random_inject(accept):
@@ -594,7 +605,7 @@ async def read_after_write_every_mix(dut):
     def maintenance(accept):
         if accept.source == "engine" and rng.random() < 0.5:
             for port in rng.sample(PORTS, rng.randrange(1, 3)):
-                bench.request(port, random_slot(0), accept.cycle + rng.randrange(4))
+                bench.request(port, random_slot(0), accept.cycle + rng.randrange(4), poison=rng.getrandbits(1))
 
     bench.inject_after_accept = random_inject
     bench.accept_hooks.append(maintenance)
@@ -644,13 +655,20 @@ async def read_after_write_every_mix(dut):
                     lambda accept: [(0, "scrub_fix", quads[1])])
     await bench.drain()
 
+    # A due refresh right behind an INVALIDATE of the same quad
+    bench.send(*[Op(SOP_CHECK, src=at(cfg, 3, 4 * index)) for index in range(PACE_OPS)],
+               Op(SOP_INVALIDATE, dst=quads[0], width_log2=2))
+    raise_on_accept(bench, lambda accept: accept.op.kind == SOP_INVALIDATE and accept.op.dst == quads[0],
+                    lambda accept: [(0, "scrub_refresh", quads[0])])
+    await bench.drain()
+
     # A shadow fix that falls due right ahead of an AD_WRITE of its quad.
     # Random streams can miss this pair, because a failed MOVE skips the
     # operations behind it.
     await flip_all()
     first_check = at(cfg, 3, 0)
     bench.send(*[Op(SOP_CHECK, src=at(cfg, 3, 4 * index)) for index in range(PACE_OPS)],
-               Op(SOP_AD_WRITE, dst=quads[0], width_log2=2, ad=rng.getrandbits(24)))
+               rewrite(bench, quads[0], 2))
     raise_on_accept(bench, lambda accept: accept.op.kind == SOP_CHECK and accept.op.src == first_check,
                     lambda accept: [(0, "scrub_fix", quads[0])])
     await bench.drain()
@@ -770,7 +788,7 @@ async def move_source_upset_squash(dut):
         entry(bench, slots[2], 1, retire_to=slots[1]),
         Op(SOP_INVALIDATE, dst=slots[3], width_log2=1),
         Op(SOP_CHECK, src=slots[4], width_log2=1),
-        Op(SOP_AD_WRITE, dst=slots[4], width_log2=1, ad=0x123),
+        rewrite(bench, slots[4], 1, ad=0x123),
         Op(SOP_HIT_QUERY, dst=slots[5], width_log2=1, hit_clear=1),
         move(slots[5], slots[3], 1),
         Op(SOP_CHECK, src=slots[5], width_log2=1),
@@ -928,7 +946,7 @@ async def random_operations(dut):
                 op.moved_to = retire
             return op
         if kind == SOP_AD_WRITE:
-            return Op(SOP_AD_WRITE, dst=random_slot(width), width_log2=width, ad=rng.getrandbits(24))
+            return rewrite(bench, random_slot(width), width)
         if kind == SOP_CHECK:
             return Op(SOP_CHECK, src=random_slot(width), width_log2=width)
         return Op(SOP_HIT_QUERY, dst=random_slot(width), width_log2=width, hit_clear=rng.getrandbits(1))
@@ -943,7 +961,7 @@ async def random_operations(dut):
     def maintenance(accept):
         if accept.source == "engine" and rng.random() < 0.25:
             port = rng.choice(["adram", "adram", "scrub_refresh", "scrub_fix"])
-            bench.request(port, random_slot(0), accept.cycle + rng.randrange(6))
+            bench.request(port, random_slot(0), accept.cycle + rng.randrange(6), poison=rng.getrandbits(1))
 
     bench.inject_after_accept = random_inject
     bench.accept_hooks.append(maintenance)
@@ -1021,7 +1039,7 @@ async def stage_move_from_previous_destination(dut):
         bench.send(entry(bench, first, width_log2))
         bench.send(*[move(at(cfg, bank, step * index), at(cfg, bank, step * (index + 1)), width_log2)
                      for index in range(6)])
-        bench.send(Op(SOP_AD_WRITE, dst=at(cfg, bank, 6 * step), width_log2=width_log2, ad=0x5A5),
+        bench.send(rewrite(bench, at(cfg, bank, 6 * step), width_log2, ad=0x5A5),
                    move(at(cfg, bank, 6 * step), at(cfg, bank, 7 * step), width_log2))
     await bench.drain()
     bench.check()
@@ -1108,7 +1126,7 @@ async def stage_inject_waits_for_write(dut):
     await break_word(bench, source)
     bench.inject.shadow = 1
     bench.send(Op(SOP_CHECK, src=at(cfg, 8, 5), width_log2=0), move(source, at(cfg, 8, 6), 0),
-               entry(bench, target, 0), Op(SOP_AD_WRITE, dst=at(cfg, 8, 5), width_log2=0, ad=3))
+               entry(bench, target, 0), rewrite(bench, at(cfg, 8, 5), 0, ad=3))
     await bench.drain()
     assert statuses(bench.responses[-4:]) == [SOP_OK, SOP_SHADOW_ERR, SOP_SKIPPED, SOP_SKIPPED]
     assert bench.inject.shadow == 1 and not bench.inject_pulses["shadow"], "injection used without a write"
@@ -1225,8 +1243,8 @@ async def stage_back_to_back_one_word(dut):
     await bench.start()
     raise_on_accept(bench, lambda accept: accept.op.kind == SOP_AD_WRITE and accept.op.ad == 0x1234,
                     lambda accept: [(1, "scrub_refresh", word), (1, "scrub_fix", word), (2, "adram", word + 1)])
-    bench.send(entry(bench, word, 1), Op(SOP_AD_WRITE, dst=word, width_log2=1, ad=0x1234),
-               Op(SOP_CHECK, src=word, width_log2=1), Op(SOP_AD_WRITE, dst=word, width_log2=1, ad=0x4321),
+    bench.send(entry(bench, word, 1), rewrite(bench, word, 1, ad=0x1234),
+               Op(SOP_CHECK, src=word, width_log2=1), rewrite(bench, word, 1, ad=0x4321),
                move(word, other, 1), move(other, word, 1), Op(SOP_CHECK, src=word, width_log2=1),
                entry(bench, word, 2), Op(SOP_CHECK, src=word, width_log2=2), move(word, other, 2),
                Op(SOP_INVALIDATE, dst=word, width_log2=2), Op(SOP_CHECK, src=word, width_log2=2),
@@ -1238,3 +1256,226 @@ async def stage_back_to_back_one_word(dut):
     assert len(engine) == 17 and len(bench.accepts) == 20
     assert all(event.value["status"] == SOP_OK for event in bench.responses)
     assert not bench.shadow_errors and not bench.shadow_fixes
+
+
+# LOST ENTRIES
+def counted(bench, first):
+    """Rows counted as newly lost since the first-th shadow error pulse."""
+    return [event.value["slot"] for event in bench.shadow_errors[first:]]
+
+
+@cocotb.test()
+async def lost_refresh_poisons_once_counted(dut):
+    """Each poisoning refresh of a lost pair writes its data poisoned and nothing else, and only the first find counts."""
+    bench = WriterBench(dut, seed=51)
+    cfg = bench.cfg
+    set_tables(bench, [1] * cfg.num_banks)
+    pair = at(cfg, 2, 10)
+    bench.send(entry(bench, pair, 1))
+    await bench.start()
+    await bench.drain()
+    await break_word(bench, pair + 1)
+    words = [bench.shadow_code(pair + row) for row in range(2)]
+    bank_writes = len(bench.bank_writes)
+    errors = len(bench.shadow_errors)
+    ad_writes = len(bench.ad_writes)
+
+    # Every injection armed. A refresh for lookups that corrected the word
+    # writes nothing, the others write the poisoned word, with the data
+    # flips only.
+    bench.inject = Inject(ad=1, shadow=1, parity=1)
+    bench.request("adram", pair + 1)
+    await bench.drain()
+    assert len(bench.ad_writes) == ad_writes, "a refresh for corrected lookups wrote the data"
+    for port in ("adram", "scrub_refresh", "adram"):
+        bench.request(port, pair + 1, poison=1)
+        await bench.drain()
+    poisoned = [event.value for event in bench.ad_writes[ad_writes:]]
+    assert [(write["slot"], write["data"], write["poison"]) for write in poisoned] == [(pair, 0, 1)] * 3, \
+        f"refreshes wrote {poisoned}"
+    assert [write["inject_flips"] for write in poisoned] == [1, 0, 0]
+    assert counted(bench, errors) == [pair + 1], f"counted {counted(bench, errors)}"
+    assert len(bench.bank_writes) == bank_writes, "a poisoning refresh wrote the bank"
+    assert [bench.shadow_code(pair + row) for row in range(2)] == words, "a poisoning refresh wrote the shadow store"
+    assert (bench.inject.ad, bench.inject.shadow, bench.inject.parity) == (0, 1, 1)
+    assert not bench.inject_pulses["shadow"] and not bench.inject_pulses["parity"]
+    bench.inject = Inject()
+    bench.check()
+
+
+@cocotb.test()
+async def lost_fix_then_refresh(dut):
+    """A shadow-fix find and a refresh find of one row count once."""
+    bench = WriterBench(dut, seed=52)
+    cfg = bench.cfg
+    set_tables(bench, [0] * cfg.num_banks)
+    quad = at(cfg, 3, 20)
+    bench.send(*[entry(bench, quad + row, 0) for row in range(MAX_GROUP)])
+    await bench.start()
+    await bench.drain()
+    errors = len(bench.shadow_errors)
+
+    await break_word(bench, quad + 2)
+    bench.request("scrub_fix", quad + 1)
+    await bench.drain()
+    bench.request("adram", quad + 2, poison=1)
+    await bench.drain()
+    bench.send(Op(SOP_CHECK, src=quad + 2))
+    await bench.drain()
+    assert counted(bench, errors) == [quad + 2], f"counted {counted(bench, errors)}"
+    assert bench.ad_writes[-1].value["poison"] == 1 and bench.ad_writes[-1].value["slot"] == quad + 2
+    assert statuses(bench.responses[-1:]) == [SOP_SHADOW_ERR]
+
+    # A second bad row below the lost one is counted by the next fix
+    await break_word(bench, quad + 1)
+    bench.request("scrub_fix", quad)
+    await bench.drain()
+    assert counted(bench, errors) == [quad + 2, quad + 1]
+    bench.check()
+
+
+@cocotb.test()
+async def lost_quad_two_bad_rows(dut):
+    """A quad with two bad rows counts once per entry, at the entry's lowest bad row."""
+    bench = WriterBench(dut, seed=56)
+    cfg = bench.cfg
+    await bench.start()
+    for index, (table, width_log2) in enumerate(((0, 0), (1, 1), (3, 2))):
+        quad = at(cfg, 1, 36 + 4 * index)
+        step = 1 << width_log2
+        bench.bank_map[cfg.bank_of(quad)] = {"assigned": 1, "table_id": table, "rank": 0}
+        bench.send(*[entry(bench, quad + row, width_log2) for row in range(0, MAX_GROUP, step)])
+        await bench.drain()
+        await break_word(bench, quad + 1)
+        await break_word(bench, quad + 3)
+        errors = len(bench.shadow_errors)
+        bench.request("scrub_fix", quad + 2)
+        await bench.drain()
+        assert counted(bench, errors) == [quad + 1], f"width {step}: the fix counted {counted(bench, errors)}"
+
+        # The lower row's entry is marked whole, and the other entry is not yet
+        bases = list(range(quad, quad + MAX_GROUP, step))
+        bench.send(*[Op(SOP_CHECK, src=base, width_log2=width_log2) for base in bases])
+        await bench.drain()
+        later = counted(bench, errors)[1:]
+        assert later == ([] if width_log2 == 2 else [quad + 3]), f"width {step}: the CHECKs counted {later}"
+        expected = []
+        for base in bases:
+            bad = [quad + row for row in (1, 3) if base <= quad + row < base + step]
+            expected.append((SOP_SHADOW_ERR, bad[0]) if bad else (SOP_OK, 0))
+        answers = [(event.value["status"], event.value["err_slot"]) for event in bench.responses[-len(bases):]]
+        assert answers == expected, f"width {step}: answers {answers}, expected {expected}"
+    bench.check()
+
+
+@cocotb.test()
+async def lost_mark_cleared_by_writes(dut):
+    """A WRITE, MOVE, INVALIDATE or AD_WRITE of a lost pair clears its marks, so the next find counts again."""
+    bench = WriterBench(dut, seed=53)
+    cfg = bench.cfg
+    set_tables(bench, [1] * cfg.num_banks)
+    spare = at(cfg, 5, 40)
+    await bench.start()
+    clearing = {
+        "WRITE": lambda pair: entry(bench, pair, 1),
+        "MOVE": lambda pair: move(spare, pair, 1),
+        "INVALIDATE": lambda pair: Op(SOP_INVALIDATE, dst=pair, width_log2=1),
+        "AD_WRITE": lambda pair: rewrite(bench, pair, 1),
+    }
+    for index, (name, clear) in enumerate(clearing.items()):
+        pair = at(cfg, 5, 4 * index)
+        bench.send(entry(bench, pair, 1), entry(bench, spare, 1))
+        await bench.drain()
+        await break_word(bench, pair + 1)
+        errors = len(bench.shadow_errors)
+        bench.send(Op(SOP_CHECK, src=pair, width_log2=1), Op(SOP_CHECK, src=pair, width_log2=1))
+        await bench.drain()
+        assert counted(bench, errors) == [pair + 1], f"{name}: {counted(bench, errors)} before the clear"
+        bench.send(clear(pair))
+        await bench.drain()
+        assert bench.responses[-1].value["status"] == SOP_OK
+        await break_word(bench, pair + 1)
+        bench.send(Op(SOP_CHECK, src=pair, width_log2=1))
+        await bench.drain()
+        assert counted(bench, errors) == [pair + 1] * 2, f"{name} left the mark: {counted(bench, errors)}"
+    bench.check()
+
+
+@cocotb.test()
+async def lost_rewrite_restores_group(dut):
+    """An AD_WRITE over a lost pair writes both rows from its fields and answers OK."""
+    bench = WriterBench(dut, seed=54)
+    cfg = bench.cfg
+    set_tables(bench, [1] * cfg.num_banks)
+    pair = at(cfg, 6, 12)
+    bench.send(entry(bench, pair, 1))
+    await bench.start()
+    await bench.drain()
+    await break_word(bench, pair)
+    await break_word(bench, pair + 1)
+    errors = len(bench.shadow_errors)
+    bench.request("adram", pair, poison=1)
+    await bench.drain()
+    assert counted(bench, errors) == [pair]
+    assert bench.ad_writes[-1].value["poison"] == 1
+
+    op = rewrite(bench, pair, 1, ad=0x5A5A5)
+    op.owner = 0x123
+    bench.send(op)
+    await bench.drain()
+    answer = bench.responses[-1].value
+    assert answer["status"] == SOP_OK and answer["err_slot"] == 0
+    write = bench.bank_writes[-1].value
+    assert write["slot"] == pair and write["valid"][:2] == [1, 1]
+    assert write["x"][:2] == op.x[:2] and write["y"][:2] == op.y[:2]
+    assert bench.ad_writes[-1].value == {"en": 1, "slot": pair, "data": 0x5A5A5, "poison": 0, "inject_flips": 0}
+
+    # The rows read back clean, and a refresh restores the data unpoisoned
+    bench.send(Op(SOP_CHECK, src=pair, width_log2=1))
+    bench.request("scrub_refresh", pair + 1)
+    await bench.drain()
+    assert bench.responses[-1].value["status"] == SOP_OK and bench.responses[-1].value["owner"] == 0x123
+    assert bench.ad_writes[-1].value["poison"] == 0 and bench.ad_writes[-1].value["data"] == 0x5A5A5
+    assert counted(bench, errors) == [pair]
+    bench.check()
+
+
+@cocotb.test()
+async def lost_marks_in_neighbouring_operations(dut):
+    """Finds and clears of one row one operation apart in the pipe."""
+    bench = WriterBench(dut, seed=55)
+    cfg = bench.cfg
+    set_tables(bench, [0] * cfg.num_banks)
+    word = at(cfg, 7, 8)
+    spare = at(cfg, 7, 30)
+    bench.send(entry(bench, word, 0))
+    await bench.start()
+    await bench.drain()
+    errors = len(bench.shadow_errors)
+
+    # A refresh taken right behind a MOVE that fails on the same source
+    # reads the mark that the MOVE sets in the cycle of its read.
+    await break_word(bench, word)
+    raise_on_accept(bench, lambda accept: accept.op.kind == SOP_MOVE and accept.op.src == word,
+                    lambda accept: [(1, "adram", word)])
+    bench.send(move(word, spare, 0))
+    await bench.drain()
+    assert counted(bench, errors) == [word], f"counted {counted(bench, errors)}"
+    gap = bench.accepts[-1].cycle - bench.accepts[-2].cycle
+    assert bench.accepts[-1].source == "adram" and gap == 1, f"refresh taken {gap} cycles behind the MOVE"
+
+    # A WRITE that plants two flips clears the mark, so the CHECK right
+    # behind it counts and the one after it does not.
+    bench.inject.shadow = 2
+    bench.send(entry(bench, word, 0), Op(SOP_CHECK, src=word), Op(SOP_CHECK, src=word))
+    await bench.drain()
+    assert counted(bench, errors) == [word] * 2
+    assert statuses(bench.responses[-3:]) == [SOP_OK, SOP_SHADOW_ERR, SOP_SHADOW_ERR]
+
+    # Find, clear, find of a clean word, back to back
+    bench.send(Op(SOP_CHECK, src=word), entry(bench, word, 0), Op(SOP_CHECK, src=word),
+               Op(SOP_INVALIDATE, dst=word), Op(SOP_CHECK, src=word))
+    await bench.drain()
+    assert statuses(bench.responses[-5:]) == [SOP_SHADOW_ERR, SOP_OK, SOP_OK, SOP_OK, SOP_OK]
+    assert counted(bench, errors) == [word] * 2
+    bench.check()

@@ -17,6 +17,7 @@ from writer_model import (
     SOP_SHADOW_ERR,
     SOP_SHADOW_FIX,
     SOP_SKIPPED,
+    TABLE_WIDTH_LOG2,
     Config,
     Inject,
     Op,
@@ -48,6 +49,7 @@ class Request:
 
     earliest: int
     slot: int
+    poison: int = 0  # adram port: a lookup saw the word uncorrectable
 
 
 @dataclass
@@ -57,6 +59,7 @@ class Accept:
     op: Op = None
     slot: int = 0
     bank_map: list = None
+    poison: int = 0
 
 
 @dataclass
@@ -104,6 +107,7 @@ class WriterBench:
 
         # Logs
         self.search_through = []
+        self.widths_seen = []  # entry width of every bank's table, as driven in each cycle
         self.hit_bits = []
         self.inject_seen = []
         self.accepts = []
@@ -171,8 +175,8 @@ class WriterBench:
         """Pulse the squash clear in a cycle, by default the next one."""
         self.clear_cycles.add(self.cycle + 1 if cycle is None else cycle)
 
-    def request(self, port, slot, earliest=0):
-        self.maint_queue[port].append(Request(earliest, slot))
+    def request(self, port, slot, earliest=0, poison=0):
+        self.maint_queue[port].append(Request(earliest, slot, poison))
         self.maint_queue[port].sort(key=lambda request: request.earliest)
 
     # SHADOW BACKDOOR
@@ -224,6 +228,8 @@ class WriterBench:
             getattr(dut, valid_name).value = int(current is not None)
             if current is not None:
                 getattr(dut, slot_name).value = current.slot
+            if port == "adram":
+                dut.adram_writer_refresh_poison.value = current.poison if current is not None else 0
 
         search = 0 if in_reset else int(bool(self.search(cycle)) or cycle in self.search_extra)
         dut.keybld_writer_search_valid_q5.value = search
@@ -248,6 +254,8 @@ class WriterBench:
         self.inject_seen.append(replace(self.inject))
 
         dut.bankmap_writer_map.value = cfg.pack_map(self.bank_map)
+        self.widths_seen.append(tuple(TABLE_WIDTH_LOG2[entry["table_id"]] if entry["assigned"] else 0
+                                      for entry in self.bank_map))
 
         clear = int(not in_reset and cycle in self.clear_cycles)
         self.clear_cycles.discard(cycle)
@@ -289,7 +297,8 @@ class WriterBench:
             if self.maint_current[port] is not None and ready:
                 assert accepted is None, f"cycle {cycle}: two requests accepted"
                 accepted = Accept(cycle, port, slot=self.maint_current[port].slot,
-                                  bank_map=[dict(entry) for entry in self.bank_map])
+                                  bank_map=[dict(entry) for entry in self.bank_map],
+                                  poison=self.maint_current[port].poison)
                 self.waits.append((port, self.maint_start[port], cycle))
                 self.maint_current[port] = None
         if accepted is not None:
@@ -460,7 +469,8 @@ class WriterBench:
             elif accept.source == "scrub_fix":
                 op = Op(SOP_SHADOW_FIX, dst=accept.slot, src=accept.slot)
             else:
-                op = model.refresh_op(accept.slot, accept.bank_map)
+                op = model.refresh_op(accept.slot, accept.bank_map,
+                                      accept.poison if accept.source == "adram" else 1)
             tag = f"op {index} {op.describe(cfg)} from {accept.source} accepted in cycle {accept.cycle}"
             if log is not None:
                 log(tag)
@@ -474,9 +484,12 @@ class WriterBench:
 
             # Injection fields are read in the commit cycle. An operation with
             # nothing to see writes nothing, so it uses none.
-            commit = commit_of(op, model.preview(op, engine), engine)
+            # The entry widths of the lost marks are read in the decode stage,
+            # the cycle before the commit.
+            commit = commit_of(op, model.preview(op, self.widths_seen[accept.cycle - 1], engine), engine)
             inject = self.inject_seen[commit - 1] if commit is not None else Inject()
-            effects = model.execute(op, inject, engine)
+            widths = self.widths_seen[commit - 2] if commit is not None else self.widths_seen[accept.cycle - 1]
+            effects = model.execute(op, inject, widths, engine)
             if effects.squash_set:
                 # The set wins over a clear in the same cycle
                 while clears and commit is not None and clears[0] <= commit:
@@ -528,7 +541,7 @@ class WriterBench:
                 event = take("AD write", tag)
                 if event is not None:
                     at("AD write", event, effect_cycle and effect_cycle + delay)
-                    for name in ["slot", "data", "inject_flips"]:
+                    for name in ["slot", "data", "poison", "inject_flips"]:
                         if event.value[name] != effects.ad_write[name]:
                             fail(f"{tag}: AD write {name} {event.value[name]}, expected {effects.ad_write[name]}")
 

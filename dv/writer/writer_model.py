@@ -48,7 +48,7 @@ class Config:
         self.op_fields = [
             ("op", 4), ("dst", self.slot_w), ("src", self.slot_w), ("width_log2", 2),
             ("valid", MAX_GROUP), ("x", lanes), ("y", lanes), ("ad", AD_W), ("owner", OWNER_W),
-            ("hit_clear", 1), ("retire_moved", 1), ("moved_to", self.slot_w),
+            ("hit_clear", 1), ("retire_moved", 1), ("moved_to", self.slot_w), ("poison", 1),
         ]
         self.resp_fields = [
             ("status", 2), ("moved", 1), ("stamp", SEQ_W), ("hit", 1), ("err_slot", self.slot_w),
@@ -58,7 +58,8 @@ class Config:
             ("en", 1), ("slot", self.slot_w), ("width_log2", 2), ("valid", MAX_GROUP),
             ("x", lanes), ("y", lanes), ("parity_invert", 1),
         ]
-        self.ad_write_fields = [("en", 1), ("slot", self.slot_w), ("data", AD_W), ("inject_flips", 2)]
+        self.ad_write_fields = [("en", 1), ("slot", self.slot_w), ("data", AD_W), ("poison", 1),
+                                ("inject_flips", 2)]
         self.hit_op_fields = [("op", 2), ("clear", 1), ("dst", self.slot_w), ("src", self.slot_w)]
         self.map_entry_fields = [("assigned", 1), ("table_id", 2), ("rank", self.bank_w)]
         self.slot_fields = slot
@@ -132,6 +133,7 @@ class Op:
     hit_clear: int = 0
     retire_moved: int = 0
     moved_to: int = 0
+    poison: int = 0  # REFRESH: poison the data when the shadow read fails
 
     def fields(self, cfg):
         return {
@@ -139,7 +141,7 @@ class Op:
             "valid": sum(bit << lane for lane, bit in enumerate(self.valid)),
             "x": cfg.pack_lanes(self.x), "y": cfg.pack_lanes(self.y), "ad": self.ad,
             "owner": self.owner, "hit_clear": self.hit_clear, "retire_moved": self.retire_moved,
-            "moved_to": self.moved_to,
+            "moved_to": self.moved_to, "poison": self.poison,
         }
 
     def describe(self, cfg):
@@ -188,16 +190,21 @@ class Effects:
 
 
 class WriterModel:
-    """Shadow store, valid counts and the effects of each operation.
+    """Shadow store, lost marks, valid counts and the effects of each operation.
 
     Injected flips land in the first word of the group written, and a word
     with one flip reads back corrected while two flips make it uncorrectable.
     An engine MOVE with an uncorrectable source sets the squash, and every
-    engine operation after it is skipped until the squash is cleared."""
+    engine operation after it is skipped until the squash is cleared.
+
+    A read that finds uncorrectable words marks their rows lost and reports
+    the lowest row that was not marked before, if any. Every shadow write
+    removes the marks of the rows it writes."""
 
     def __init__(self, cfg):
         self.cfg = cfg
         self.words = [Word() for _ in range(cfg.num_banks * cfg.bank_rows)]
+        self.lost = set()
         self.squash = False
 
     def upset(self, slot):
@@ -212,20 +219,26 @@ class WriterModel:
         return [cfg.flat(base) + row for row in range(1 << min(width_log2, 2))]
 
     def read(self, base, width_log2):
-        """Words of the group and the first uncorrectable row, if any."""
+        """Words of the group and the indices of its uncorrectable rows."""
         rows = self.group(base, width_log2)
-        failed = next((index for index, flat in enumerate(rows) if self.words[flat].flips >= 2), None)
+        failed = [index for index, flat in enumerate(rows) if self.words[flat].flips >= 2]
         return [self.words[flat] for flat in rows], failed
 
-    def store(self, base, width_log2, words, inject, effects):
+    def store(self, base, width_log2, words, inject, effects, keep=()):
+        """Writes the group but the rows in keep. Injected flips land in the first word written."""
         rows = self.group(base, width_log2)
         effects.stored = (base, width_log2)
+        flip = inject.shadow
         for index, flat in enumerate(rows):
+            if index in keep:
+                continue
             word = Word(words[index].valid, words[index].x, words[index].y, words[index].ad, words[index].owner, 0)
-            if index == 0 and inject.shadow:
-                word.flips = min(inject.shadow, 2)
+            if flip:
+                word.flips = min(flip, 2)
                 effects.inject_used.add("shadow")
+                flip = 0
             self.words[flat] = word
+            self.lost.discard(flat)
 
     def bank_write(self, base, width_log2, words, inject, effects):
         effects.bank_write = {
@@ -236,8 +249,8 @@ class WriterModel:
         if inject.parity:
             effects.inject_used.add("parity")
 
-    def ad_write(self, base, data, inject, effects):
-        effects.ad_write = {"slot": base, "data": data, "inject_flips": inject.ad}
+    def ad_write(self, base, data, inject, effects, poison=0):
+        effects.ad_write = {"slot": base, "data": data, "poison": poison, "inject_flips": inject.ad}
         if inject.ad:
             effects.inject_used.add("ad")
 
@@ -247,22 +260,35 @@ class WriterModel:
         else:
             effects.hit_op = {"op": HIT_CLEAR, "dst": base}
 
-    def fail(self, base, failed, effects):
-        slot = base + failed
+    def fail(self, base, failed, effects, entry_log2):
+        """The answer names the first failed row. The first entry of the group
+        with a failed row not yet lost is counted at its lowest failed row, and
+        its failed rows are marked."""
+        cfg = self.cfg
         effects.status = SOP_SHADOW_ERR
-        effects.err_slot = slot
-        effects.shadow_err = slot
+        effects.err_slot = base + failed[0]
+        first = cfg.flat(base)
+        unmarked = [index for index in failed if first + index not in self.lost]
+        if unmarked:
+            entry = (first + unmarked[0]) >> entry_log2
+            marks = [index for index in failed if (first + index) >> entry_log2 == entry]
+            effects.shadow_err = base + marks[0]
+            self.lost.update(first + index for index in marks)
 
-    def preview(self, op, engine=True):
+    def preview(self, op, widths, engine=True):
         """Effects of an operation with no injection, leaving the store as it was."""
         words = list(self.words)
+        lost = set(self.lost)
         squash = self.squash
-        effects = self.execute(op, Inject(), engine)
+        effects = self.execute(op, Inject(), widths, engine)
         self.words = words
+        self.lost = lost
         self.squash = squash
         return effects
 
-    def execute(self, op, inject, engine=True):
+    def execute(self, op, inject, widths, engine=True):
+        """widths holds the entry width of every bank's table, as a shift,
+        when the operation reads the shadow store."""
         cfg = self.cfg
         effects = Effects(respond=engine)
         if engine and self.squash:
@@ -272,6 +298,7 @@ class WriterModel:
         dst = cfg.base(op.dst, width)
         src = cfg.base(op.src, width)
         rows = 1 << min(width, 2)
+        entry_log2 = widths[cfg.bank_of(src)]
 
         if op.kind == SOP_WRITE:
             words = [Word(op.valid[i], op.x[i], op.y[i], op.ad, op.owner) for i in range(rows)]
@@ -288,8 +315,8 @@ class WriterModel:
 
         elif op.kind == SOP_MOVE:
             words, failed = self.read(src, width)
-            if failed is not None:
-                self.fail(src, failed, effects)
+            if failed:
+                self.fail(src, failed, effects, entry_log2)
                 if engine:
                     self.squash = True
                     effects.squash_set = True
@@ -301,18 +328,15 @@ class WriterModel:
                 self.retire_hit(op, dst, effects)
 
         elif op.kind == SOP_AD_WRITE:
-            words, failed = self.read(dst, width)
-            if failed is not None:
-                self.fail(dst, failed, effects)
-            else:
-                words = [Word(word.valid, word.x, word.y, op.ad, word.owner) for word in words]
-                self.store(dst, width, words, inject, effects)
-                self.ad_write(dst, op.ad, inject, effects)
+            words = [Word(op.valid[i], op.x[i], op.y[i], op.ad, op.owner) for i in range(rows)]
+            self.bank_write(dst, width, words, inject, effects)
+            self.store(dst, width, words, inject, effects)
+            self.ad_write(dst, op.ad, inject, effects)
 
         elif op.kind == SOP_CHECK:
             words, failed = self.read(src, width)
-            if failed is not None:
-                self.fail(src, failed, effects)
+            if failed:
+                self.fail(src, failed, effects, entry_log2)
             else:
                 effects.owner = words[0].owner
                 if any(word.flips == 1 for word in words):
@@ -324,8 +348,10 @@ class WriterModel:
 
         elif op.kind == SOP_REFRESH:
             words, failed = self.read(dst, width)
-            if failed is not None:
-                self.fail(dst, failed, effects)
+            if failed:
+                self.fail(dst, failed, effects, entry_log2)
+                if op.poison:
+                    self.ad_write(dst, 0, inject, effects, poison=1)
             else:
                 effects.fixed = any(word.flips == 1 for word in words)
                 self.bank_write(dst, width, words, inject, effects)
@@ -335,19 +361,19 @@ class WriterModel:
         elif op.kind == SOP_SHADOW_FIX:
             quad = cfg.base(op.dst, 2)
             words, failed = self.read(quad, 2)
-            if failed is not None:
-                self.fail(quad, failed, effects)
-            elif any(word.flips == 1 for word in words):
+            if failed:
+                self.fail(quad, failed, effects, entry_log2)
+            if any(word.flips == 1 for word in words):
                 effects.fixed = True
-                self.store(quad, 2, words, inject, effects)
+                self.store(quad, 2, words, inject, effects, keep=failed)
 
         else:
             raise ValueError(f"unknown operation {op.kind}")
         return effects
 
-    def refresh_op(self, slot, bank_map):
+    def refresh_op(self, slot, bank_map, poison):
         """The refresh of a row covers its aligned group at its table's width."""
         entry = bank_map[self.cfg.bank_of(slot)]
         width = TABLE_WIDTH_LOG2[entry["table_id"]]
         base = self.cfg.base(slot, width)
-        return Op(SOP_REFRESH, dst=base, src=base, width_log2=width)
+        return Op(SOP_REFRESH, dst=base, src=base, width_log2=width, poison=poison)
