@@ -10,6 +10,7 @@ module sol_fv_shadow
     input logic                        write_en,
     input row_idx_t                    write_row,
     input logic        [          1:0] write_width_log2,
+    input logic        [MAX_GROUP-1:0] write_row_en,
     input shadow_row_t [MAX_GROUP-1:0] write_rows,
     input shadow_row_t [MAX_GROUP-1:0] filler_rows,
     input shadow_row_t                 code_data
@@ -46,6 +47,7 @@ module sol_fv_shadow
       .writer_shadow_write_en        (write_en),
       .writer_shadow_write_slot      (write_slot),
       .writer_shadow_write_width_log2(write_width_log2),
+      .writer_shadow_write_row_en    (write_row_en),
       .writer_shadow_write_rotate    ({(MAX_GROUP * ROTATE_COPIES) {write_rotate}}),
       .writer_shadow_write_rows      (write_rows),
       .writer_shadow_write_flips     (2'd0),
@@ -63,6 +65,7 @@ module sol_fv_shadow
       .write_en        (write_en),
       .write_slot      (write_slot),
       .write_width_log2(write_width_log2),
+      .write_row_en    (write_row_en),
       .write_rows      (write_rows),
       .write_flips     (2'd0),
       .filler_rows     (filler_rows),

@@ -10,6 +10,7 @@ module sol_fv_shadow_model
     input  logic                        write_en,
     input  slot_t                       write_slot,
     input  logic        [          1:0] write_width_log2,
+    input  logic        [MAX_GROUP-1:0] write_row_en,
     input  shadow_row_t [MAX_GROUP-1:0] write_rows,
     input  logic        [          1:0] write_flips,
     input  shadow_row_t [MAX_GROUP-1:0] filler_rows,
@@ -34,6 +35,7 @@ module sol_fv_shadow_model
   logic stage_valid_q;
   slot_t stage_slot_q;
   logic [1:0] stage_width_log2_q;
+  logic [MAX_GROUP-1:0] stage_row_en_q;
   shadow_row_t [MAX_GROUP-1:0] stage_rows_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -48,6 +50,7 @@ module sol_fv_shadow_model
     if (write_en) begin
       stage_slot_q <= write_slot;
       stage_width_log2_q <= write_width_log2;
+      stage_row_en_q <= write_row_en;
       stage_rows_q <= write_rows;
     end
   end
@@ -63,7 +66,7 @@ module sol_fv_shadow_model
       written_q <= '0;
     end else if (stage_valid_q) begin
       for (int row = 0; row < MAX_GROUP; row++) begin
-        if (LANE_W'(row) <= group_mask(stage_width_log2_q)) begin
+        if (LANE_W'(row) <= group_mask(stage_width_log2_q) && stage_row_en_q[row]) begin
           written_q[flat(stage_slot_q, row)] <= 1'b1;
         end
       end
@@ -73,7 +76,7 @@ module sol_fv_shadow_model
   always_ff @(posedge clk) begin
     if (stage_valid_q) begin
       for (int row = 0; row < MAX_GROUP; row++) begin
-        if (LANE_W'(row) <= group_mask(stage_width_log2_q)) begin
+        if (LANE_W'(row) <= group_mask(stage_width_log2_q) && stage_row_en_q[row]) begin
           word_q[flat(stage_slot_q, row)] <= stage_rows_q[row];
         end
       end
@@ -146,6 +149,7 @@ module sol_shadow
     input  logic                        writer_shadow_write_en,
     input  slot_t                       writer_shadow_write_slot,
     input  logic        [          1:0] writer_shadow_write_width_log2,
+    input  logic        [MAX_GROUP-1:0] writer_shadow_write_row_en,
     // Rows are placed by the write slot here, and the rotation is only
     // checked against it.
     input  logic        [LANE_SELECTS-1:0][MAX_GROUP-1:0] writer_shadow_write_rotate,
@@ -168,6 +172,7 @@ module sol_shadow
       .write_en        (writer_shadow_write_en),
       .write_slot      (writer_shadow_write_slot),
       .write_width_log2(writer_shadow_write_width_log2),
+      .write_row_en    (writer_shadow_write_row_en),
       .write_rows      (writer_shadow_write_rows),
       .write_flips     (writer_shadow_write_flips),
       .filler_rows     (filler_rows),
@@ -188,6 +193,7 @@ module sol_shadow
   logic stage_en_q;
   slot_t stage_slot_q;
   logic [1:0] stage_width_log2_q;
+  logic [MAX_GROUP-1:0] stage_row_en_q;
   logic [MAX_GROUP-1:0] read_failed;
   logic [READ_LATENCY-1:0] read_valid_q;
   logic [READ_LATENCY-1:0][MAX_GROUP-1:0] read_failed_q;
@@ -215,7 +221,9 @@ module sol_shadow
       stage_en_q <= writer_shadow_write_en;
       if (stage_en_q) begin
         for (int row = 0; row < MAX_GROUP; row++) begin
-          if (row < (1 << stage_width_log2_q)) failed_q[flat(stage_slot_q, row)] <= 1'b0;
+          if (row < (1 << stage_width_log2_q) && stage_row_en_q[row]) begin
+            failed_q[flat(stage_slot_q, row)] <= 1'b0;
+          end
         end
       end
       if (upset_en) failed_q[upset_word] <= 1'b1;
@@ -227,6 +235,7 @@ module sol_shadow
     if (writer_shadow_write_en) begin
       stage_slot_q <= writer_shadow_write_slot;
       stage_width_log2_q <= writer_shadow_write_width_log2;
+      stage_row_en_q <= writer_shadow_write_row_en;
     end
   end
 

@@ -59,11 +59,7 @@ module sol_fv_writer
   endfunction
 
   function automatic logic writes_bank(slot_op_e code);
-    return code == SOP_WRITE || code == SOP_MOVE || code == SOP_INVALIDATE || code == SOP_REFRESH;
-  endfunction
-
-  function automatic logic has_effect(slot_op_e code);
-    return writes_bank(code) || code == SOP_AD_WRITE || code == SOP_HIT_QUERY;
+    return code inside {SOP_WRITE, SOP_MOVE, SOP_INVALIDATE, SOP_AD_WRITE, SOP_REFRESH};
   endfunction
 
   // DESIGN
@@ -273,7 +269,7 @@ module sol_fv_writer
     for (int lane = 0; lane < MAX_GROUP; lane++) begin
       captured_lanes[lane] = LANE_W'(lane) <= group_mask(captured.width_log2);
       case (captured.op)
-        SOP_WRITE: begin
+        SOP_WRITE, SOP_AD_WRITE: begin
           captured_rows[lane] = '{
               owner: captured.owner,
               ad: captured.ad,
@@ -284,10 +280,7 @@ module sol_fv_writer
         end
         SOP_MOVE: captured_rows[lane] = model_q[captured.src.row+row_idx_t'(lane)];
         SOP_INVALIDATE: captured_rows[lane] = '0;
-        default: begin
-          captured_rows[lane] = model_q[captured.dst.row+row_idx_t'(lane)];
-          if (captured.op == SOP_AD_WRITE) captured_rows[lane].ad = captured.ad;
-        end
+        default: captured_rows[lane] = model_q[captured.dst.row+row_idx_t'(lane)];
       endcase
     end
   end
@@ -307,12 +300,13 @@ module sol_fv_writer
   // EXPECTED EFFECTS
   // Bank writes, data writes and hit operations come in operation order.
   // A response carries the search count at its operation's effect: the
-  // bank write, or AD_WRITE_DELAY cycles before the data write or the hit
-  // operation.
+  // bank write, or AD_WRITE_DELAY cycles before the hit operation of a
+  // HIT_QUERY.
   typedef struct packed {
     row_idx_t                        dst;
     logic [1:0]                      width_log2;
     logic                            move;
+    logic                            rewrite;       // AD_WRITE: the whole group, hit bit kept
     logic [MAX_GROUP-1:0]            valid;
     logic [MAX_GROUP-1:0][ROW_W-1:0] x;
     logic [MAX_GROUP-1:0][ROW_W-1:0] y;
@@ -322,13 +316,6 @@ module sol_fv_writer
     index_t                          engine_index;
     cycle_t                          cycle;
   } bank_entry_t;
-
-  typedef struct packed {
-    ad_write_t ad_write;
-    cycle_t    cycle;
-    logic      answered;
-    seq_t      stamp;
-  } ad_entry_t;
 
   typedef struct packed {
     hit_op_t hit_op;
@@ -346,21 +333,16 @@ module sol_fv_writer
   } engine_entry_t;
 
   bank_entry_t [DEPTH-1:0] bank_queue_q;
-  ad_entry_t [DEPTH-1:0] ad_queue_q;
   query_entry_t [DEPTH-1:0] query_queue_q;
   engine_entry_t [DEPTH-1:0] engine_queue_q;
   index_t bank_head_q;
   index_t bank_tail_q;
-  index_t ad_head_q;
-  index_t ad_answer_q;
-  index_t ad_tail_q;
   index_t query_head_q;
   index_t query_seen_q;
   index_t query_tail_q;
   index_t engine_head_q;
   index_t engine_tail_q;
   logic [INDEX_W:0] bank_count_q;
-  logic [INDEX_W:0] ad_count_q;
   logic [INDEX_W:0] query_count_q;
   logic [INDEX_W:0] engine_count_q;
   bank_entry_t captured_bank;
@@ -370,6 +352,7 @@ module sol_fv_writer
     captured_bank.dst = captured.dst.row;
     captured_bank.width_log2 = captured.width_log2;
     captured_bank.move = captured.op == SOP_MOVE;
+    captured_bank.rewrite = captured.op == SOP_AD_WRITE;
     for (int lane = 0; lane < MAX_GROUP; lane++) begin
       if (captured_lanes[lane]) begin
         captured_bank.valid[lane] = captured_rows[lane].valid;
@@ -382,10 +365,11 @@ module sol_fv_writer
           en: 1'b1,
           slot: captured.dst,
           data: captured_rows[0].ad,
+          poison: 1'b0,
           inject_flips: 2'd0
       };
     end
-    if (captured.op != SOP_REFRESH) begin
+    if (!(captured.op inside {SOP_REFRESH, SOP_AD_WRITE})) begin
       captured_bank.hit_op.op  = captured.retire_moved ? HIT_MERGE : HIT_CLEAR;
       captured_bank.hit_op.dst = captured.retire_moved ? captured.moved_to : captured.dst;
       captured_bank.hit_op.src = captured.retire_moved ? captured.dst : '0;
@@ -397,7 +381,6 @@ module sol_fv_writer
 
   // OBSERVED EFFECTS
   bank_entry_t bank_head;
-  ad_entry_t ad_head;
   query_entry_t query_seen_entry;
   query_entry_t query_head;
   engine_entry_t engine_head;
@@ -407,17 +390,13 @@ module sol_fv_writer
   hit_op_t hit_expected;
   logic bank_event;
   logic init_write;
-  logic ad_event;
   logic query_event;
   logic bank_push;
-  logic ad_push;
   logic query_push;
   logic response;
-  logic ad_answer;
   logic query_answer;
 
   assign bank_head = bank_queue_q[bank_head_q];
-  assign ad_head = ad_queue_q[ad_head_q];
   assign query_seen_entry = query_queue_q[query_seen_q];
   assign query_head = query_queue_q[query_head_q];
   assign engine_head = engine_queue_q[engine_head_q];
@@ -425,29 +404,22 @@ module sol_fv_writer
   assign init_write = writer_bank_write.en && bank_count_q == '0;
   assign ad_expected = ad_line_q[AD_WRITE_DELAY-1];
   assign hit_expected = hit_line_q[AD_WRITE_DELAY-1];
-  assign ad_event = writer_adram_write.en && !ad_expected.en;
   assign query_event = writer_csr_hit_op.op != HIT_NONE && hit_expected.op == HIT_NONE;
   assign bank_push = capture && writes_bank(captured.op);
-  assign ad_push = engine_accept && op_code == SOP_AD_WRITE;
   assign query_push = engine_accept && op_code == SOP_HIT_QUERY;
   assign response = writer_cmd_resp_valid;
-  assign ad_answer = response && engine_head.op == SOP_AD_WRITE;
   assign query_answer = response && engine_head.op == SOP_HIT_QUERY;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_head_q <= '0;
       bank_tail_q <= '0;
-      ad_head_q <= '0;
-      ad_answer_q <= '0;
-      ad_tail_q <= '0;
       query_head_q <= '0;
       query_seen_q <= '0;
       query_tail_q <= '0;
       engine_head_q <= '0;
       engine_tail_q <= '0;
       bank_count_q <= '0;
-      ad_count_q <= '0;
       query_count_q <= '0;
       engine_count_q <= '0;
       ad_line_q <= '0;
@@ -459,16 +431,12 @@ module sol_fv_writer
       hit_line_q <= {hit_line_q[AD_WRITE_DELAY-2:0], bank_event ? bank_head.hit_op : hit_op_t'('0)};
       bank_tail_q <= bank_tail_q + index_t'(bank_push);
       bank_head_q <= bank_head_q + index_t'(bank_event);
-      ad_tail_q <= ad_tail_q + index_t'(ad_push);
-      ad_answer_q <= ad_answer_q + index_t'(ad_answer);
-      ad_head_q <= ad_head_q + index_t'(ad_event);
       query_tail_q <= query_tail_q + index_t'(query_push);
       query_seen_q <= query_seen_q + index_t'(query_event);
       query_head_q <= query_head_q + index_t'(query_answer);
       engine_tail_q <= engine_tail_q + index_t'(engine_accept);
       engine_head_q <= engine_head_q + index_t'(response);
       bank_count_q <= bank_count_q + (INDEX_W + 1)'(bank_push) - (INDEX_W + 1)'(bank_event);
-      ad_count_q <= ad_count_q + (INDEX_W + 1)'(ad_push) - (INDEX_W + 1)'(ad_event);
       query_count_q <= query_count_q + (INDEX_W + 1)'(query_push) - (INDEX_W + 1)'(query_answer);
       engine_count_q <= engine_count_q + (INDEX_W + 1)'(engine_accept) - (INDEX_W + 1)'(response);
     end
@@ -477,19 +445,6 @@ module sol_fv_writer
   always_ff @(posedge clk) begin
     if (bank_push) begin
       bank_queue_q[bank_tail_q] <= captured_bank;
-    end
-    if (ad_push) begin
-      ad_queue_q[ad_tail_q] <= '{
-          ad_write: '{
-              en: 1'b1,
-              slot: slot_t'{bank: '0, row: op_dst},
-              data: op_ad,
-              inject_flips: 2'd0
-          },
-          cycle: cycle_q,
-          answered: 1'b0,
-          stamp: '0
-      };
     end
     if (query_push) begin
       query_queue_q[query_tail_q] <= '{
@@ -516,10 +471,6 @@ module sol_fv_writer
     if (bank_event && bank_head.engine) begin
       engine_queue_q[bank_head.engine_index].written <= 1'b1;
       engine_queue_q[bank_head.engine_index].stamp   <= searches_upto;
-    end
-    if (ad_answer) begin
-      ad_queue_q[ad_answer_q].answered <= 1'b1;
-      ad_queue_q[ad_answer_q].stamp <= writer_cmd_resp.stamp;
     end
     if (query_event) begin
       query_queue_q[query_seen_q].seen  <= 1'b1;
@@ -596,17 +547,7 @@ module sol_fv_writer
 
   assign valid_count_ok = writer_valid_count[0] == model_valid_rows;
 
-  // The response of an AD_WRITE comes before its data write.
-  always_comb begin
-    if (ad_expected.en) begin
-      ad_write_ok = writer_adram_write == ad_expected;
-    end else if (writer_adram_write.en) begin
-      ad_write_ok = ad_count_q != '0 && writer_adram_write == ad_head.ad_write
-          && ad_head.answered && ad_head.stamp == searches_upto_q[AD_WRITE_DELAY-1];
-    end else begin
-      ad_write_ok = 1'b1;
-    end
-  end
+  assign ad_write_ok = ad_expected.en ? writer_adram_write == ad_expected : !writer_adram_write.en;
 
   always_comb begin
     if (hit_expected.op != HIT_NONE) begin
@@ -665,10 +606,9 @@ module sol_fv_writer
   assign grants = {repair_ready, engine_accept};
 
   assign in_flight_ok = (grants & (grants - 1'b1)) == '0
-      && bank_count_q < (INDEX_W + 1)'(DEPTH) && ad_count_q < (INDEX_W + 1)'(DEPTH)
-      && query_count_q < (INDEX_W + 1)'(DEPTH) && engine_count_q < (INDEX_W + 1)'(DEPTH)
-      && (bank_count_q == '0 || cycle_t'(cycle_q - bank_head.cycle) <= cycle_t'(EFFECT_BOUND))
-      && (ad_count_q == '0 || cycle_t'(cycle_q - ad_head.cycle) <= cycle_t'(EFFECT_BOUND));
+      && bank_count_q < (INDEX_W + 1)'(DEPTH) && query_count_q < (INDEX_W + 1)'(DEPTH)
+      && engine_count_q < (INDEX_W + 1)'(DEPTH)
+      && (bank_count_q == '0 || cycle_t'(cycle_q - bank_head.cycle) <= cycle_t'(EFFECT_BOUND));
 
   // INITIALIZATION
   // The initialization writes zeros to every row, ends within its bound and
@@ -907,7 +847,8 @@ module sol_fv_writer
   cover_query_answered :
   cover property (@(posedge clk) rst_n && query_answer && writer_cmd_resp.hit);
   cover_ad_write :
-  cover property (@(posedge clk) rst_n && ad_event && ad_head.ad_write.data != '0);
+  cover property (@(posedge clk) rst_n && bank_event && bank_head.rewrite
+      && bank_head.ad_write.data != '0);
   cover_check_owner :
   cover property (@(posedge clk) rst_n && response && engine_head.op == SOP_CHECK
       && writer_cmd_resp.owner != '0);

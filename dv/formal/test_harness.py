@@ -225,7 +225,7 @@ class Shadow(Harness):
     def idle(self):
         dut = self.dut
         for name in ("read_en", "read_row", "read_width_log2", "write_en", "write_row",
-                     "write_width_log2", "write_rows", "filler_rows", "code_data"):
+                     "write_width_log2", "write_row_en", "write_rows", "filler_rows", "code_data"):
             getattr(dut, name).value = 0
 
     def after_reset(self):
@@ -241,6 +241,7 @@ class Shadow(Harness):
         dut.code_data.value = rng.getrandbits(row_bits)
         dut.read_en.value = 0
         dut.write_en.value = 0
+        dut.write_row_en.value = (1 << MAX_GROUP) - 1
         wrote, self.wrote = self.wrote, False
         if self.to_clear:
             dut.write_en.value = 1
@@ -254,6 +255,9 @@ class Shadow(Harness):
             dut.write_en.value = 1
             dut.write_row.value = aligned(rng, width_log2)
             dut.write_width_log2.value = width_log2
+            # A shadow fix leaves its uncorrectable words out
+            if rng.random() < 0.2:
+                dut.write_row_en.value = rng.getrandbits(MAX_GROUP)
             self.wrote = True
         # The write stage holds the RAM port in the cycle after a write, as the writer's read hold does
         elif choice < 0.8 and not wrote:
