@@ -107,7 +107,7 @@ class Layout:
                 self.bank_w = bank_w
                 break
         assert self.num_banks, f"no bank count fits a map of {map_width} bits"
-        fixed = 4 + 2 + MAX_GROUP + 2 * MAX_GROUP * ROW_W + AD_W + OWNER_W + 2
+        fixed = 4 + 2 + MAX_GROUP + 2 * MAX_GROUP * ROW_W + AD_W + OWNER_W + 3
         self.slot_w = (op_width - fixed) // 3
         assert fixed + 3 * self.slot_w == op_width, "slot_op_t layout differs"
         self.row_idx_w = self.slot_w - self.bank_w
@@ -117,7 +117,7 @@ class Layout:
         self.op_fields = [
             ("op", 4), ("dst", self.slot_w), ("src", self.slot_w), ("width_log2", 2),
             ("valid", MAX_GROUP), ("x", lanes), ("y", lanes), ("ad", AD_W), ("owner", OWNER_W),
-            ("hit_clear", 1), ("retire_moved", 1), ("moved_to", self.slot_w),
+            ("hit_clear", 1), ("retire_moved", 1), ("moved_to", self.slot_w), ("poison", 1),
         ]
         self.resp_fields = [("status", 2), ("moved", 1), ("stamp", SEQ_W), ("hit", 1),
                             ("err_slot", self.slot_w), ("owner", OWNER_W)]
