@@ -345,6 +345,7 @@ check: chformal -cover -remove
 ../../rtl/sol_writer_stage.sv
 ../../rtl/sol_shadow.sv
 ../../rtl/sol_slot_writer_issue.sv
+../../rtl/sol_writer_lost.sv
 ../../rtl/sol_slot_writer_commit.sv
 ../../rtl/sol_slot_writer.sv
 sol_fv_bank_prio.sv
