@@ -118,6 +118,9 @@ named first:
    * - ``sol_slot_writer_commit``
      - ``sol_shadow``
      - the shadow store RAMs with their SECDED decoders
+   * -
+     - ``sol_writer_lost``
+     - the lost marks of every row (Lost entries)
    * - ``sol_shadow``
      - ``sol_writer_stage``
      - the shadow write stage and the SECDED encoder in front of it
@@ -672,3 +675,14 @@ every write of associated data removes the poison.
 The rewrite of a present route key is an AD_WRITE that carries the whole
 entry, so it reads no shadow word and restores a lost entry too.
 
+``sol_writer_lost`` keeps the marks in four one-bit RAMs behind
+``sol_ram_1r1w``, one for each row of a quad (4,096 bits at the release
+size, 128 in the layout build). The decode stage reads the marks of its
+source quad and the entry width of the source bank's table. The commit
+sets the marks of a find and clears those of the rows whose shadow words
+it writes, each RAM on its own, so neither needs the other rows of the
+quad. A failed MOVE and a repair of its source can be one operation apart,
+so the repair's read meets the MOVE's mark in the same cycle, and the
+wrapper's same-address bypass hands it the new mark. A shadow fix writes
+its correctable words around an uncorrectable one, and an injected shadow
+flip then goes to the first word it writes.
