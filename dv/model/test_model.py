@@ -380,15 +380,15 @@ def test_refresh_take_bounds_window():
     repaired = [a for a in model.answers(h.cycle, header, 0) if a.result == new][0]
     model.accept_lookup(h.seq, h.cycle, repaired)
     h.seq += 1
-    assert model.entry_at(5, 9).fault == 2
+    assert model.entry_at(5, 9).fault == 0 and model.entry_at(5, 9).older
     stale = [a for a in model.answers(h.cycle + 1, header, 0) if a.result == old][0]
     model.accept_lookup(h.seq, h.cycle + 1, stale)
     h.seq += 1
     assert model.read_register(Reg.AD_UNCORR_CNT).value == 3
 
-    h.cycle = take + REFRESH_SEEN
+    h.cycle = take + REFRESH_SEEN + 8
     assert h.lookup(header, 0).result == new
-    assert model.entry_at(5, 9).fault == 0
+    assert model.entry_at(5, 9).fault == 0 and not model.entry_at(5, 9).older
 
 
 def test_acl_result_and_wide_entry_order():

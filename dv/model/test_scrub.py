@@ -92,11 +92,11 @@ def test_shadow_faults():
     bad = model.read_register(Reg.SHADOW_ERR_CNT, cycles=(2010 + BOUND, 2020 + BOUND))
     assert bad.accepts(1, 0) and not bad.accepts(0, 0)
     assert model.read_register(Reg.SHADOW_ERR_SLOT).value == (1 << 31) | 0x104
-    # The word stays bad, so later passes may count it again
+    # The word stays bad, but its row is marked lost, so later passes count nothing
     again = model.read_register(Reg.SHADOW_ERR_CNT, cycles=(5000, 5010))
-    assert again.accepts(1, 0) and again.accepts(3, 0)
-    with pytest.raises(ModelError):
-        model.write_register(Reg.SHADOW_ERR_CNT, 0, w_cycle=5100)
+    assert again.accepts(1, 0) and not again.accepts(2, 0)
+    model.write_register(Reg.SHADOW_ERR_CNT, 0, w_cycle=5100)
+    assert model.read_register(Reg.SHADOW_ERR_CNT, cycles=(9000, 9010)).accepts(0, 0)
 
 
 def test_shadow_injection_of_a_wide_entry_is_refused():

@@ -1,15 +1,20 @@
 from collections import deque
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 from cocotb.triggers import RisingEdge
 
 from solmodel import REFRESH_SEEN
+from solmodel.model import word_requests
 from solmodel.spec import ones
 from tcam_env import BANK_WRITE_FIXED_BITS
 
 QUEUE_PLACES = 4
 REQUEST_DELAY = 10  # from a lookup's acceptance edge to the edge of its requests
 REFRESH_WRITE_LAG = 4  # cycles a take may lead the bank write of its refresh
+# From the first lookup that sees a repairable error to the take of its refresh, with no command
+# running and at most four lost entries won beside it (Lost entries)
+REPAIR_BOUND = 256
+TAKE_LAG = 48  # a queue the writer leaves untouched this long with no command running is not the real one
 CASES = (
     "merged",
     "merged_behind_last",
@@ -19,15 +24,30 @@ CASES = (
     "double_drop",
     "window_old",
     "window_repaired",
+    "window_either",
+    "poisoned_word",
     "rewritten_while_waiting",
 )
 
 
-@dataclass
+@dataclass(frozen=True)
 class Request:
     slot: tuple
     seq: int
     route: bool
+    maybe: bool = False  # the lookup may have read a word that makes no request
+
+
+@dataclass(frozen=True)
+class QueueState:
+    """One queue the lookups so far allow, with the drops not yet added to the model's count."""
+
+    queue: tuple = ()
+    drops: int = 0
+    since: int = 0  # edge from which the writer could have taken the head
+
+    def key(self):
+        return tuple((request.slot, request.route) for request in self.queue), self.drops
 
 
 class RefreshMonitor:
@@ -35,11 +55,13 @@ class RefreshMonitor:
 
     The model decides which lookups make requests and where each one goes.
     The testbench sees only the edge and the slot of each take on the
-    handshake between the associated-data unit and the writer. A take of an
-    entry with a good shadow copy opens the model's either-window for it, and
-    inside the window the result's error flag tells whether a lookup met the
-    old word and requested again. A corrected word looks the same before and
-    after its refresh, so a corrected winner inside a window cannot be followed.
+    handshake between the associated-data unit and the writer. Inside the
+    window of a refresh a lookup can read the old or the new word, and where
+    both give one result (a poisoned word and an uncorrectable one, or a
+    corrected word and a good one) it may or may not have made a request. The
+    monitor then follows every queue that the requests allow and keeps those
+    that the takes agree with, so the drop count can be left open until the
+    takes or a read of REFRESH_DROP_CNT tell the queues apart.
     """
 
     def __init__(self, env):
@@ -54,11 +76,14 @@ class RefreshMonitor:
         self.cases = dict.fromkeys(CASES, 0)
         self.mismatches = 0
         self.latest_old = None  # largest lead of a lookup over a take whose old word it saw
+        self.repair_worst = None
+        self.repair_bound = None  # set by a test whose stimulus meets the conditions of REPAIR_BOUND
+        self.most_states = 1
         env.model.follow_refresh = True
         self.reset()
 
     def reset(self):
-        self.queue = deque()
+        self.states = [QueueState(since=self.env.cycle)]
         self.requests = {}
         self.takes = deque()
         self.writes = deque()
@@ -67,36 +92,45 @@ class RefreshMonitor:
         self.done = self.env.cycle - 1
         self.last_pushed = {True: None, False: None}
         self.taken = 0
-        self.shadow_reports = 0
+        self.outcomes = {"repaired": 0, "poisoned": 0, "counted": 0}
+        self.first_error = {}
+        self.drop_clears = self.env.model.drop_clears
 
     # INPUTS
 
     def lookup(self, record, answer):
         for winner, route in ((answer.route, True), (answer.acl, False)):
-            if winner is not None and winner.repaired and winner.entry.refresh_edge is not None:
-                if record.cycle < winner.entry.refresh_edge + REFRESH_SEEN:
-                    self.cases["window_repaired"] += 1
-            if winner is None or not winner.entry.fault or winner.repaired:
+            if winner is None:
                 continue
-            if winner.managed:
-                slot = getattr(winner.entry, "slot", None)
-                if slot is None:
-                    self.env.error(f"lookup {record.seq} won a faulty managed entry whose slot is not known")
-                    continue
-            else:
-                slot = winner.slot
-            if winner.maybe_corrected:
-                self.env.error(f"lookup {record.seq} won a corrected entry at {slot} inside its refresh window, "
-                               "which the refresh queue monitor cannot follow")
-            elif winner.managed and not winner.entry.shadow_bad:
-                self.env.error(f"lookup {record.seq} won a faulty managed entry at {slot} whose shadow copy "
-                               "is good, which the refresh queue monitor does not follow")
-            elif winner.entry.refresh_edge is not None:
-                self.cases["window_old"] += 1
-                lead = record.cycle - winner.entry.refresh_edge
-                self.latest_old = lead if self.latest_old is None else max(self.latest_old, lead)
+            entry = winner.entry
+            if winner.word is None:
+                if entry.fault and not winner.repaired:
+                    self.env.error(f"lookup {record.seq} won a faulty managed entry whose slot is not known, "
+                                   "which the refresh queue monitor does not follow")
+                continue
+            slot = winner.slot if not winner.managed else entry.slot
+            asks = {word_requests(word) for word in winner.words}
+            window = any(record.cycle < take + REFRESH_SEEN for take, _, _ in entry.older)
+            self._cover_word(winner, asks, window, record)
+            if asks == {False}:
+                continue
+            if self.repair_bound and asks == {True} and not entry.shadow_bad and not window:
+                self.first_error.setdefault(slot, record.cycle)
             edge = record.cycle + REQUEST_DELAY
-            self.requests.setdefault(edge, []).append(Request(slot, record.seq, route))
+            self.requests.setdefault(edge, []).append(Request(slot, record.seq, route, maybe=len(asks) == 2))
+
+    def _cover_word(self, winner, asks, window, record):
+        entry = winner.entry
+        if len(asks) == 2:
+            self.cases["window_either"] += 1
+        elif winner.word[1]:
+            self.cases["poisoned_word"] += 1
+        elif window and winner.word == (entry.fault, entry.poisoned):
+            self.cases["window_repaired"] += 1
+        elif window and asks == {True}:
+            self.cases["window_old"] += 1
+            lead = record.cycle - min(take for take, _, _ in entry.older)
+            self.latest_old = lead if self.latest_old is None else max(self.latest_old, lead)
 
     def sample(self, cycle):
         valid = self.env.level(self.valid)
@@ -109,11 +143,15 @@ class RefreshMonitor:
                 self.env.error("adram_writer_refresh_slot has X or Z bits while a refresh is taken")
                 value = 0
             slot = (value >> self.row_bits & ones(self.bank_bits), value & ones(self.row_bits))
-            entry = self.env.model.entries[slot[0]].get(slot[1]) if slot[0] < len(self.env.model.entries) else None
+            model = self.env.model
+            entry = model.entry_for_slot(*slot) if slot[0] < len(model.entries) else None
             # A refresh from a good shadow copy writes the entry as it is, so it may meet a command
             busy = not self.env.commands_idle() and (entry is None or entry.shadow_bad)
             self.takes.append((cycle, slot, busy))
-            self.env.model.refresh_taken(*slot, cycle)
+            outcome, counted = model.refresh_taken(*slot, cycle)
+            if outcome is not None:
+                self.outcomes[outcome] += 1
+                self.outcomes["counted"] += int(counted)
         self._sample_write(cycle)
         self.process(cycle)
 
@@ -140,6 +178,7 @@ class RefreshMonitor:
         for edge in range(self.done + 1, limit + 1):
             self._edge(edge)
         self.done = max(self.done, limit)
+        self._settle_drops()
 
     def _edge(self, edge):
         take = None
@@ -149,41 +188,108 @@ class RefreshMonitor:
                 self.env.error(f"edge {edge}: a refresh was taken while a command ran, which is not modelled")
             self._check_take(edge, take)
             self.last_take[take] = edge
+            self._check_repair(edge, take)
         while self.writes and self.writes[0][0] <= edge:
             _, written = self.writes.popleft()
             self._rewrite(edge, written, take)
 
         # Requests meet the queue as it was before the edge, the taken one included
         requests = self.requests.pop(edge, [])
-        dropped = []
+        single = len(self.states) == 1 and not any(request.maybe for request in requests)
+        grown = []
+        for state in self.states:
+            grown += self._requests(state, requests, edge, count=single)
+        if take is not None:
+            grown = [replace(state, queue=state.queue[1:], since=edge) if state.queue else state for state in grown]
+            self.taken += 1
+        elif self.env.commands_idle():
+            grown = self._prune_stalled(grown, edge)
+        else:
+            # The writer serves a command, which may hold a refresh back
+            grown = [replace(state, since=edge) for state in grown]
+        self.states = self._unique(grown)
+        self.most_states = max(self.most_states, len(self.states))
+        self._check_repair_pending(edge)
+
+    def _requests(self, state, requests, edge, count):
+        """Every queue that one state and the requests of an edge lead to."""
+        branches = [state]
         for request in requests:
-            if any(waiting.slot == request.slot for waiting in self.queue):
+            following = []
+            for branch in branches:
+                if request.maybe:
+                    following.append(branch)
+                following.append(self._apply(branch, request, edge, count))
+            branches = following
+        if count and requests:
+            self._cover_drops(state, branches[0], requests)
+        return branches
+
+    def _apply(self, state, request, edge, count):
+        queue = state.queue
+        if any(waiting.slot == request.slot for waiting in queue):
+            if count:
                 self.cases["merged"] += 1
                 if self.last_pushed[request.route] != request.slot:
                     self.cases["merged_behind_last"] += 1
-            elif len(self.queue) < QUEUE_PLACES:
-                self.queue.append(request)
+            return state
+        if len(queue) < QUEUE_PLACES:
+            if count:
                 self.last_pushed[request.route] = request.slot
-            else:
-                dropped.append(request)
-        model = self.env.model
-        model.counters.refresh_drop = (model.counters.refresh_drop + len(dropped)) & ones(32)
-        if len(dropped) == 2:
-            self.cases["double_drop"] += 1
-        elif len(dropped) == 1:
-            self.cases["single_drop"] += 1
-        if len(requests) == 2:
-            kept = [request for request in requests if all(request is not other for other in dropped)]
-            if len(kept) == 1 and kept[0].route and self.queue and self.queue[-1] is kept[0]:
-                self.cases["route_kept_acl_dropped"] += 1
-            if len(self.queue) >= 2 and self.queue[-2] is requests[0] and self.queue[-1] is requests[1]:
-                self.cases["queued_pair"] += 1
+            since = state.since if queue else edge
+            return replace(state, queue=queue + (request,), since=since)
+        return replace(state, drops=state.drops + 1)
 
-        if take is not None and self.queue:
-            head = self.queue.popleft()
-            self.taken += 1
-            if model.refresh_executed(*head.slot):
-                self.shadow_reports += 1
+    def _cover_drops(self, before, after, requests):
+        dropped = after.drops - before.drops
+        if dropped == 2:
+            self.cases["double_drop"] += 1
+        elif dropped == 1:
+            self.cases["single_drop"] += 1
+        if len(requests) < 2:
+            return
+        if dropped == 1 and requests[0].route and after.queue and after.queue[-1] is requests[0]:
+            self.cases["route_kept_acl_dropped"] += 1
+        if len(after.queue) >= 2 and after.queue[-2] is requests[0] and after.queue[-1] is requests[1]:
+            self.cases["queued_pair"] += 1
+
+    def _prune_stalled(self, states, edge):
+        stalled = [state for state in states if state.queue and edge - state.since > TAKE_LAG]
+        if not stalled:
+            return states
+        if len(stalled) < len(states):
+            return [state for state in states if state not in stalled]
+        head = stalled[0].queue[0]
+        self._mismatch(f"edge {edge}: the refresh of {head.slot} (lookup {head.seq}) waits at the head of the "
+                       f"queue {edge - stalled[0].since} cycles with no command running")
+        return [QueueState(since=edge)]
+
+    @staticmethod
+    def _unique(states):
+        found = {}
+        for state in states:
+            key = state.key()
+            if key not in found or found[key].since < state.since:
+                found[key] = state
+        return list(found.values())
+
+    def _settle_drops(self):
+        """Add the drops every queue agrees on to the model's count, and leave the rest open."""
+        model = self.env.model
+        if model.drop_clears != self.drop_clears:
+            self.drop_clears = model.drop_clears
+            self.states = self._unique([replace(state, drops=0) for state in self.states])
+        if model.drop_observed is not None:
+            target = model.drop_observed - model.counters.refresh_drop
+            model.drop_observed = None
+            agreeing = [state for state in self.states if state.drops == target]
+            if agreeing:
+                self.states = agreeing
+        common = min(state.drops for state in self.states)
+        if common:
+            model.counters.refresh_drop = (model.counters.refresh_drop + common) & ones(32)
+            self.states = self._unique([replace(state, drops=state.drops - common) for state in self.states])
+        model.refresh_drop_extra = tuple(sorted({state.drops for state in self.states}))
 
     def watch_rewrite(self, slot):
         """Count the coming command write of slot if a refresh of the slot waits in the queue at its edge."""
@@ -197,18 +303,44 @@ class RefreshMonitor:
         taken = self.last_take.get(written)
         if taken is not None and taken >= edge - REFRESH_WRITE_LAG:
             return
-        if take != written and any(waiting.slot == written for waiting in self.queue):
+        waiting = all(any(request.slot == written for request in state.queue) for state in self.states)
+        if take != written and waiting:
             self.cases["rewritten_while_waiting"] += 1
         self.rewrite = None
 
     def _check_take(self, edge, slot):
-        if not self.queue:
+        agreeing = [state for state in self.states if state.queue and state.queue[0].slot == slot]
+        if agreeing:
+            self.states = agreeing
+            return
+        state = self.states[0]
+        if not state.queue:
             self._mismatch(f"edge {edge}: the writer took a refresh of bank {slot[0]} row {slot[1]} "
                            "with the refresh queue empty")
-        elif self.queue[0].slot != slot:
-            waiting = ", ".join(f"{request.slot}" for request in self.queue)
+        else:
+            waiting = ", ".join(f"{request.slot}" for request in state.queue)
             self._mismatch(f"edge {edge}: the writer took a refresh of {slot}, the head of the queue is "
-                           f"{self.queue[0].slot} (lookup {self.queue[0].seq}; queue {waiting})")
+                           f"{state.queue[0].slot} (lookup {state.queue[0].seq}; queue {waiting})")
+        # Go on from the queue the writer shows, so that one missing request is reported once
+        queue = (Request(slot, -1, True),) + tuple(request for request in state.queue if request.slot != slot)
+        self.states = [QueueState(queue=queue[:QUEUE_PLACES], drops=state.drops, since=edge)]
+
+    def _check_repair(self, edge, slot):
+        first = self.first_error.pop(slot, None)
+        if first is None:
+            return
+        latency = edge - first
+        self.repair_worst = latency if self.repair_worst is None else max(self.repair_worst, latency)
+        if latency > self.repair_bound:
+            self.env.error(f"edge {edge}: the refresh of {slot} was taken {latency} cycles after the first lookup "
+                           f"that saw its error (cycle {first}), over {self.repair_bound}")
+
+    def _check_repair_pending(self, edge):
+        for slot, first in list(self.first_error.items()):
+            if edge - first > self.repair_bound:
+                self.env.error(f"edge {edge}: no refresh of {slot} taken within {self.repair_bound} cycles of the "
+                               f"first lookup that saw its error (cycle {first})")
+                del self.first_error[slot]
 
     def _mismatch(self, message):
         self.mismatches += 1
@@ -217,8 +349,8 @@ class RefreshMonitor:
     # END OF A STREAM
 
     def drained(self):
-        return (not self.queue and not self.requests and not self.takes and not self.writes
-                and self.done >= self.env.cycle - 1)
+        return (not self.requests and not self.takes and not self.writes and self.done >= self.env.cycle - 1
+                and all(not state.queue for state in self.states))
 
     async def drain(self, bound=4000, settle=64):
         """Wait until the queue is empty, then check that the writer takes nothing more for a while."""
@@ -230,10 +362,14 @@ class RefreshMonitor:
 
     def report(self):
         text = ", ".join(f"{name} {count}" for name, count in self.cases.items())
-        self.env.log.info("refresh queue: %d takes, %d reported an uncorrectable shadow copy; %s",
-                          self.taken, self.shadow_reports, text)
+        self.env.log.info("refresh queue: %d takes (%d repaired, %d poisoned, %d counted a lost entry), "
+                          "up to %d queues followed at once; %s", self.taken, self.outcomes["repaired"],
+                          self.outcomes["poisoned"], self.outcomes["counted"], self.most_states, text)
         if self.latest_old is not None:
             self.env.log.info("refresh window: the old word was seen up to %d cycles after a take", self.latest_old)
+        if self.repair_worst is not None:
+            self.env.log.info("repairable errors: refresh taken at worst %d cycles after the first lookup that saw "
+                              "the error (bound %d)", self.repair_worst, self.repair_bound)
 
     def require(self, names):
         """Fail when the stimulus did not reach a queue case it was meant to reach."""

@@ -743,7 +743,7 @@ class TcamEnv:
         await self.quiet()
         await self.cycles(2)
         level = self.level(self.dut.irq)
-        if level != int(self.model.irq):
+        if level not in {int(allowed) for allowed in self.model.irq_levels()}:
             self.error(
                 f"irq is {level}, expected {int(self.model.irq)} (status 0x{self.model.irq_status:02x}, "
                 f"enable 0x{self.model.irq_enable:02x})"

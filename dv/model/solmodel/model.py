@@ -97,6 +97,9 @@ class Entry:
     detected_cycle: int = None
     shadow_bad: bool = False
     refresh_edge: int = None  # first take of a refresh that writes the entry
+    poisoned: bool = False  # poison bit of the stored associated-data word
+    lost: bool = False  # the rows of its uncorrectable shadow word are marked
+    older: list = dc_field(default_factory=list)  # (take, fault, poisoned) of words a refresh replaced
 
     def matches(self, key):
         return ((key ^ self.value) & self.mask) == 0
@@ -110,6 +113,7 @@ class Rule(Entry):
     rule_class: int = 0
     table: int = 0
     hit: object = 0
+    slot: object = None  # (bank, row) of a planted fault
 
 
 @dataclass
@@ -154,6 +158,12 @@ class Winner:
     fresh_fault: bool = False
     maybe_corrected: bool = False
     ties: int = 0
+    word: tuple = None  # (code faults, poisoned) of the word read, for a followed entry
+    alt_words: tuple = ()  # other words that give the same result
+
+    @property
+    def words(self):
+        return (self.word,) + tuple(self.alt_words)
 
     @property
     def managed(self):
@@ -235,6 +245,27 @@ class RegExpect:
         return " or ".join(text)
 
 
+def word_requests(word):
+    """A lookup that reads the word asks for a refresh (Lost entries: a poisoned word does not)."""
+    fault, poisoned = word
+    return fault >= 2 or (fault == 1 and not poisoned)
+
+
+def word_count(word):
+    """The error counter a lookup that reads the word goes up in, or None."""
+    fault, poisoned = word
+    if fault >= 2:
+        return "uncorr"
+    if fault == 1 and not poisoned:
+        return "corr"
+    return None
+
+
+def word_error(word):
+    fault, poisoned = word
+    return fault >= 2 or poisoned
+
+
 def field_of_next_hop(command):
     return (command.head >> 64) & ones(20)
 
@@ -259,6 +290,7 @@ class Counters:
     ad_corr: int = 0
     ad_corr_maybe: int = 0
     ad_uncorr: int = 0
+    ad_uncorr_maybe: int = 0
     cmd_err: int = 0
     shadow_err: int = 0
     refresh_drop: int = 0
@@ -289,6 +321,12 @@ class TcamModel:
         self.err_inject = 0
         self.counters = Counters()
         self.ad_err_slot = 0
+        self.ad_err_slot_options = ()
+        self.irq_maybe = 0
+        self.lost_slots = set()  # marked rows the model cannot name an entry for
+        self.refresh_drop_extra = (0,)  # drops the refresh queue monitor has not yet told apart
+        self.drop_clears = 0
+        self.drop_observed = None
         self.shadow_err_slot = 0
         self.shadow_slot_alternatives = ()
         self.parity_err_cnt = 0
@@ -426,15 +464,22 @@ class TcamModel:
             if rule.rule_class == best
         ]
 
+    def _followed(self, entry):
+        """The refresh queue monitor follows the entry: a raw one, or a managed one whose slot is known."""
+        return self.follow_refresh and (type(entry) is Entry or getattr(entry, "slot", None) is not None)
+
     def _winner_variants(self, winner, cycle):
-        if winner is None or winner.entry.fault == 0:
+        if winner is None:
             return [winner]
         entry = winner.entry
-        if type(entry) is Entry and entry.shadow_bad:
-            # The refresh writes nothing, so every lookup meets the fault as new
-            return [Winner(**{**winner.__dict__, "fresh_fault": True})]
-        if type(entry) is Entry and self.follow_refresh:
+        if self._followed(entry):
             return self._followed_variants(winner, cycle)
+        if entry.fault == 0 and not entry.poisoned:
+            return [winner]
+        if type(entry) is Entry and entry.shadow_bad:
+            # Without the takes the poisoning refresh may have run or not
+            words = [(entry.fault, entry.poisoned), (0, True)]
+            return [Winner(**{**winner.__dict__, "word": word}) for word in dict.fromkeys(words)]
         window = getattr(entry, "fault_window", None)
         if window is not None and window[1] is not None and cycle > window[1]:
             return [Winner(**{**winner.__dict__, "repaired": True})]
@@ -454,25 +499,49 @@ class TcamModel:
 
     @staticmethod
     def _followed_variants(winner, cycle):
-        """A faulty word with a good shadow copy, bounded by the first refresh take the testbench saw."""
+        """The stored word, and every word a refresh taken less than REFRESH_SEEN cycles ago replaced."""
         entry = winner.entry
-        fresh = Winner(**{**winner.__dict__, "fresh_fault": True})
-        repaired = Winner(**{**winner.__dict__, "repaired": True})
-        edge = entry.refresh_edge
-        if edge is None:
-            return [fresh]
-        if cycle >= edge + REFRESH_SEEN:
-            return [repaired]
-        if entry.fault == 1:
-            return [Winner(**{**winner.__dict__, "maybe_corrected": True})]
-        return [fresh, repaired]
+        words = [(entry.fault, entry.poisoned)]
+        words += [(fault, poisoned) for take, fault, poisoned in entry.older if cycle < take + REFRESH_SEEN]
+        return [Winner(**{**winner.__dict__, "word": word}) for word in dict.fromkeys(words)]
+
+    def entry_for_slot(self, bank, row):
+        """The entry whose first row is the slot: a raw one, or a managed one whose slot the testbench placed."""
+        if bank < len(self.entries) and row in self.entries[bank]:
+            return self.entries[bank][row]
+        for entry in self.managed_entries():
+            if entry.slot == (bank, row):
+                return entry
+        return None
+
+    def managed_entries(self):
+        return list(self.rules.values()) + [route for table in ROUTE_TABLES for route in self.routes[table].values()]
 
     def refresh_taken(self, bank, row, cycle):
-        """The writer took a refresh of a slot. Only the first take after the fault bounds the window."""
-        entry = self.entries[bank].get(row)
-        if entry is None or entry.fault == 0 or entry.shadow_bad or entry.refresh_edge is not None:
-            return
-        entry.refresh_edge = cycle
+        """The writer took a refresh of a slot, which repairs the entry or, when it is lost, poisons its word.
+
+        Returns what the refresh did: None when the slot holds no entry, else
+        "repaired" or "poisoned" and whether the find of a lost entry counted.
+        """
+        entry = self.entry_for_slot(bank, row)
+        if entry is None:
+            return None, False
+        entry.older.append((cycle, entry.fault, entry.poisoned))
+        armed = self.err_inject
+        entry.fault = min(armed & INJECT_AD, 2)
+        if entry.shadow_bad:
+            counted = self._shadow_find(entry, (bank, row))
+            entry.poisoned = True
+            self.err_inject &= ~INJECT_AD
+            return "poisoned", counted
+        entry.poisoned = False
+        if entry.refresh_edge is None:
+            entry.refresh_edge = cycle
+        if armed & ~INJECT_AD:
+            entry.shadow_bad = (armed >> INJECT_SHADOW_SHIFT) & 0x3 >= 2
+            self._plant_at(bank, row, entry.rows, (cycle, cycle))
+        self.err_inject = 0
+        return "repaired", False
 
     @staticmethod
     def _winner_output(winner, bits):
@@ -480,6 +549,10 @@ class TcamModel:
         if winner is None:
             return None, False, False
         entry = winner.entry
+        if winner.word is not None:
+            if word_error(winner.word):
+                return 0, True, True
+            return entry.data & ones(bits), True, False
         faulty = entry.fault != 0 and not winner.repaired
         if faulty and entry.fault >= 2:
             return 0, True, True
@@ -518,6 +591,8 @@ class TcamModel:
                     for other in found:
                         if other.result == result and other.acl is not None:
                             other.acl.ties += 1
+                        if other.result == result:
+                            self._same_result(other, route_variant, acl_variant)
                     continue
                 seen.add(result)
                 found.append(
@@ -532,6 +607,15 @@ class TcamModel:
                 )
         return found
 
+    @staticmethod
+    def _same_result(kept, route_variant, acl_variant):
+        """Two words of one entry that give one result: the lookup may have read either."""
+        for mine, theirs in ((route_variant, kept.route), (acl_variant, kept.acl)):
+            if mine is None or theirs is None or mine.entry is not theirs.entry or mine.word is None:
+                continue
+            if mine.word not in theirs.words:
+                theirs.alt_words = theirs.alt_words + (mine.word,)
+
     def accept_lookup(self, seq, cycle, answer):
         """Apply the side effects of the answer the block gave for lookup seq."""
         if seq != self.next_seq:
@@ -545,15 +629,21 @@ class TcamModel:
             self.counters.hit[table] = (self.counters.hit[table] + 1) & ones(32)
             if winner.managed:
                 self._set_rule_hit(winner)
-                # A planted route fault is reported at the slot the testbench placed it in
-                if isinstance(winner.entry, Route) and winner.entry.slot is not None:
+                # A planted fault is reported at the slot the testbench placed it in
+                if winner.entry.slot is not None:
                     self._ad_fault(winner, cycle, winner.entry.slot)
                 continue
             self._set_hit(self.flat_row(winner.bank, winner.row), cycle)
             self._ad_fault(winner, cycle, winner.slot)
-        raw_faults = [w for w in answer.winners if not w.managed and w.entry.fault and not w.repaired]
-        if len(raw_faults) == 2:
-            self.ad_err_slot = (1 << 31) | self.config.slot_id(*answer.route.slot)
+        raw_faults = [w for w in answer.winners if not w.managed and w.entry.fault and not w.repaired
+                      and w.word is None]
+        counted = [w for w in answer.winners if w.word is not None and self._certain_count(w)]
+        if len(raw_faults) == 2 or len(counted) == 2:
+            self.ad_err_slot = (1 << 31) | self.config.slot_id(*self._fault_slot(answer.route))
+            self.ad_err_slot_options = ()
+        for winner in answer.winners:
+            if winner.word is not None:
+                winner.entry.older = [old for old in winner.entry.older if cycle < old[0] + REFRESH_SEEN]
 
     def _set_hit(self, flat_row, cycle):
         """Set a hit bit, or leave it open or cleared by a HIT clear near the lookup."""
@@ -567,8 +657,48 @@ class TcamModel:
         else:
             self.hit_open.discard(flat_row)
 
+    @staticmethod
+    def _fault_slot(winner):
+        return winner.slot if not winner.managed else winner.entry.slot
+
+    @staticmethod
+    def _certain_count(winner):
+        kinds = {word_count(word) for word in winner.words}
+        return len(kinds) == 1 and None not in kinds
+
+    def _word_fault(self, winner, slot):
+        """Counts of a followed word; when the lookup may have read a word that counts or one that does not,
+        the counter, the slot and the cause are left open."""
+        kinds = {word_count(word) for word in winner.words}
+        captured = (1 << 31) | self.config.slot_id(*slot)
+        causes = {"corr": Cause.AD_CORRECTED, "uncorr": Cause.AD_UNCORRECTABLE}
+        if len(kinds) == 1:
+            kind = kinds.pop()
+            if kind is None:
+                return
+            self.ad_err_slot = captured
+            self.ad_err_slot_options = ()
+            if kind == "corr":
+                self.counters.ad_corr += 1
+            else:
+                self.counters.ad_uncorr += 1
+            self.irq_status |= 1 << causes[kind]
+            return
+        options = (self.ad_err_slot,) + self.ad_err_slot_options + (captured,)
+        self.ad_err_slot_options = tuple(option for option in dict.fromkeys(options) if option != self.ad_err_slot)
+        for kind in kinds - {None}:
+            if kind == "corr":
+                self.counters.ad_corr_maybe += 1
+            else:
+                self.counters.ad_uncorr_maybe += 1
+            if not self.irq_status >> causes[kind] & 1:
+                self.irq_maybe |= 1 << causes[kind]
+
     def _ad_fault(self, winner, cycle, slot):
         entry = winner.entry
+        if winner.word is not None:
+            self._word_fault(winner, slot)
+            return
         if winner.repaired:
             # A followed word stays open for lookups accepted before the take plus REFRESH_SEEN
             edge = entry.refresh_edge
@@ -748,6 +878,7 @@ class TcamModel:
         self.moves_bound = 0
         self.exact_moves = None
         self.moves_choices = ()
+        self._acl_failure = 0
         self.placement = placement
         command = Command(list(beats))
         opcode = command.opcode if command.beats else 0
@@ -784,7 +915,7 @@ class TcamModel:
             elif opcode == Opcode.ACL_INSERT:
                 status = self._acl_insert(command, seen, cycles)
             elif opcode == Opcode.ACL_DELETE:
-                status = self._acl_delete(command)
+                status = self._acl_delete(command, seen)
             elif opcode == Opcode.ROUTE_INSERT:
                 status = self._route_insert(command, seen, cycles)
             elif opcode == Opcode.ROUTE_DELETE:
@@ -882,7 +1013,7 @@ class TcamModel:
             sliding = [other for other in choices if other.count]
             if seen.status == Status.SHADOW_ERROR and sliding and self._upset_possible():
                 # A slide source failed its check: no switch and no move
-                self._shadow_found(seen.detail & ones(16))
+                self._shadow_found(seen.detail & ones(16), command.destination)
                 self.exact_moves = 0
                 return Status.SHADOW_ERROR, seen.detail & ones(16)
         self._bank_move(command, choice.rank)
@@ -896,7 +1027,7 @@ class TcamModel:
             return True
         if any(event.live and event.kind in (SHADOW_BAD, SHADOW_FIXED) for event in self.scrub_events):
             return True
-        return any(route.shadow_bad for table in ROUTE_TABLES for route in self.routes[table].values())
+        return any(entry.shadow_bad for entry in self.managed_entries())
 
     def _freeze(self, command, seen):
         """A move source that failed after its check: the command's table is frozen.
@@ -946,7 +1077,7 @@ class TcamModel:
         else:
             return None
         self.frozen[table] = True
-        self._shadow_found(seen.detail & ones(16))
+        self._shadow_found(seen.detail & ones(16), table)
         # The check that corrected the source wrote it back and took the armed flip
         self.err_inject = 0
         self.moves_bound = bound
@@ -962,10 +1093,11 @@ class TcamModel:
         next_hop = field_of_next_hop(command)
         route = routes.get(key)
         if route is not None:
-            if self.err_inject:
-                self._take_rewrite_injection(route)
-            # A present key only has its associated data rewritten, so its hit bit stays
+            # The rewrite writes the whole entry from the command and keeps the hit bit
+            self._rewrite_entry(route)
             route.data = next_hop
+            if self.err_inject:
+                self._take_rewrite_injection(route, cycles)
             return Status.OK
         if len(routes) >= self.capacity(table):
             return Status.TABLE_FULL
@@ -1010,12 +1142,21 @@ class TcamModel:
         self.planted_slot = None
         self.err_inject = 0
 
-    def _take_rewrite_injection(self, route):
-        """A rewrite writes the associated data and its shadow copy, and no bank row."""
+    def _take_rewrite_injection(self, route, cycles):
+        """A rewrite writes the bank rows, the shadow word and the associated data where the route sits."""
         shadow = (self.err_inject >> INJECT_SHADOW_SHIFT) & 0x3
-        if self.err_inject & (INJECT_AD | INJECT_PARITY) or route.rows > 1:
-            raise ModelError("only a shadow fault on an R4 route rewrite is modelled")
+        if shadow and route.rows > 1:
+            raise ModelError("which shadow word of a wide route takes the injected error is not stated")
+        if self.err_inject & (INJECT_AD | INJECT_PARITY):
+            if self.planted_slot is None and route.slot is None:
+                raise ModelError("a parity or associated-data fault on a route rewrite needs its slot")
+            route.slot = self.planted_slot or route.slot
+            route.fault = min(self.err_inject & INJECT_AD, 2)
+        if self.err_inject & INJECT_PARITY:
+            bank, row = route.slot
+            self.scrub_events.append(ScrubEvent(kind=PARITY, bank=bank, row=row, early=cycles[0], late=cycles[1]))
         route.shadow_bad = shadow >= 2
+        self.planted_slot = None
         self.err_inject = 0
 
     def retire_slot_faults(self, bank, row, cycle):
@@ -1033,6 +1174,8 @@ class TcamModel:
         if self.err_inject:
             raise ModelError("error injection into a route delete is not modelled")
         before = self.longest_chain(table)
+        # A delete never reads the shadow word of the route it removes, and ends its loss
+        self._rewrite_entry(self.routes[table][key])
         del self.routes[table][key]
         self.moves_bound = max(before, self.longest_chain(table))
         return Status.OK
@@ -1065,35 +1208,94 @@ class TcamModel:
         with nothing changed, one in a delete's restore hop gives OK with the
         slot in the detail. The testbench checks the slot against the array.
         """
+        if status == Status.SHADOW_ERROR and command.opcode in (Opcode.ACL_INSERT, Opcode.ACL_DELETE):
+            return status, self._acl_failure
         if snapshot is None or status != Status.OK or seen is None:
             return status, detail
         if seen.status == Status.SHADOW_ERROR:
             self.routes[command.table] = snapshot
             self.moves_bound = 0
-            self._shadow_found(seen.detail)
+            self._shadow_found(seen.detail, command.table)
             return Status.SHADOW_ERROR, seen.detail
         if command.opcode == Opcode.ROUTE_DELETE and seen.status == Status.OK:
             if seen.detail:
-                self._shadow_found(seen.detail)
+                self._shadow_found(seen.detail, command.table)
             return status, seen.detail
         return status, detail
 
-    def refresh_executed(self, bank, row):
-        """A refresh taken by the writer, which reports an uncorrectable shadow copy and writes nothing."""
-        entry = self.entries[bank].get(row)
-        if entry is None or not entry.shadow_bad:
+    def _shadow_find(self, entry=None, slot=None):
+        """A slot operation found an uncorrectable shadow word and marks its rows lost.
+
+        Only a find that meets an unmarked row counts, captures and raises
+        cause 2. Which shadow word of a wide entry takes an injected error is
+        not stated, so the capture of a find at the entry's first row may name
+        any of its rows.
+        """
+        if entry is not None:
+            marked = entry.lost
+            entry.lost = True
+        else:
+            marked = slot in self.lost_slots
+            self.lost_slots.add(slot)
+        if marked:
             return False
-        self._shadow_found(self.config.slot_id(bank, row))
-        self.shadow_slot_alternatives = tuple(self.config.slot_id(bank, row + k) | 1 << 31
-                                              for k in range(1, entry.rows))
+        rows = entry.rows if entry is not None and slot == self._slot_of(entry) else 1
+        self.counters.shadow_err = (self.counters.shadow_err + 1) & ones(32)
+        self.shadow_err_slot = (1 << 31) | self.config.slot_id(*slot)
+        self.shadow_slot_alternatives = tuple((1 << 31) | self.config.slot_id(slot[0], slot[1] + k)
+                                              for k in range(1, rows))
+        self.irq_status |= 1 << Cause.SHADOW_UNCORRECTABLE
         return True
 
-    def _shadow_found(self, slot_id):
-        """A failed CHECK is reported like any uncorrectable shadow word."""
-        self.shadow_slot_alternatives = ()
-        self.counters.shadow_err = (self.counters.shadow_err + 1) & ones(32)
-        self.shadow_err_slot = (1 << 31) | slot_id
-        self.irq_status |= 1 << Cause.SHADOW_UNCORRECTABLE
+    def _slot_of(self, entry):
+        if type(entry) is Entry:
+            for bank, rows in enumerate(self.entries):
+                for row, other in rows.items():
+                    if other is entry:
+                        return bank, row
+            return None
+        return entry.slot
+
+    def _shadow_found(self, slot_id, table=None):
+        """A command reported an uncorrectable shadow word at a slot: the find of the entry there."""
+        slot = (slot_id >> 8 & 0xFF, slot_id & 0xFF)
+        found = [entry for entry in self._shadow_bad_entries(table)
+                 if entry.slot is not None and entry.slot[0] == slot[0]
+                 and entry.slot[1] <= slot[1] < entry.slot[1] + entry.rows]
+        unplaced = [entry for entry in self._shadow_bad_entries(table) if entry.slot is None]
+        if not found and len(unplaced) == 1 and table is not None:
+            # The only bad word the model cannot place, so it sits where the command found it
+            entry = unplaced[0]
+            entry.slot = (slot[0], slot[1] - slot[1] % entry.rows)
+            found = [entry]
+        entry = found[0] if found else None
+        counted = self._shadow_find(entry, slot)
+        if counted:
+            self.shadow_slot_alternatives = ()
+        return counted
+
+    def _shadow_bad_entries(self, table):
+        if table is None:
+            return []
+        entries = self.routes_of(table) if table in ROUTE_TABLES else self.rules_of(table)
+        return [entry for entry in entries if entry.shadow_bad]
+
+    def _rewrite_entry(self, entry):
+        """A write of good data into the entry's rows and its associated data ends its loss and its poison."""
+        entry.lost = False
+        entry.poisoned = False
+        entry.fault = 0
+        entry.shadow_bad = False
+        entry.older = []
+        entry.refresh_edge = None
+        entry.detected_cycle = None
+        slot = getattr(entry, "slot", None)
+        if slot is not None:
+            self._unmark(slot[0], slot[1], entry.rows)
+
+    def _unmark(self, bank, row, rows):
+        for offset in range(rows):
+            self.lost_slots.discard((bank, row + offset))
 
     # MANAGED ACL TABLES
 
@@ -1103,13 +1305,17 @@ class TcamModel:
         value, mask = command.ternary()
         if rule is None and len(self.rules_of(table)) >= self.capacity(table):
             return Status.TABLE_FULL
-        if self.err_inject:
-            self._take_rule_parity(seen, cycles)
         if rule is not None:
+            # A replace writes the whole entry, so it ends a loss as any write of good data
+            self._rewrite_entry(rule)
             rule.value, rule.mask, rule.data, rule.hit = value, mask, command.data, 0
+            if self.err_inject:
+                self._take_rule_injection(rule, seen, cycles)
             return Status.OK
+        if self._acl_source_failed(self.acl_movers(table, command.rule_class), seen):
+            return Status.SHADOW_ERROR
         self.exact_moves = self.class_moves(table, command.rule_class)
-        self.rules[command.rule_id] = Rule(
+        rule = Rule(
             value=value,
             mask=mask,
             data=command.data,
@@ -1118,26 +1324,72 @@ class TcamModel:
             rule_class=command.rule_class,
             table=table,
         )
+        if self.err_inject:
+            self._take_rule_injection(rule, seen, cycles)
+        self.rules[command.rule_id] = rule
         return Status.OK
 
-    def _take_rule_parity(self, seen, cycles):
-        """A parity fault on an insert that moves nothing lands on the rule's own first row, in planted_slot."""
-        if self.err_inject != INJECT_PARITY or self.planted_slot is None:
-            raise ModelError("error injection into a managed table is not modelled")
+    def _take_rule_injection(self, rule, seen, cycles):
+        """A fault planted by an insert or replace that moves nothing lands on the rule's own slot, in planted_slot."""
+        inject = self.err_inject
+        shadow = (inject >> INJECT_SHADOW_SHIFT) & 0x3
+        if shadow == 1 or self.planted_slot is None:
+            raise ModelError("this error injection into a managed ACL table is not modelled")
         if seen is None or seen.moves:
-            raise ModelError("an armed parity fault taken by an ACL move is not modelled")
-        bank, row = self.planted_slot
-        early, late = cycles
-        self.scrub_events.append(ScrubEvent(kind=PARITY, bank=bank, row=row, early=early, late=late))
+            raise ModelError("an armed fault taken by an ACL move is not modelled")
+        rule.slot = self.planted_slot
+        rule.fault = min(inject & INJECT_AD, 2)
+        rule.shadow_bad = shadow >= 2
+        if inject & INJECT_PARITY:
+            bank, row = self.planted_slot
+            early, late = cycles
+            self.scrub_events.append(ScrubEvent(kind=PARITY, bank=bank, row=row, early=early, late=late))
         self.planted_slot = None
         self.err_inject = 0
 
-    def _acl_delete(self, command):
+    def acl_movers(self, table, rule_class, deleted=None):
+        """The rules of every class an insert or delete shifts; one rule of each class moves, any of them."""
+        half = NUM_CLASSES // 2
+        between = range(rule_class + 1, half) if rule_class < half else range(half, rule_class)
+        classes = [[rule for rule in self.rules_of(table) if rule.rule_class == other] for other in between]
+        if deleted is not None:
+            classes.append([rule for rule in self.rules_of(table)
+                            if rule.rule_class == rule_class and rule is not deleted])
+        return [rules for rules in classes if rules]
+
+    def _acl_source_failed(self, movers, seen):
+        """A mover with an uncorrectable shadow word fails the command before any write.
+
+        When every rule of a shifted class is bad the failure is certain, and
+        when only some are it depends on the rule the engine picks, which the
+        completion tells. The find counts as any other (Lost entries).
+        """
+        certain = [rules for rules in movers if all(rule.shadow_bad for rule in rules)]
+        possible = [rule for rules in movers for rule in rules if rule.shadow_bad]
+        if not possible:
+            return False
+        table = possible[0].table
+        if seen is not None and seen.status == Status.SHADOW_ERROR and not seen.detail >> 16:
+            self._acl_failure = seen.detail
+        elif certain:
+            slot = certain[0][0].slot or (0, 0)
+            self._acl_failure = self.config.slot_id(*slot)
+        else:
+            return False
+        self._shadow_found(self._acl_failure, table)
+        self.exact_moves = 0
+        return True
+
+    def _acl_delete(self, command, seen=None):
         rule = self.rules.get(command.rule_id)
         if rule is None or rule.table != command.table:
             return Status.KEY_MISSING
         if self.err_inject:
             raise ModelError("error injection into a managed table is not modelled")
+        if self._acl_source_failed(self.acl_movers(command.table, rule.rule_class, rule), seen):
+            return Status.SHADOW_ERROR
+        # A delete never reads the shadow word of the rule it removes
+        self._rewrite_entry(rule)
         del self.rules[command.rule_id]
         between = self.class_moves(command.table, rule.rule_class)
         if any(other.rule_class == rule.rule_class for other in self.rules_of(command.table)):
@@ -1180,6 +1432,7 @@ class TcamModel:
             )
         else:
             self.entries[bank].pop(row, None)
+        self._unmark(bank, row, rows)
         self._plant_scrub_faults(command, cycles)
         # The write uses up every armed injection field.
         self.err_inject = 0
@@ -1191,13 +1444,16 @@ class TcamModel:
     def _plant_scrub_faults(self, command, cycles):
         """Record the faults an armed ERR_INJECT leaves for the sweeps, and retire rewritten ones."""
         bank, row = command.bank, command.row
-        early, late = cycles
         for event in self.scrub_events:
             if (event.bank, event.row) == (bank, row) and event.live:
                 event.live = False
-                event.rewritten = late
+                event.rewritten = cycles[1]
+        self._plant_at(bank, row, ROWS_PER_ENTRY[command.table], cycles)
+
+    def _plant_at(self, bank, row, rows, cycles):
+        early, late = cycles
         shadow = (self.err_inject >> INJECT_SHADOW_SHIFT) & 0x3
-        if shadow and ROWS_PER_ENTRY[command.table] > 1:
+        if shadow and rows > 1:
             # Only a refresh may meet the word, and it reports a slot of any of the entry's rows
             if shadow < 2 or self.scrub_ctrl & 1 << SHADOW_SWEEP:
                 raise ModelError("which shadow word of a wide entry takes the injected error is not stated")
@@ -1221,18 +1477,48 @@ class TcamModel:
             shadow_count=self.counters.shadow_err,
             shadow_slot=self.shadow_err_slot,
             irq_status=self.irq_status,
+            marked=self._marked_slots(),
         )
 
-    def _apply_scrub(self, event):
+    def _marked_slots(self):
+        marked = set(self.lost_slots)
+        for bank, rows in enumerate(self.entries):
+            marked.update((bank, row) for row, entry in rows.items() if entry.lost)
+        marked.update(entry.slot for entry in self.managed_entries() if entry.lost and entry.slot is not None)
+        return marked
+
+    def _event_shadow(self, event):
+        """The slot of the entry whose uncorrectable shadow word a sweep's find meets, or None."""
+        if event.kind == SHADOW_BAD:
+            return event.bank, event.row
+        entry = self.entry_for_slot(event.bank, event.row)
+        if event.kind == PARITY and entry is not None and entry.shadow_bad:
+            return event.bank, event.row
+        return None
+
+    def _apply_scrub(self, event, cycles=(0, 0)):
         registers = self._scrub_registers()
-        registers.apply(event, self.config.slot_id(event.bank, event.row))
+        registers.apply(event, self.config.slot_id(event.bank, event.row), self._event_shadow(event))
         self.parity_err_cnt = registers.parity_count
         self.parity_err_slot = registers.parity_slot
         self.counters.shadow_err = registers.shadow_count
         self.shadow_err_slot = registers.shadow_slot
         self.irq_status = registers.irq_status
+        entry = self.entry_for_slot(event.bank, event.row)
         if event.kind == SHADOW_BAD:
             self.shadow_slot_alternatives = ()
+            # The shadow sweep marks the rows and writes nothing
+            if entry is not None:
+                entry.lost = True
+            else:
+                self.lost_slots.add((event.bank, event.row))
+        elif event.kind == PARITY and entry is not None and entry.shadow_bad:
+            # The parity refresh of a lost entry poisons its word and leaves the bank row as it was
+            entry.lost = True
+            entry.poisoned = True
+            entry.fault = 0
+            event.lost = True
+        event.seen_cycle = cycles[1]
         event.done = True
 
     def _can_happen(self, event, last):
@@ -1259,7 +1545,7 @@ class TcamModel:
         """Apply every event that must have happened by now."""
         forced, _ = self.scrub_pending(cycles)
         for event in forced:
-            self._apply_scrub(event)
+            self._apply_scrub(event, cycles)
 
     def scrub_settled(self):
         """True when every planted fault has been found or rewritten."""
@@ -1275,7 +1561,7 @@ class TcamModel:
                 for order in permutations(happened):
                     registers = self._scrub_registers()
                     for event in order:
-                        registers.apply(event, self.config.slot_id(event.bank, event.row))
+                        registers.apply(event, self.config.slot_id(event.bank, event.row), self._event_shadow(event))
                     options.append((self._scrub_value(name, registers), happened))
         return options
 
@@ -1289,19 +1575,37 @@ class TcamModel:
             Reg.IRQ_STATUS: registers.irq_status,
         }[name]
 
-    def _option_ranges(self, name, value):
-        """Reads one outcome allows, as (low, slack), counting the passes that find a bad word again."""
+    def _repeat_floor(self, cycles):
+        """Finds of the repeating parity errors that every bank sweep since their last read must add."""
+        bound = self.config.scrub_bound + REPAIR_MARGIN
+        floor = 0
+        for event in self.scrub_events:
+            if event.repeats:
+                sure = self.sweeps.enabled(BANK_SWEEP, event.seen_cycle, cycles[0], generous=False)
+                floor += max(0, sure // bound - 1)
+        return floor
+
+    def _option_ranges(self, name, value, cycles=(0, 0)):
+        """Reads one outcome allows, as (low, slack), counting the sweeps that find a parity error again."""
+        ranges = [(value, 0)]
         if any(event.repeats for event in self.scrub_events):
-            if name == Reg.SHADOW_ERR_CNT:
-                return [(value, ALL_BITS - value)]
+            if name == Reg.PARITY_ERR_CNT:
+                low = (value + self._repeat_floor(cycles)) & ALL_BITS
+                ranges = [(low, ALL_BITS - low)]
             if name == Reg.IRQ_STATUS:
-                return [(value, 0), (value | 1 << Cause.SHADOW_UNCORRECTABLE, 0)]
-        return [(value, 0)]
+                ranges.append((value | 1 << Cause.SCRUB_PARITY, 0))
+        if name == Reg.IRQ_STATUS and self.irq_maybe:
+            bits = [1 << bit for bit in range(NUM_IRQ_CAUSES) if self.irq_maybe >> bit & 1]
+            base = list(ranges)
+            for size in range(1, len(bits) + 1):
+                for chosen in combinations(bits, size):
+                    ranges += [(low | sum(chosen), slack) for low, slack in base]
+        return list(dict.fromkeys(ranges))
 
     def _scrub_expect(self, name, cycles):
         ranges = []
         for value, happened in self._scrub_options(name, cycles):
-            ranges += self._option_ranges(name, value)
+            ranges += self._option_ranges(name, value, cycles)
             if name == Reg.SHADOW_ERR_SLOT and not happened:
                 ranges += [(alternative, 0) for alternative in self.shadow_slot_alternatives]
         ranges = list(dict.fromkeys(ranges))
@@ -1319,7 +1623,7 @@ class TcamModel:
         return RegExpect(low, OKAY, ALL_BITS - low)
 
     def observe(self, addr, value, cycles):
-        """Take a read in a quiet state as evidence of which open scrub events have happened."""
+        """Take a read in a quiet state as evidence of which open events have happened."""
         name, index = self.register_at(addr)
         if name == Reg.SCRUB_PASSES:
             self.passes_seen = (value, cycles[0], cycles[1])
@@ -1331,20 +1635,21 @@ class TcamModel:
                     self.hit_open.discard(32 * index + j)
                     self.hit_bits[32 * index + j] = value >> j & 1
             return
+        self._observe_lookup_counts(name, value)
         if name not in (Reg.PARITY_ERR_CNT, Reg.PARITY_ERR_SLOT, Reg.SHADOW_ERR_CNT, Reg.SHADOW_ERR_SLOT,
                         Reg.IRQ_STATUS):
             return
         consistent = [
             set(map(id, happened))
             for option, happened in self._scrub_options(name, cycles)
-            if any(low <= value <= low + slack for low, slack in self._option_ranges(name, option))
+            if any(low <= value <= low + slack for low, slack in self._option_ranges(name, option, cycles))
         ]
         if consistent:
             # Only the events that every consistent outcome contains are known to have happened
             known = set.intersection(*consistent)
             for event in self.scrub_events:
                 if id(event) in known:
-                    self._apply_scrub(event)
+                    self._apply_scrub(event, cycles)
             # An event no outcome contains, on a slot rewritten long enough ago, never happened
             possible = set.union(*consistent)
             for event in self.scrub_events:
@@ -1352,10 +1657,26 @@ class TcamModel:
                 if not event.done and gone and id(event) not in possible:
                     event.done = True
         for event in self.scrub_events:
-            if event.repeats and name == Reg.SHADOW_ERR_CNT:
-                self.counters.shadow_err = value
+            if event.repeats and name == Reg.PARITY_ERR_CNT:
+                self.parity_err_cnt = value
+                event.seen_cycle = cycles[1]
             if event.repeats and name == Reg.IRQ_STATUS:
-                self.irq_status |= value & 1 << Cause.SHADOW_UNCORRECTABLE
+                self.irq_status |= value & 1 << Cause.SCRUB_PARITY
+        if name == Reg.IRQ_STATUS and self.irq_maybe:
+            self.irq_status |= value & self.irq_maybe
+            self.irq_maybe = 0
+
+    def _observe_lookup_counts(self, name, value):
+        """A read settles what lookups that may have read either of two words counted."""
+        counters = self.counters
+        if name == Reg.AD_UNCORR_CNT and counters.ad_uncorr <= value <= counters.ad_uncorr + counters.ad_uncorr_maybe:
+            counters.ad_uncorr = value
+            counters.ad_uncorr_maybe = 0
+        if name == Reg.AD_ERR_SLOT and value in self.ad_err_slot_options:
+            self.ad_err_slot = value
+            self.ad_err_slot_options = ()
+        if name == Reg.REFRESH_DROP_CNT:
+            self.drop_observed = value
 
     def _check_scrub_clear(self, bits, cycle, kinds):
         for event in self.scrub_events:
@@ -1468,6 +1789,10 @@ class TcamModel:
     def irq(self):
         return bool(self.irq_status & self.irq_enable)
 
+    def irq_levels(self):
+        """Levels of irq the model allows, both when a cause left open by a lookup decides it."""
+        return {self.irq, bool((self.irq_status | self.irq_maybe) & self.irq_enable)}
+
     def bank_map_word(self, index):
         word = 0
         for i in range(4):
@@ -1548,7 +1873,12 @@ class TcamModel:
             return RegExpect(self.hit_word(index), OKAY, care=self.hit_word_care(index))
         if name == Reg.VALID_COUNT and self.valid_rows(index) is None:
             return RegExpect(0, OKAY, self.config.bank_rows)
-        slack = counters.ad_corr_maybe if name == Reg.AD_CORR_CNT else 0
+        if name == Reg.AD_ERR_SLOT and self.ad_err_slot_options:
+            return RegExpect(self.ad_err_slot, OKAY, 0, tuple((option, 0) for option in self.ad_err_slot_options))
+        if name == Reg.REFRESH_DROP_CNT and len(self.refresh_drop_extra) > 1:
+            options = [(counters.refresh_drop + extra) & ALL_BITS for extra in self.refresh_drop_extra]
+            return RegExpect(options[0], OKAY, 0, tuple((option, 0) for option in options[1:]))
+        slack = {Reg.AD_CORR_CNT: counters.ad_corr_maybe, Reg.AD_UNCORR_CNT: counters.ad_uncorr_maybe}.get(name, 0)
         return RegExpect(values[name](), OKAY, slack)
 
     def write_register(self, addr, data, strb=0xF, w_cycle=0, b_cycle=0):
@@ -1567,6 +1897,7 @@ class TcamModel:
             self._check_scrub_clear(data >> Cause.SHADOW_UNCORRECTABLE & 1, w_cycle, (SHADOW_BAD,))
             self._check_scrub_clear(data >> Cause.SCRUB_SHADOW_CORRECTED & 1, w_cycle, (SHADOW_FIXED,))
             self.irq_status &= ~data & IRQ_MASK
+            self.irq_maybe &= ~data & IRQ_MASK
         elif name == Reg.IRQ_ENABLE:
             self.irq_enable = data & IRQ_MASK
         elif name == Reg.IRQ_TEST:
@@ -1596,6 +1927,7 @@ class TcamModel:
             counters.ad_corr_maybe = 0
         elif name == Reg.AD_UNCORR_CNT:
             counters.ad_uncorr = 0
+            counters.ad_uncorr_maybe = 0
         elif name == Reg.CMD_ERR_CNT:
             counters.cmd_err = 0
         elif name == Reg.SHADOW_ERR_CNT:
@@ -1603,6 +1935,8 @@ class TcamModel:
             counters.shadow_err = 0
         elif name == Reg.REFRESH_DROP_CNT:
             counters.refresh_drop = 0
+            self.refresh_drop_extra = (0,)
+            self.drop_clears += 1
         elif name in (Reg.RANGE, Reg.PROFILE):
             last = self.config_log[-1]
             profiles = [list(words) for words in last.profiles]

@@ -1,4 +1,4 @@
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 from .spec import Cause
 
@@ -31,6 +31,8 @@ class ScrubEvent:
     done: bool = False
     live: bool = True
     rewritten: int = NEVER
+    lost: bool = False  # a parity error on a lost entry, which its refresh cannot repair
+    seen_cycle: int = None  # last read that showed the count with this event in it
 
     @property
     def sweep(self):
@@ -38,8 +40,8 @@ class ScrubEvent:
 
     @property
     def repeats(self):
-        """An uncorrectable shadow word stays bad, so later passes can find it again."""
-        return self.kind == SHADOW_BAD and self.done and self.live
+        """A parity error on a lost entry stays, so every later bank sweep finds it again."""
+        return self.kind == PARITY and self.lost and self.done and self.live
 
 
 @dataclass
@@ -49,8 +51,10 @@ class ScrubRegisters:
     shadow_count: int = 0
     shadow_slot: int = 0
     irq_status: int = 0
+    marked: set = field(default_factory=set)  # slots of the entries whose bad shadow words are marked lost
 
-    def apply(self, event, slot_id):
+    def apply(self, event, slot_id, shadow=None):
+        """One find of a sweep; shadow names the entry whose uncorrectable shadow word it meets, if any."""
         captured = (1 << 31) | slot_id
         if event.kind == PARITY:
             self.parity_count = (self.parity_count + 1) & 0xFFFFFFFF
@@ -58,10 +62,12 @@ class ScrubRegisters:
             self.irq_status |= 1 << Cause.SCRUB_PARITY
         elif event.kind == SHADOW_FIXED:
             self.irq_status |= 1 << Cause.SCRUB_SHADOW_CORRECTED
-        else:
-            self.shadow_count = (self.shadow_count + 1) & 0xFFFFFFFF
-            self.shadow_slot = captured
-            self.irq_status |= 1 << Cause.SHADOW_UNCORRECTABLE
+        if shadow is None or shadow in self.marked:
+            return
+        self.marked.add(shadow)
+        self.shadow_count = (self.shadow_count + 1) & 0xFFFFFFFF
+        self.shadow_slot = captured
+        self.irq_status |= 1 << Cause.SHADOW_UNCORRECTABLE
 
 
 class SweepClock:
