@@ -254,6 +254,12 @@ top_refresh_F = dv/top/tb_compact.f
 top_refresh_MOD = test_top_refresh
 top_refresh_PYDIR = dv/top
 
+TESTS += top_lost
+top_lost_TOP = sol_tcam_top
+top_lost_F = dv/top/tb_compact.f
+top_lost_MOD = test_top_lost
+top_lost_PYDIR = dv/top
+
 TESTS += top_acl_repair
 top_acl_repair_TOP = sol_tcam_top
 top_acl_repair_F = dv/top/tb_compact.f
@@ -471,7 +477,7 @@ REGRESS_TESTS += top_router_sizes
 # RELEASE FORMS
 # The release build itself keeps top_smoke, top_latency, top_tables,
 # top_acl_fill and top_wide_last_quad_release in make ci.
-COMPACT_TESTS := top_errors top_regs top_reg_edges top_reset top_random top_random_init top_scrub top_scrub_shadow top_refresh top_acl top_acl_repair top_route top_route_latency top_bankmove top_bankmove_errors top_frozen_order top_limits top_frozen_recovery top_frozen_recovery_nodes cao plo
+COMPACT_TESTS := top_errors top_regs top_reg_edges top_reset top_random top_random_init top_scrub top_scrub_shadow top_refresh top_lost top_acl top_acl_repair top_route top_route_latency top_bankmove top_bankmove_errors top_frozen_order top_limits top_frozen_recovery top_frozen_recovery_nodes cao plo
 $(foreach name,$(COMPACT_TESTS),$(eval $(call release_form,$(name))))
 
 # SEED FORMS
