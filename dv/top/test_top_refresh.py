@@ -186,22 +186,29 @@ def burst_stream(bench, lookups):
             sent += 1
 
 
-async def run_queue(dut, seed, lookups):
-    """A lookup every cycle on more bad route and ACL entries than the refresh queue holds."""
+async def run_queue(dut, seed, rounds, lookups):
+    """A lookup every cycle on more lost route and ACL entries than the refresh queue holds, written again each round.
+
+    A lost entry asks for refreshes only until the first one poisons its
+    word, so every round writes the entries again, which removes their marks,
+    and its burst starts with twelve entries that all request.
+    """
     bench = await RefreshBench.start(dut, seed)
     env = bench.env
     monitor = bench.monitor
     await bench.fill(bad_routes=6, bad_acls=6, good=2, inject=INJECT_SHADOW_BAD | 0x2)
-
-    stream = burst_stream(bench, lookups)
-    env.start_traffic(lambda: next(stream, None))
-    await env.quiet(bound=20 * lookups)
-    await monitor.drain()
+    for round_index in range(rounds):
+        if round_index:
+            await bench.replant(INJECT_SHADOW_BAD | 0x2)
+        stream = burst_stream(bench, lookups)
+        env.start_traffic(lambda: next(stream, None))
+        await env.quiet(bound=20 * lookups)
+        await monitor.drain()
+        await bench.check(ERROR_REGISTERS)
     monitor.report()
-    monitor.require(QUEUE_CASES)
-    await bench.check(ERROR_REGISTERS)
+    monitor.require(QUEUE_CASES + ("poisoned_word",))
 
-    # Good entries end the requests, and the counts stay where they are
+    # Good entries end the loss, and the counts stay where they are
     for index in bench.routes:
         await bench.write(Table.R4, index)
     for index in bench.acls:
@@ -214,7 +221,7 @@ async def run_queue(dut, seed, lookups):
 
 
 async def run_single(dut, seed, table, code):
-    """One entry whose associated data and shadow copy are both faulty, looked up now and then, then rewritten."""
+    """One lost entry, whose associated data and shadow copy are both faulty, looked up now and then, then rewritten."""
     bench = await RefreshBench.start(dut, seed)
     env = bench.env
     monitor = bench.monitor
@@ -226,19 +233,20 @@ async def run_single(dut, seed, table, code):
         await bench.fill(bad_routes=0, bad_acls=1, good=2, inject=INJECT_SHADOW_BAD | code)
     await bench.check((Reg.ERR_INJECT,))
 
-    # Each lookup requests one refresh, which finds the shadow word bad and writes nothing
+    # The first lookup's refresh finds the shadow word bad, counts it and poisons the word, and the
+    # later lookups get the error flag with no request and no count
     for _ in range(3):
         await bench.look(1, number, route=route, acl=acl)
         await monitor.drain()
         await bench.check(ERROR_REGISTERS)
 
-    # Long after the refresh the fault is still there, and two close lookups give one refresh
+    # Long after the refresh the word is still poisoned, and two close lookups request nothing
     await env.cycles(2048)
     await bench.look(2, number, route=route, acl=acl)
     await monitor.drain()
     await bench.check(ERROR_REGISTERS)
 
-    # A rewrite ends it
+    # A rewrite ends the loss and the poison
     await bench.write(table, 0)
     await bench.look(3, number, route=route, acl=acl)
     await monitor.drain()
@@ -317,7 +325,7 @@ async def finish_with_sweep(bench):
 
 @cocotb.test(timeout_time=1500, timeout_unit="us")
 async def refresh_queue_order(dut):
-    await run_queue(dut, seed=91, lookups=4000)
+    await run_queue(dut, seed=91, rounds=10, lookups=400)
 
 
 @cocotb.test(timeout_time=500, timeout_unit="us")

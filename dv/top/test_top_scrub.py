@@ -175,13 +175,20 @@ async def run_shadow(dut, config, seed=72, offsets=range(QUAD_ROWS), recheck=Tru
 
 
 async def shadow_cleanup(bench, row, recheck):
-    """Check what the uncorrectable word left, then rewrite it, which ends the repeated finds."""
+    """Check what the uncorrectable word left, then rewrite it, which ends its loss."""
     env = bench.env
     for addr in (Reg.SHADOW_ERR_SLOT, Reg.IRQ_STATUS, Reg.PARITY_ERR_CNT):
         await env.check_read(addr)
     for _ in range(40):
         env.lookup(*bench.request())
     await env.quiet()
+
+    # The row is marked lost, so the next passes find it and count nothing
+    await env.write(Reg.IRQ_STATUS, 1 << Cause.SHADOW_UNCORRECTABLE)
+    if recheck:
+        await env.cycles(env.config.scrub_bound + REPAIR_MARGIN)
+    for addr in (Reg.IRQ_STATUS, Reg.SHADOW_ERR_CNT, Reg.SHADOW_ERR_SLOT):
+        await env.check_read(addr)
 
     await env.command(bench.write(Table.R4, R4_BANK, row))
     await env.cycles(REPAIR_MARGIN)
