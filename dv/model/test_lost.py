@@ -100,6 +100,33 @@ def test_poisoning_refresh_counts_once_and_stops_the_requests():
     assert h.read(Reg.AD_UNCORR_CNT).value == 1
 
 
+def test_a_corrected_word_is_not_poisoned():
+    h = Harness()
+    h.lost_entry(inject=0x1 | SHADOW_DOUBLE, data=0x4444)
+    good = result_word(0, 0x4444, 0, True, False, False, False)
+    assert h.lookup(HEADER).route.words == ((1, False),)
+
+    # The refresh of a request whose lookup corrected the word finds the entry lost and writes nothing
+    assert h.model.refresh_taken(1, 9, h.cycle, poison=False) == ("kept", True)
+    assert h.lookup(HEADER).result == good
+    assert h.model.refresh_taken(1, 9, h.cycle, poison=False) == ("kept", False)
+    h.cycle += 2 * REFRESH_SEEN
+    assert h.lookup(HEADER).result == good
+    assert h.read(Reg.AD_CORR_CNT).value == 3 and h.read(Reg.SHADOW_ERR_CNT).value == 1
+
+
+def test_an_arming_write_after_the_take_wins():
+    h = Harness()
+    h.lost_entry()
+    h.lookup(HEADER)
+    h.model.write_register(Reg.ERR_INJECT, AD_DOUBLE)
+    armed, writes = h.model.err_inject, h.model.inject_writes
+    h.model.write_register(Reg.ERR_INJECT, AD_DOUBLE | PARITY)
+    h.model.refresh_taken(1, 9, h.cycle, armed=armed, inject_writes=writes)
+    assert h.read(Reg.ERR_INJECT).value == AD_DOUBLE | PARITY
+    assert h.model.entry_at(1, 9).fault == 2
+
+
 def test_poisoning_uses_only_the_armed_data_field():
     h = Harness()
     h.lost_entry()
@@ -167,6 +194,8 @@ def test_sweeps_meet_a_lost_entry():
     # The parity error of a lost entry is found on every bank sweep
     h.model.write_register(Reg.SCRUB_CTRL, 0x3, w_cycle=h.cycle)
     start = h.cycle
+    early = h.model.read_register(Reg.PARITY_ERR_CNT, cycles=(start + 40, start + 44))
+    assert early.accepts(0, 0) and early.accepts(3, 0)
     h.cycle = start + 2 * bound
     count = h.read(Reg.PARITY_ERR_CNT)
     assert count.accepts(1, 0) and count.accepts(5, 0) and not count.accepts(0, 0)

@@ -36,6 +36,7 @@ class Request:
     seq: int
     route: bool
     maybe: bool = False  # the lookup may have read a word that makes no request
+    poison: bool = False  # a lookup saw the word uncorrectable, so a lost entry's refresh poisons it
 
 
 @dataclass(frozen=True)
@@ -47,7 +48,7 @@ class QueueState:
     since: int = 0  # edge from which the writer could have taken the head
 
     def key(self):
-        return tuple((request.slot, request.route) for request in self.queue), self.drops
+        return tuple((request.slot, request.route, request.poison) for request in self.queue), self.drops
 
 
 class RefreshMonitor:
@@ -92,7 +93,7 @@ class RefreshMonitor:
         self.done = self.env.cycle - 1
         self.last_pushed = {True: None, False: None}
         self.taken = 0
-        self.outcomes = {"repaired": 0, "poisoned": 0, "counted": 0}
+        self.outcomes = {"repaired": 0, "poisoned": 0, "kept": 0, "counted": 0}
         self.first_error = {}
         self.drop_clears = self.env.model.drop_clears
 
@@ -117,7 +118,8 @@ class RefreshMonitor:
             if self.repair_bound and asks == {True} and not entry.shadow_bad and not window:
                 self.first_error.setdefault(slot, record.cycle)
             edge = record.cycle + REQUEST_DELAY
-            self.requests.setdefault(edge, []).append(Request(slot, record.seq, route, maybe=len(asks) == 2))
+            poison = any(word[0] >= 2 for word in winner.words if word_requests(word))
+            self.requests.setdefault(edge, []).append(Request(slot, record.seq, route, len(asks) == 2, poison))
 
     def _cover_word(self, winner, asks, window, record):
         entry = winner.entry
@@ -147,11 +149,7 @@ class RefreshMonitor:
             entry = model.entry_for_slot(*slot) if slot[0] < len(model.entries) else None
             # A refresh from a good shadow copy writes the entry as it is, so it may meet a command
             busy = not self.env.commands_idle() and (entry is None or entry.shadow_bad)
-            self.takes.append((cycle, slot, busy))
-            outcome, counted = model.refresh_taken(*slot, cycle)
-            if outcome is not None:
-                self.outcomes[outcome] += 1
-                self.outcomes["counted"] += int(counted)
+            self.takes.append((cycle, slot, busy, model.err_inject, model.inject_writes))
         self._sample_write(cycle)
         self.process(cycle)
 
@@ -183,12 +181,13 @@ class RefreshMonitor:
     def _edge(self, edge):
         take = None
         if self.takes and self.takes[0][0] == edge:
-            _, take, busy = self.takes.popleft()
+            _, take, busy, armed, inject_writes = self.takes.popleft()
             if busy:
                 self.env.error(f"edge {edge}: a refresh was taken while a command ran, which is not modelled")
             self._check_take(edge, take)
             self.last_take[take] = edge
             self._check_repair(edge, take)
+            self._execute(edge, take, armed, inject_writes)
         while self.writes and self.writes[0][0] <= edge:
             _, written = self.writes.popleft()
             self._rewrite(edge, written, take)
@@ -232,6 +231,11 @@ class RefreshMonitor:
                 self.cases["merged"] += 1
                 if self.last_pushed[request.route] != request.slot:
                     self.cases["merged_behind_last"] += 1
+            if request.poison:
+                # A merged request that saw the word uncorrectable makes the waiting one poisoning
+                queue = tuple(replace(waiting, poison=True) if waiting.slot == request.slot else waiting
+                              for waiting in queue)
+                return replace(state, queue=queue)
             return state
         if len(queue) < QUEUE_PLACES:
             if count:
@@ -322,8 +326,22 @@ class RefreshMonitor:
             self._mismatch(f"edge {edge}: the writer took a refresh of {slot}, the head of the queue is "
                            f"{state.queue[0].slot} (lookup {state.queue[0].seq}; queue {waiting})")
         # Go on from the queue the writer shows, so that one missing request is reported once
-        queue = (Request(slot, -1, True),) + tuple(request for request in state.queue if request.slot != slot)
+        entry = self.env.model.entry_for_slot(*slot)
+        taken = Request(slot, -1, True, poison=entry is not None and entry.fault >= 2)
+        queue = (taken,) + tuple(request for request in state.queue if request.slot != slot)
         self.states = [QueueState(queue=queue[:QUEUE_PLACES], drops=state.drops, since=edge)]
+
+    def _execute(self, edge, slot, armed, inject_writes):
+        """The model applies the take here, where the queue tells whether a lookup saw the word uncorrectable."""
+        flags = {state.queue[0].poison for state in self.states if state.queue and state.queue[0].slot == slot}
+        if len(flags) > 1:
+            self.env.error(f"edge {edge}: the queues followed disagree on whether the refresh of {slot} poisons, "
+                           "which the monitor does not follow")
+        outcome, counted = self.env.model.refresh_taken(*slot, edge, poison=bool(flags and max(flags)),
+                                                        armed=armed, inject_writes=inject_writes)
+        if outcome is not None:
+            self.outcomes[outcome] += 1
+            self.outcomes["counted"] += int(counted)
 
     def _check_repair(self, edge, slot):
         first = self.first_error.pop(slot, None)
@@ -362,9 +380,10 @@ class RefreshMonitor:
 
     def report(self):
         text = ", ".join(f"{name} {count}" for name, count in self.cases.items())
-        self.env.log.info("refresh queue: %d takes (%d repaired, %d poisoned, %d counted a lost entry), "
-                          "up to %d queues followed at once; %s", self.taken, self.outcomes["repaired"],
-                          self.outcomes["poisoned"], self.outcomes["counted"], self.most_states, text)
+        self.env.log.info("refresh queue: %d takes (%d repaired, %d poisoned, %d found lost and kept, %d counted a "
+                          "lost entry), up to %d queues followed at once; %s", self.taken, self.outcomes["repaired"],
+                          self.outcomes["poisoned"], self.outcomes["kept"], self.outcomes["counted"],
+                          self.most_states, text)
         if self.latest_old is not None:
             self.env.log.info("refresh window: the old word was seen up to %d cycles after a take", self.latest_old)
         if self.repair_worst is not None:

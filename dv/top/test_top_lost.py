@@ -10,7 +10,6 @@ from solgen import HeaderBuilder, prefix_mask, prefix_value, standard_profiles, 
 from solmodel import (
     REFRESH_SEEN,
     ROWS_PER_ENTRY,
-    Cause,
     Reg,
     Status,
     Table,

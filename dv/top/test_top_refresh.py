@@ -233,14 +233,15 @@ async def run_single(dut, seed, table, code):
         await bench.fill(bad_routes=0, bad_acls=1, good=2, inject=INJECT_SHADOW_BAD | code)
     await bench.check((Reg.ERR_INJECT,))
 
-    # The first lookup's refresh finds the shadow word bad, counts it and poisons the word, and the
-    # later lookups get the error flag with no request and no count
+    # The first refresh finds the shadow word bad and counts the entry once. An uncorrectable word is
+    # poisoned, so later lookups get the error flag and request nothing, while a corrected word is left
+    # as it is and its lookups keep requesting refreshes that count nothing
     for _ in range(3):
         await bench.look(1, number, route=route, acl=acl)
         await monitor.drain()
         await bench.check(ERROR_REGISTERS)
 
-    # Long after the refresh the word is still poisoned, and two close lookups request nothing
+    # Long after the refresh the entry is still lost, and two close lookups give at most one refresh
     await env.cycles(2048)
     await bench.look(2, number, route=route, acl=acl)
     await monitor.drain()

@@ -319,6 +319,7 @@ class TcamModel:
         self.irq_status = 0
         self.irq_enable = 0
         self.err_inject = 0
+        self.inject_writes = 0
         self.counters = Counters()
         self.ad_err_slot = 0
         self.ad_err_slot_options = ()
@@ -517,31 +518,47 @@ class TcamModel:
     def managed_entries(self):
         return list(self.rules.values()) + [route for table in ROUTE_TABLES for route in self.routes[table].values()]
 
-    def refresh_taken(self, bank, row, cycle):
-        """The writer took a refresh of a slot, which repairs the entry or, when it is lost, poisons its word.
+    def refresh_taken(self, bank, row, cycle, poison=True, armed=None, inject_writes=None):
+        """The writer took a refresh of a slot, which repairs the entry or finds it lost.
 
-        Returns what the refresh did: None when the slot holds no entry, else
-        "repaired" or "poisoned" and whether the find of a lost entry counted.
+        A lost entry's word is poisoned only when the request came from a
+        lookup that saw it uncorrectable (poison), and otherwise nothing is
+        written. armed and inject_writes are ERR_INJECT and its write count
+        when the take was seen, since the testbench applies the take later.
+        Returns what the refresh did, "repaired", "poisoned", "kept" or None
+        when the slot holds no entry, and whether its find counted.
         """
         entry = self.entry_for_slot(bank, row)
         if entry is None:
             return None, False
-        entry.older.append((cycle, entry.fault, entry.poisoned))
-        armed = self.err_inject
-        entry.fault = min(armed & INJECT_AD, 2)
+        if armed is None:
+            armed, inject_writes = self.err_inject, self.inject_writes
         if entry.shadow_bad:
             counted = self._shadow_find(entry, (bank, row))
+            if not poison:
+                return "kept", counted
+            entry.older.append((cycle, entry.fault, entry.poisoned))
+            entry.fault = min(armed & INJECT_AD, 2)
             entry.poisoned = True
-            self.err_inject &= ~INJECT_AD
+            self._use_inject(armed & INJECT_AD, inject_writes)
             return "poisoned", counted
+        entry.older.append((cycle, entry.fault, entry.poisoned))
+        entry.fault = min(armed & INJECT_AD, 2)
         entry.poisoned = False
         if entry.refresh_edge is None:
             entry.refresh_edge = cycle
         if armed & ~INJECT_AD:
             entry.shadow_bad = (armed >> INJECT_SHADOW_SHIFT) & 0x3 >= 2
+            saved, self.err_inject = self.err_inject, armed
             self._plant_at(bank, row, entry.rows, (cycle, cycle))
-        self.err_inject = 0
+            self.err_inject = saved
+        self._use_inject(armed, inject_writes)
         return "repaired", False
+
+    def _use_inject(self, fields, inject_writes):
+        """A refresh used armed fields; a write of ERR_INJECT after its take keeps what it armed."""
+        if inject_writes == self.inject_writes:
+            self.err_inject &= ~fields
 
     @staticmethod
     def _winner_output(winner, bits):
@@ -1585,10 +1602,18 @@ class TcamModel:
                 floor += max(0, sure // bound - 1)
         return floor
 
-    def _option_ranges(self, name, value, cycles=(0, 0)):
+    def _repeating(self, event):
+        """A parity error on an entry whose shadow word is uncorrectable, found again on every bank sweep."""
+        if event.kind != PARITY or not event.live:
+            return False
+        entry = self.entry_for_slot(event.bank, event.row)
+        return event.repeats or (entry is not None and entry.shadow_bad)
+
+    def _option_ranges(self, name, value, cycles=(0, 0), happened=()):
         """Reads one outcome allows, as (low, slack), counting the sweeps that find a parity error again."""
         ranges = [(value, 0)]
-        if any(event.repeats for event in self.scrub_events):
+        happened_ids = {id(event) for event in happened}
+        if any(event.repeats or id(event) in happened_ids and self._repeating(event) for event in self.scrub_events):
             if name == Reg.PARITY_ERR_CNT:
                 low = (value + self._repeat_floor(cycles)) & ALL_BITS
                 ranges = [(low, ALL_BITS - low)]
@@ -1605,7 +1630,7 @@ class TcamModel:
     def _scrub_expect(self, name, cycles):
         ranges = []
         for value, happened in self._scrub_options(name, cycles):
-            ranges += self._option_ranges(name, value, cycles)
+            ranges += self._option_ranges(name, value, cycles, happened)
             if name == Reg.SHADOW_ERR_SLOT and not happened:
                 ranges += [(alternative, 0) for alternative in self.shadow_slot_alternatives]
         ranges = list(dict.fromkeys(ranges))
@@ -1642,7 +1667,7 @@ class TcamModel:
         consistent = [
             set(map(id, happened))
             for option, happened in self._scrub_options(name, cycles)
-            if any(low <= value <= low + slack for low, slack in self._option_ranges(name, option, cycles))
+            if any(low <= value <= low + slack for low, slack in self._option_ranges(name, option, cycles, happened))
         ]
         if consistent:
             # Only the events that every consistent outcome contains are known to have happened
@@ -1904,6 +1929,7 @@ class TcamModel:
             self.irq_status |= data & IRQ_MASK
         elif name == Reg.ERR_INJECT:
             self.err_inject = data & ERR_INJECT_MASK
+            self.inject_writes += 1
         elif name == Reg.SCRUB_CTRL:
             self.scrub_ctrl = data & SCRUB_CTRL_MASK
             wide_bad = any(entry.shadow_bad and entry.rows > 1 for bank in self.entries for entry in bank.values())
