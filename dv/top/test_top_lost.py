@@ -560,6 +560,10 @@ async def run_armed_refresh(dut, seed):
     await bench.check(ERROR_REGISTERS + (Reg.PARITY_ERR_SLOT,))
     await bench.write(Table.R4, 5)
 
+    # A parity repair of row 5 that the sweep began before the rewrite can still run and take an
+    # armed field, so the next arming waits for the sweep to pass the row
+    await env.cycles(bound)
+
     # A repairable entry whose refresh plants the armed error again
     await bench.write(Table.R4, 1, AD_DOUBLE)
     await env.write(Reg.ERR_INJECT, AD_DOUBLE)
