@@ -15,6 +15,7 @@ REFRESH_WRITE_LAG = 4  # cycles a take may lead the bank write of its refresh
 # running and at most four lost entries won beside it (Lost entries)
 REPAIR_BOUND = 256
 TAKE_LAG = 48  # a queue the writer leaves untouched this long with no command running is not the real one
+MAX_STATES = 4096  # queues followed at once before the stimulus counts as too open to follow
 CASES = (
     "merged",
     "merged_behind_last",
@@ -208,6 +209,10 @@ class RefreshMonitor:
             grown = [replace(state, since=edge) for state in grown]
         self.states = self._unique(grown)
         self.most_states = max(self.most_states, len(self.states))
+        if len(self.states) > MAX_STATES:
+            self._mismatch(f"edge {edge}: the lookups of refresh windows leave {len(self.states)} queues open, more "
+                           "than the monitor follows; only the first is kept")
+            self.states = self.states[:1]
         self._check_repair_pending(edge)
 
     def _requests(self, state, requests, edge, count):

@@ -80,11 +80,22 @@ async def plant_five(bench):
     await bench.write(Table.R4, 2, AD_DOUBLE)
 
 
+def shuffled_turns(bench, targets, rounds):
+    """Blocks of four lookups, the repairable entry at a random place in each and three lost entries around it."""
+    rng = bench.rng
+    lost, repairable = targets[:-1], targets[-1]
+    for _ in range(rounds):
+        block = rng.sample(lost, 3)
+        block.insert(rng.randrange(4), repairable)
+        yield from block
+
+
 async def run_lost_beside_repairable(dut, seed, rounds):
-    """A lookup every cycle winning four lost entries and a repairable one in turn, in three orders.
+    """A lookup every cycle winning four lost entries and a repairable one, in turn in three orders, then shuffled.
 
     Each pass writes the five entries again, which removes the marks, so the
-    four finds of the next pass count again.
+    four finds of the next pass count again. The shuffled pass keeps the
+    repairable entry within every eight lookups, as the refresh bound asks.
     """
     bench = await RefreshBench.start(dut, seed)
     env = bench.env
@@ -94,24 +105,25 @@ async def run_lost_beside_repairable(dut, seed, rounds):
         await bench.write(Table.R4, index)
     targets = [(ROUTE_PROFILE, 0, None), (ROUTE_PROFILE, 1, None), (ACL_PROFILE, None, 0),
                (ACL_PROFILE, None, 1), (ROUTE_PROFILE, 2, None)]
-    orders = (targets, targets[-1:] + targets[:-1], targets[:2] + targets[-1:] + targets[2:4])
+    orders = (targets, targets[-1:] + targets[:-1], targets[:2] + targets[-1:] + targets[2:4], None)
     for order in orders:
         await plant_five(bench)
-        requests = [bench.request(*target) for target in itertools.islice(itertools.cycle(order), 5 * rounds)]
-        await run_stream(env, requests)
+        if order is None:
+            turns = list(shuffled_turns(bench, targets, 5 * rounds // 4))
+        else:
+            turns = list(itertools.islice(itertools.cycle(order), 5 * rounds))
+        await run_stream(env, [bench.request(*target) for target in turns])
         await monitor.drain()
+        env.log.info("after %s turns: %d values of REFRESH_DROP_CNT left open before the read",
+                     "shuffled" if order is None else "fixed", len(env.model.refresh_drop_extra))
         await bench.check(ERROR_REGISTERS)
-        env.log.info("after the turn %s: %d queues left open for REFRESH_DROP_CNT",
-                     [target[1] if target[1] is not None else f"acl {target[2]}" for target in order],
-                     len(env.model.refresh_drop_extra))
 
         # Past the windows the poisoned words request nothing and count nothing
         await env.write(Reg.AD_UNCORR_CNT, 0)
         await env.write(Reg.REFRESH_DROP_CNT, 0)
         await env.write(Reg.IRQ_STATUS, ALL_CAUSES)
         taken = monitor.taken
-        requests = [bench.request(*target) for target in itertools.islice(itertools.cycle(order), 5 * rounds)]
-        await run_stream(env, requests)
+        await run_stream(env, [bench.request(*target) for target in turns])
         await monitor.drain()
         await bench.check(ERROR_REGISTERS)
         if monitor.taken != taken:

@@ -18,6 +18,7 @@ BANK_ONLY = 0x1
 BOTH_SWEEPS = 0x3
 INJECT_SHADOW_BAD = 0x8
 INJECT_UNCORRECTABLE = 0x2
+INJECT_CORRECTABLE = 0x1
 REWRITE_FLIP = 0x0F0F0F
 ROUTE_VRF = 1
 ACL_KEY_BYTE = 6  # taken from a header byte that the route key does not use
@@ -186,29 +187,26 @@ def burst_stream(bench, lookups):
             sent += 1
 
 
-async def run_queue(dut, seed, rounds, lookups):
-    """A lookup every cycle on more lost route and ACL entries than the refresh queue holds, written again each round.
+async def run_queue(dut, seed, lookups):
+    """A lookup every cycle on more lost route and ACL entries than the refresh queue holds.
 
-    A lost entry asks for refreshes only until the first one poisons its
-    word, so every round writes the entries again, which removes their marks,
-    and its burst starts with twelve entries that all request.
+    Their words have a correctable error, so no refresh poisons them and every
+    lookup keeps requesting, while only the first find of each entry counts.
     """
     bench = await RefreshBench.start(dut, seed)
     env = bench.env
     monitor = bench.monitor
-    await bench.fill(bad_routes=6, bad_acls=6, good=2, inject=INJECT_SHADOW_BAD | 0x2)
-    for round_index in range(rounds):
-        if round_index:
-            await bench.replant(INJECT_SHADOW_BAD | 0x2)
-        stream = burst_stream(bench, lookups)
-        env.start_traffic(lambda: next(stream, None))
-        await env.quiet(bound=20 * lookups)
-        await monitor.drain()
-        await bench.check(ERROR_REGISTERS)
-    monitor.report()
-    monitor.require(QUEUE_CASES + ("poisoned_word",))
+    await bench.fill(bad_routes=6, bad_acls=6, good=2, inject=INJECT_SHADOW_BAD | INJECT_CORRECTABLE)
 
-    # Good entries end the loss, and the counts stay where they are
+    stream = burst_stream(bench, lookups)
+    env.start_traffic(lambda: next(stream, None))
+    await env.quiet(bound=20 * lookups)
+    await monitor.drain()
+    monitor.report()
+    monitor.require(QUEUE_CASES)
+    await bench.check(ERROR_REGISTERS)
+
+    # Good entries end the loss and the requests, and the counts stay where they are
     for index in bench.routes:
         await bench.write(Table.R4, index)
     for index in bench.acls:
@@ -326,7 +324,7 @@ async def finish_with_sweep(bench):
 
 @cocotb.test(timeout_time=1500, timeout_unit="us")
 async def refresh_queue_order(dut):
-    await run_queue(dut, seed=91, rounds=10, lookups=400)
+    await run_queue(dut, seed=91, lookups=4000)
 
 
 @cocotb.test(timeout_time=500, timeout_unit="us")
