@@ -83,32 +83,47 @@ any set of open events as found, and must show every event whose sweep has run
 for the bound since the fault was written. A read that only one set of events
 explains settles those events.
 
-The refresh queue is not visible at the ports. In ``top_refresh`` the
-testbench watches the handshake between the associated-data unit and the
-writer (``adram_writer_refresh_valid``, ``writer_adram_refresh_ready`` and
-``adram_writer_refresh_slot``), as it watches ``writer_bank_write``, and takes
-only the edge and slot of each take from it. The model decides which lookups
-request a refresh, and the monitor places each request at the acceptance
-edge plus 10, merges or drops it by the queue rules and checks that every
-take names the head of the queue. Every dropped request is added to the
-model's ``REFRESH_DROP_CNT``, and every take of an entry with an
-uncorrectable shadow copy to ``SHADOW_ERR_CNT`` and ``SHADOW_ERR_SLOT``.
+The refresh queue is not visible at the ports. In ``top_refresh`` and
+``top_lost`` the testbench watches the handshake between the
+associated-data unit and the writer (``adram_writer_refresh_valid``,
+``writer_adram_refresh_ready`` and ``adram_writer_refresh_slot``), as it
+watches ``writer_bank_write``, and takes only the edge and slot of each take
+from it. The model decides which lookups request a refresh, and the monitor
+places each request at the acceptance edge plus 10, merges or drops it by the
+queue rules and checks that every take names the head of the queue. Each
+request carries whether its lookup saw the word uncorrectable, and a merged
+request passes that on to the waiting one. The model applies a take when
+the monitor reaches its edge, because only the queue tells whether the
+refresh of a lost entry poisons its word.
 
-For an entry with a good shadow copy the first take after the fault
-bounds the model's window. Lookups accepted at the take edge plus 32 or
-later get only the repaired word, and earlier ones either word. Inside the
-window an uncorrectable word shows in ``route_error`` or ``acl_error``, so
-the model follows the observed result to decide which lookups request
-again. A corrected word gives the same result before and after its
-refresh, so a corrected winner inside a window is reported as not
-followed. The tests with good shadow words therefore plant uncorrectable
-associated data only. A take while a command runs is reported as not
-modelled for an entry with an uncorrectable shadow copy. A refresh from a
-good shadow copy writes the entry as it is when the writer executes it, so
-such a take may meet a command. For ``refresh_meets_rewrite`` the monitor
-counts a command's bank write to a slot whose refresh waits in the queue,
-and it takes a bank write up to 4 cycles after a take of the same slot as
-the refresh's own write.
+A take writes a new word into the model's entry: the repaired one for a
+good shadow copy, the poisoned one for a lost entry and an uncorrectable
+request, none for a lost entry whose requests only corrected the word.
+Lookups accepted at the take edge plus 32 or later get only the new word,
+and earlier ones either word. Where the two words give different results,
+the observed result tells which one a lookup read. Where they give the same
+result (a poisoned and an uncorrectable word, or a corrected and a repaired
+one), the lookup may or may not have requested a refresh and counted its
+error. The monitor then follows every queue that such lookups allow and
+keeps those that the takes agree with, and a queue that the writer leaves
+untouched for 48 cycles with no command running is dropped. Drops on which
+the queues disagree leave ``REFRESH_DROP_CNT`` open between their values,
+and the error counters, ``AD_ERR_SLOT`` and causes 0 and 1 are left open
+the same way, until a read settles them. A take while a command runs is
+reported as not modelled for an entry with an uncorrectable shadow copy. A
+refresh from a good shadow copy writes the entry as it is when the writer
+executes it, so such a take may meet a command. For
+``refresh_meets_rewrite`` the monitor counts a command's bank write to a
+slot whose refresh waits in the queue, and it takes a bank write up to 4
+cycles after a take of the same slot as the refresh's own write.
+
+The model keeps a lost mark on every entry whose uncorrectable shadow word a
+find has met, from a refresh, a sweep, a command's source check or a command
+completion that names the slot. Only a find that meets an unmarked entry
+counts in ``SHADOW_ERR_CNT``, captures ``SHADOW_ERR_SLOT`` and raises cause
+2. A write of good data to the entry removes the mark and the poison. In a
+managed table the model needs the slot of a planted fault, which the tests
+take from the bank writes of a clean write of the same entry first.
 
 Checks on every test
 --------------------
@@ -189,15 +204,24 @@ readings.
 - A SCRUB_CTRL write takes effect between its W transfer and 16 cycles later.
   SCRUB_PASSES must reach one pass per bound of enabled bank sweep and must
   not change while the bank sweep is stopped. No upper rate is stated.
-- An uncorrectable shadow word stays bad until the entry is written again, so
-  every shadow pass may count it again in ``SHADOW_ERR_CNT`` and raise cause
-  2 again.
+- A parity error on a lost entry is found on every bank sweep, but no rate is
+  stated, so ``PARITY_ERR_CNT`` has no ceiling. Its floor since the last
+  read is one find less than the number of whole bounds (plus 128 cycles)
+  of enabled bank sweep.
+- A refresh reads the shadow words of its own entry only, so its find is
+  about that entry, while a check of the shadow sweep reads an aligned quad
+  and reports the first entry of the quad with an unmarked bad row.
+- "A word with an uncorrectable code error is handled as above, poisoned or
+  not" refers to the handling in the Result section, so a poisoned word that
+  carries a planted double error is counted and requests a refresh, which
+  poisons it again and counts nothing.
 - Which shadow word of a wide entry takes ``ERR_INJECT[3:2]`` is not stated,
   so the scrub tests plant shadow faults on R4 entries only. ``top_refresh``
-  plants uncorrectable shadow words on A4 entries too, with the shadow sweep
-  stopped until the entries are rewritten. We read a refresh as checking the
-  whole shadow copy of its entry, so it reports any uncorrectable word, and
-  ``SHADOW_ERR_SLOT`` may name any row of the entry.
+  and ``top_lost`` plant uncorrectable shadow words on A4 and A6 entries too,
+  with the shadow sweep stopped until the entries are rewritten. We read a
+  refresh as checking the whole shadow copy of its entry, so it reports any
+  uncorrectable word, and ``SHADOW_ERR_SLOT`` and the detail of a
+  SHADOW_ERROR may name any row of the entry.
 - Faults are planted in a managed table only by ``scrub_repair_of_moving_rule``,
   as a parity error on an ACL insert that moves nothing, so that the armed
   field goes to the new rule's own first row.
@@ -360,25 +384,28 @@ forms of ``make regress`` (CI and regress runs).
        only, because a pass there is about 16,400 cycles
    * - ``refresh_queue_order``
      - ``top_refresh``
-     - six R4 and six A4 entries with uncorrectable associated data and shadow
-       words, a lookup every cycle on them in bursts with pauses, route-only,
-       ACL-only and both in one lookup, so that merges (also with a request
-       that is not the last one queued), single and double drops and the
-       route-first order all happen. Every take is checked against the head
-       of the queue, then ``REFRESH_DROP_CNT``, ``SHADOW_ERR_CNT``,
-       ``SHADOW_ERR_SLOT``, the error counters and the interrupt, again after
-       the entries are rewritten, and outside the release build after a
-       shadow pass
+     - six R4 and six A4 lost entries, whose associated data has a
+       correctable error and whose shadow words are uncorrectable, so no
+       refresh poisons them and every lookup keeps requesting. A lookup
+       every cycle on them in bursts with pauses, route-only, ACL-only and
+       both in one lookup, so that merges (also with a request that is not
+       the last one queued), single and double drops and the route-first
+       order all happen. Every take is checked against the head of the
+       queue, then ``REFRESH_DROP_CNT``, ``SHADOW_ERR_CNT`` (one find per
+       entry), ``SHADOW_ERR_SLOT``, the error counters and the interrupt,
+       again after the entries are rewritten, and outside the release build
+       after a shadow pass
    * - ``refresh_bad_shadow_uncorrectable``, ``refresh_bad_shadow_corrected``,
        ``refresh_bad_shadow_acl``
      - ``top_refresh``
      - one R4 entry (associated data uncorrectable or correctable) or one A4
-       entry, shadow word uncorrectable: lookups one at a time, each with its
-       refresh taken and reported, result flags, ``SHADOW_ERR_CNT``,
-       ``SHADOW_ERR_SLOT``, causes 0 to 2 and ``irq``, the fault still there
-       2,048 cycles later, two close lookups merged into one refresh, then a
-       rewrite that ends the requests, and outside the release build no
-       further count over a shadow pass
+       entry, shadow word uncorrectable: lookups one at a time, the first
+       refresh counted once, an uncorrectable word poisoned and then
+       answered with no request and no count, a correctable one left as it
+       is and requesting on every lookup, result flags, ``SHADOW_ERR_CNT``,
+       ``SHADOW_ERR_SLOT``, causes 0 to 2 and ``irq``, the entry still lost
+       2,048 cycles later, then a rewrite that ends the loss, and outside
+       the release build no further count over a shadow pass
    * - ``refresh_repair_queue``
      - ``top_refresh``
      - six R4 and six A4 entries with uncorrectable associated data and good
@@ -396,6 +423,50 @@ forms of ``make regress`` (CI and regress runs).
        starts, in steps of 4, so that its bank write meets a waiting
        refresh of the same slot. Lookups after the commit must see the new
        data, also after that refresh, then the same registers as above
+   * - ``lost_beside_repairable``
+     - ``top_lost``
+     - two R4 and two A4 lost entries (``ERR_INJECT`` 0xA on their writes)
+       and one R4 entry with an uncorrectable associated-data word and a
+       good shadow word, won by a lookup every cycle in turn in three fixed
+       orders and in shuffled blocks of four. The good entry's refresh is
+       taken within 256 cycles of the first lookup that sees its error,
+       every lost entry counts once in ``SHADOW_ERR_CNT``, the capture and
+       cause 2 follow the takes, ``REFRESH_DROP_CNT`` follows the queues,
+       and a second stream after the windows takes no refresh and counts
+       nothing. Every pass writes the five entries again
+   * - ``lost_every_finder``
+     - ``top_lost``
+     - one R4 lost entry with a parity error planted by the same write,
+       found first by its refresh, then by three passes of the shadow sweep
+       and by four bounds of the bank sweep under a lookup every cycle.
+       ``SHADOW_ERR_CNT`` stays at one and cause 2 is not raised again,
+       ``PARITY_ERR_CNT`` counts a find on every bank sweep, and a rewrite
+       ends the finds
+   * - ``lost_rewrites``
+     - ``top_lost``
+     - a lost route of a managed R4 table, a lost rule of a managed A4 table
+       and a lost raw A6 entry, then a ROUTE_INSERT of the present key, an
+       ACL_INSERT of the same id and class and a SLOT_WRITE under a lookup
+       every cycle. Route and rule answers carry the error flag below the
+       commit and the new data from it on, the SLOT_WRITE's planted
+       associated-data error is repaired from its new shadow word, and an
+       insert of a child route and of a class 2 rule then moves the
+       rewritten entries with no SHADOW_ERROR
+   * - ``lost_chain_moves``
+     - ``top_lost``
+     - the same three lost entries, then an insert of a child route and of a
+       class 2 rule whose moves must take the lost entries: SHADOW_ERROR
+       naming their slots, no moves, no new count and the words still
+       poisoned, then deletes of the lost entries and new inserts at their
+       places
+   * - ``lost_armed_refresh``
+     - ``top_lost``
+     - ``ERR_INJECT`` 0x1A armed before the poisoning refresh of an R4 lost
+       entry, which takes only the double error (read back 0x18). The
+       poisoned word with that error is counted and requests once more, the
+       next write takes the shadow and parity fields, and the bank sweep
+       then finds that entry lost. A repairable entry's refresh with 0x2
+       armed plants the error again, and the next refresh repairs it
    * - ``scrub_repair_of_moving_rule``
      - ``top_acl_repair``
      - a parity error on an A4 rule of class 5 in a managed table, then an
@@ -407,8 +478,9 @@ forms of ``make regress`` (CI and regress runs).
    * - ``layout_scrub_*``
      - ``top_scrub_layout``
      - the four scrub tests on the 2 x 64 build, with shadow faults on every
-       row of a shadow quad, a fresh write that ends the repeated finds of an
-       uncorrectable word, and the shadow sweep stopped and resumed as well
+       row of a shadow quad, no count of a marked word on the next pass, a
+       fresh write that ends its loss, and the shadow sweep stopped and
+       resumed as well
    * - ``acl_commands``
      - ``top_acl``
      - TABLE_MODE on all four tables, bank moves of empty managed tables and
@@ -916,7 +988,7 @@ run seeds 2 to 5 (``NAME_seedN`` in ``dv/tests.mk``), without coverage.
      - ``make regress``
    * - ``top_errors``, ``top_regs``, ``top_reg_edges``, ``top_reset``, ``top_random``,
        ``top_random_init``, ``top_scrub``, ``top_scrub_shadow``,
-       ``top_refresh``, ``top_acl``, ``top_acl_repair``, ``top_route``,
+       ``top_refresh``, ``top_lost``, ``top_acl``, ``top_acl_repair``, ``top_route``,
        ``top_route_latency``, ``top_bankmove``, ``top_bankmove_errors``,
        ``top_limits``, ``top_frozen_recovery``, ``top_frozen_recovery_nodes``
      - compact build
