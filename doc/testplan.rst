@@ -379,7 +379,8 @@ forms of ``make regress`` (CI and regress runs).
      - ``top_scrub_shadow``
      - a correctable shadow word (cause 5) and an uncorrectable one (cause 2,
        ``SHADOW_ERR_CNT``, ``SHADOW_ERR_SLOT``) on every row of a shadow
-       quad in the compact build, each found within one shadow pass. The
+       quad in the compact build, each found within one shadow pass, the
+       uncorrectable one not counted again on the next pass. The
        release form (``top_scrub_shadow_release``) takes the first row
        only, because a pass there is about 16,400 cycles
    * - ``refresh_queue_order``
