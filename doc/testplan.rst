@@ -786,8 +786,11 @@ that:
 After every command the table must hold exactly its rules, once each. The
 bank-write bus carries no associated data, so the monitor cannot tell two
 rules of equal value and mask apart, and takes such an entry as either of
-them. The checks are skipped during a BANK_MOVE for the free run only,
-because the slides leave the joining bank's free rows apart from the pool.
+them. A refresh that rewrites such an entry would then count as a copy, so
+``top_acl_repair``, which plants faults under ACL updates, never draws a
+rule with the value and mask of a live rule of its table. The checks are
+skipped during a BANK_MOVE for the free run only, because the slides leave
+the joining bank's free rows apart from the pool.
 
 The aimed tests (``dv/top/commit_aim.py``) measure commit latency from the
 lookups alone. Updates run one at a time with a lookup in every cycle aimed
@@ -800,7 +803,10 @@ follow one with the old answer in the cycle before, its sequence number
 (counted by the testbench from 0 after reset) must equal the completion's
 ``commit_seq``, and every later aimed lookup must keep the new answer.
 An update for which no such key is found in a few tries runs unaimed and
-is counted in the log.
+is counted in the log. An ACL rule with mask 0 matches every key, so it
+ties with every update of its class and hides every update of a later
+class. The ACL fill tests therefore delete such rules before the aimed
+updates, and an aimed insert or replace never draws one.
 
 The route engine has a unit testbench of its own (``dv/cao``), which drives
 ``sol_cao`` with a model of the slot writer and compares every operation
