@@ -4,7 +4,7 @@ import cocotb
 
 from tcam_env import TcamEnv, build_config
 from refresh_monitor import REPAIR_BOUND, RefreshMonitor
-from test_top_refresh import ACL_PROFILE, EMPTY_PROFILE, ROUTE_PROFILE, RefreshBench
+from test_top_refresh import ACL_PROFILE, BOTH_PROFILE, EMPTY_PROFILE, ROUTE_PROFILE, RefreshBench
 from test_top_refresh import R4_BANK as R4_RAW_BANK
 from solgen import HeaderBuilder, prefix_mask, prefix_value, standard_profiles, standard_ranges
 from solmodel import (
@@ -65,11 +65,6 @@ async def run_stream(env, requests, bound=None):
     await env.quiet(bound=bound or 40 * len(requests) + 2000)
 
 
-def forever(choose):
-    """A lookup every cycle until the traffic is stopped."""
-    return lambda: choose()
-
-
 # FOUR LOST ENTRIES BESIDE A REPAIRABLE ONE
 
 async def plant_five(bench):
@@ -91,11 +86,12 @@ def shuffled_turns(bench, targets, rounds):
 
 
 async def run_lost_beside_repairable(dut, seed, rounds):
-    """A lookup every cycle winning four lost entries and a repairable one, in turn in three orders, then shuffled.
+    """A lookup every cycle winning four lost entries and a repairable one, in turn in three orders, shuffled,
+    and a route and an ACL entry at once.
 
     Each pass writes the five entries again, which removes the marks, so the
-    four finds of the next pass count again. The shuffled pass keeps the
-    repairable entry within every eight lookups, as the refresh bound asks.
+    four finds of the next pass count again. Every pass wins the repairable
+    entry within every eight lookups, as the refresh bound asks.
     """
     bench = await RefreshBench.start(dut, seed)
     env = bench.env
@@ -105,7 +101,9 @@ async def run_lost_beside_repairable(dut, seed, rounds):
         await bench.write(Table.R4, index)
     targets = [(ROUTE_PROFILE, 0, None), (ROUTE_PROFILE, 1, None), (ACL_PROFILE, None, 0),
                (ACL_PROFILE, None, 1), (ROUTE_PROFILE, 2, None)]
-    orders = (targets, targets[-1:] + targets[:-1], targets[:2] + targets[-1:] + targets[2:4], None)
+    # Two requests in one lookup fill the queue, so drops meet the windows of the lost entries
+    paired = [(BOTH_PROFILE, route, acl) for route, acl in ((0, 0), (1, 1), (2, 0), (0, 1), (1, 0), (2, 1))]
+    orders = (targets, targets[-1:] + targets[:-1], targets[:2] + targets[-1:] + targets[2:4], None, paired)
     for order in orders:
         await plant_five(bench)
         if order is None:
@@ -174,7 +172,7 @@ async def run_every_finder(dut, seed):
     await env.write(Reg.AD_UNCORR_CNT, 0)
 
     # Several passes of the shadow sweep meet the marked row
-    env.start_traffic(forever(lambda: finder_request(bench, rng)))
+    env.start_traffic(lambda: finder_request(bench, rng))
     await env.write(Reg.SCRUB_CTRL, SHADOW_ONLY)
     await scrub_wait(bench, 3 * bound, (Reg.SHADOW_ERR_CNT, Reg.SHADOW_ERR_SLOT))
 
@@ -555,7 +553,7 @@ async def run_armed_refresh(dut, seed):
     await env.command(bench.tables.write(Table.R4, R4_RAW_BANK, 5, value, mask, 0x5A0005))
     await bench.check((Reg.ERR_INJECT,))
     bound = env.config.scrub_bound + REPAIR_MARGIN
-    env.start_traffic(forever(lambda: bench.request(ROUTE_PROFILE, route=bench.rng.choice([0] + others))))
+    env.start_traffic(lambda: bench.request(ROUTE_PROFILE, route=bench.rng.choice([0] + others)))
     start = env.cycle
     while not any(event.done for event in env.model.scrub_events if event.bank == 0 and event.row == 5):
         if env.cycle - start > 2 * bound:
