@@ -439,12 +439,13 @@ async def run_rewrites(dut, seed):
     await env.cycles(40)
     rule_record = record
 
-    # SLOT_WRITE of the raw entry, with an associated-data error that its good shadow word repairs
+    # SLOT_WRITE of the raw entry, with an associated-data error that its good shadow word repairs. The
+    # lookups wait for the completion, because a take of the entry's refresh before it is not modelled.
     outcomes = dict(bench.monitor.outcomes)
     await bench.pause()
     await bench.arm(AD_DOUBLE, None)
+    await bench.expect(bench.a6_write(0x6A0001), Status.OK)
     bench.traffic()
-    record = await bench.expect(bench.a6_write(0x6A0001), Status.OK)
     await env.cycles(200)
     await bench.pause()
     bench.straddle(parent_record, bench.headers["parent"], ROUTE_ERROR, next_hop_of, new_hop)
