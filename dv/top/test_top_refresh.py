@@ -18,6 +18,7 @@ BANK_ONLY = 0x1
 BOTH_SWEEPS = 0x3
 INJECT_SHADOW_BAD = 0x8
 INJECT_UNCORRECTABLE = 0x2
+INJECT_CORRECTABLE = 0x1
 REWRITE_FLIP = 0x0F0F0F
 ROUTE_VRF = 1
 ACL_KEY_BYTE = 6  # taken from a header byte that the route key does not use
@@ -187,11 +188,15 @@ def burst_stream(bench, lookups):
 
 
 async def run_queue(dut, seed, lookups):
-    """A lookup every cycle on more bad route and ACL entries than the refresh queue holds."""
+    """A lookup every cycle on more lost route and ACL entries than the refresh queue holds.
+
+    Their words have a correctable error, so no refresh poisons them and every
+    lookup keeps requesting, while only the first find of each entry counts.
+    """
     bench = await RefreshBench.start(dut, seed)
     env = bench.env
     monitor = bench.monitor
-    await bench.fill(bad_routes=6, bad_acls=6, good=2, inject=INJECT_SHADOW_BAD | 0x2)
+    await bench.fill(bad_routes=6, bad_acls=6, good=2, inject=INJECT_SHADOW_BAD | INJECT_CORRECTABLE)
 
     stream = burst_stream(bench, lookups)
     env.start_traffic(lambda: next(stream, None))
@@ -201,7 +206,7 @@ async def run_queue(dut, seed, lookups):
     monitor.require(QUEUE_CASES)
     await bench.check(ERROR_REGISTERS)
 
-    # Good entries end the requests, and the counts stay where they are
+    # Good entries end the loss and the requests, and the counts stay where they are
     for index in bench.routes:
         await bench.write(Table.R4, index)
     for index in bench.acls:
@@ -214,7 +219,7 @@ async def run_queue(dut, seed, lookups):
 
 
 async def run_single(dut, seed, table, code):
-    """One entry whose associated data and shadow copy are both faulty, looked up now and then, then rewritten."""
+    """One lost entry, whose associated data and shadow copy are both faulty, looked up now and then, then rewritten."""
     bench = await RefreshBench.start(dut, seed)
     env = bench.env
     monitor = bench.monitor
@@ -226,19 +231,21 @@ async def run_single(dut, seed, table, code):
         await bench.fill(bad_routes=0, bad_acls=1, good=2, inject=INJECT_SHADOW_BAD | code)
     await bench.check((Reg.ERR_INJECT,))
 
-    # Each lookup requests one refresh, which finds the shadow word bad and writes nothing
+    # The first refresh finds the shadow word bad and counts the entry once. An uncorrectable word is
+    # poisoned, so later lookups get the error flag and request nothing, while a corrected word is left
+    # as it is and its lookups keep requesting refreshes that count nothing
     for _ in range(3):
         await bench.look(1, number, route=route, acl=acl)
         await monitor.drain()
         await bench.check(ERROR_REGISTERS)
 
-    # Long after the refresh the fault is still there, and two close lookups give one refresh
+    # Long after the refresh the entry is still lost, and two close lookups give at most one refresh
     await env.cycles(2048)
     await bench.look(2, number, route=route, acl=acl)
     await monitor.drain()
     await bench.check(ERROR_REGISTERS)
 
-    # A rewrite ends it
+    # A rewrite ends the loss and the poison
     await bench.write(table, 0)
     await bench.look(3, number, route=route, acl=acl)
     await monitor.drain()
