@@ -929,24 +929,27 @@ came after the RTL of the three fixes, and no finding changed that RTL.
        in SHADOW_ERR_CNT and raises cause 2 again, and four such entries
        can hold every place, so refreshes of repairable entries are
        dropped until software rewrites them.
-     - None in the RTL. Both copies of the entry are lost and software must
-       rewrite it, which cause 2 and SHADOW_ERR_SLOT tell it. The rules now
-       state that every take counts and that the entry keeps requesting,
-       and the README lists the weakness.
-     - ``top_refresh: refresh_queue_order``,
+     - Fixed later by the lost marks and the poisoned word (Lost entry
+       review below). A lost entry is counted once, and a poisoned word
+       makes no request.
+     - ``top_lost: lost_beside_repairable``,
        ``top_refresh: refresh_bad_shadow_uncorrectable``
-     - make ci, make regress (``top_refresh_release``)
+     - make ci, make regress (``top_lost_release``,
+       ``top_refresh_release``)
    * - Q4
      - moderate
      - Commits more than 2\ :sup:`31` lookups apart have no defined order
        modulo 2\ :sup:`32`, and no top-level test can reach the wrap in a
        CI run, because the sequence counter restarts at 0.
      - The order is stated for commits less than 2\ :sup:`31` lookups
-       apart (5.3 s at one lookup per cycle), which the checker assumes.
-       The wrap is tested in the command unit's testbench only. A test
-       build that starts the counter near the wrap was not added.
-     - ``cmd: test_commit_order_wrap``, ``sol_cmd_chk`` (a_commit_order)
-     - make ci
+       apart (5.3 s at one lookup per cycle), which the checker assumes. A
+       test build starts the sequence counters 4,096 lookups below the
+       wrap (define ``SOL_SEQ_START``), and updates, bank moves and repairs
+       commit on both sides of it.
+     - ``cmd: test_commit_order_wrap``, ``sol_cmd_chk`` (a_commit_order),
+       ``top_seq_wrap: wrap_under_traffic``, ``top_seq_wrap:
+       wrap_commit_numbers``, ``sol_bankmap_chk`` (a_stamp_order)
+     - make ci, make regress (``top_seq_wrap_release``)
    * - Q5
      - minor
      - No edge was named for the clear of a WC counter, so two drops near a
@@ -964,8 +967,9 @@ came after the RTL of the three fixes, and no finding changed that RTL.
        stated effect on the field.
      - The rules state both: a refresh that uses an armed field plants it
        again, and one that writes nothing leaves the fields armed.
-     - No test arms a field while a refresh waits.
-     - none
+     - ``top_lost: lost_armed_refresh`` (a poisoning refresh and a
+       repairing one with armed fields, lookups before and after)
+     - make ci, make regress (``top_lost_release``)
    * - Q7
      - minor
      - Reset dropped lookups and commands in flight, but the rules said
@@ -979,5 +983,139 @@ came after the RTL of the three fixes, and no finding changed that RTL.
        leaves it by the wording, so its refusal was not stated.
      - The rules now refuse such a move as frozen too (Frozen tables),
        as the command unit already did.
-     - No test moves a bank within a frozen table.
+     - ``top_frozen_order: frozen_rank_change``
+     - make ci, make regress (``top_frozen_order_release``)
+
+Lost entry review
+-----------------
+
+An entry whose shadow word is uncorrectable used to ask for a refresh after
+every lookup that won it with an associated-data error, and each take
+counted again, so four such entries could hold every place of the refresh
+queue (Q3). The changed rules (interface specification, Lost entries) add a
+lost mark per row and a poison bit in the associated-data word. A reviewer
+who got the requirements, the changed sections of the interface
+specification and the architecture note worked cases through them before
+the writer's RTL was written (P1 to P12). Q3 and Q6 above are closed by
+this change, and Q4 and Q8 by new tests named in their rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 31 25 19 12
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+     - runs in
+   * - P1
+     - serious
+     - The shadow sweep finds the shadow word of an R4 route lost, and a
+       single bit of its associated data flips later. Lookups still
+       correct the word and answer right, but the refresh they ask for
+       meets the lost shadow word and writes the word poisoned, so every
+       later lookup gets an error flag.
+     - A refresh poisons only for a request of the parity scrub or of a
+       lookup that saw the word uncorrectable. The queue keeps that flag
+       with each place, and a merged request can set it. A refresh asked
+       for only by correcting lookups writes nothing, and those lookups
+       keep asking (README, Known issues).
+     - ``top_lost: lost_every_finder``, ``top_refresh:
+       refresh_queue_order`` (correctable lost entries keep requesting),
+       ``adram: test_refresh_poison_merge``,
+       ``adram: test_refresh_poison_head_taken``
+     - make ci, make regress (``top_lost_release``)
+   * - P2
+     - serious
+     - A quad of four R4 routes has two lost rows. One sweep find marks
+       both, counts one and captures only the first, so the second route
+       is never reported.
+     - A find marks the rows of the first entry of its group that has an
+       unmarked bad row, at the width of the bank's table, and leaves the
+       other entries for later finds.
+     - ``writer: lost_quad_two_bad_rows``, ``top_lost: lost_every_finder``
+     - make ci
+   * - P3
+     - moderate
+     - The 256-cycle bound for a repairable entry beside lost ones held for
+       any lookup order, which includes orders that never win the entry
+       again, and the documents named two repair ports in one place and
+       three in another.
+     - The bound needs the entry won at least once in every eight
+       lookups. The architecture note names the three repair ports and
+       their round.
+     - ``top_lost: lost_beside_repairable``
+     - make ci, make regress (``top_lost_release``)
+   * - P4
+     - moderate
+     - A delete whose restore hop is skipped on a lost source reports the
+       slot in the detail, while the completion table allowed a detail
+       only for SHADOW_ERROR and MALFORMED.
+     - The detail row names the skipped hop's slot for an OK ROUTE_DELETE.
+     - ``top_route_repair: shadow_error_on_restore_hop``
+     - make ci
+   * - P5
+     - moderate
+     - A quad with one lost row and one correctable row is written back by
+       no shadow fix, so the correctable row waits for a second upset.
+     - A shadow fix writes back the corrected words and leaves only the
+       uncorrectable ones.
+     - ``writer: shadow_fix_whole_quad``
+     - make ci
+   * - P6
+     - moderate
+     - The recovery by a rewrite of the same key assumed that software
+       knows which route or rule holds a slot of a managed table.
+     - Software that cannot tell rewrites every route of the table or
+       replaces every live rule (Lost entries).
+     - wording only
+     - none
+   * - P7
+     - minor
+     - A poisoned route winner beside a failing ACL winner left open
+       whether the error counters rise by one or two and which slot is
+       captured.
+     - Only code errors count and capture, and the route slot is kept only
+       for a route code error. The error flags name poisoned words.
+     - ``adram: test_poisoned_both_sides``
+     - make ci
+   * - P8
+     - minor
+     - The shadow write stage still listed AD_WRITE among the shadow
+       reads.
+     - AD_WRITE carries the whole entry and reads no shadow word.
+     - ``writer: lost_rewrite_restores_group``, ``top_lost: lost_rewrites``
+     - make ci
+   * - P9
+     - minor
+     - After a poisoning refresh a rewrite commits within the take + 32
+       window, and the window rule read literally let later lookups see
+       the poisoned word.
+     - The window ends early when a later write of the entry commits.
+     - ``top_lost: lost_rewrites``
+     - make ci
+   * - P10
+     - minor
+     - A field of ERR_INJECT armed while a poisoning refresh and a command
+       write both wait can be used by either, and no rule said which.
+     - Either may use it, whichever the writer executes first (Meeting
+       points).
+     - ``top_lost: lost_armed_refresh``
+     - make ci
+   * - P11
+     - minor
+     - An ACL insert with two lost move sources could count one or two
+       finds.
+     - The detail names the first failing source, and checks already
+       issued still run and count.
+     - ``top_lost: lost_chain_moves``
+     - make ci
+   * - P12
+     - minor
+     - A free row whose shadow word is lost is counted and captured as if
+       it held an entry.
+     - Stated as such. The row is written with good data when the table
+       uses it again.
+     - wording only
      - none

@@ -171,7 +171,7 @@ class WrapBench:
         quiet = 0
         while quiet < cycles:
             await self.env.cycles(1)
-            busy = monitor.queue or monitor.requests or monitor.takes
+            busy = any(state.queue for state in monitor.states) or monitor.requests or monitor.takes
             quiet = 0 if busy else quiet + 1
 
     @staticmethod

@@ -271,7 +271,7 @@ async def shadow_fix_racing_move(dut):
 
 @cocotb.test()
 async def shadow_fix_whole_quad(dut):
-    """A shadow fix corrects every word of its quad, and an uncorrectable word stops the write-back."""
+    """A shadow fix corrects every word of its quad, around any uncorrectable word."""
     bench = WriterBench(dut, seed=21)
     cfg = bench.cfg
     rng = bench.rng
