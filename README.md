@@ -6,7 +6,7 @@ answers one lookup per cycle, a route result and an ACL result, exactly 16
 cycles after each request. Updates arrive as commands and become visible at
 an exact lookup sequence number, so traffic never sees a stall or a state
 between two commands. This is release 1.0 with the fixes of its known
-issues (Changes since release 1.0).
+issues and the handling of lost entries (Changes since release 1.0).
 
 ```
  s_axis_req ──► sol_keybld ──► sol_tcam_bank x16 ──► sol_prio ──► sol_adram ──► sol_result ──► m_axis_res
@@ -54,6 +54,9 @@ Release 1.0 has these features:
   injection, counters and one interrupt. A move source that turns
   uncorrectable after its check stops the command and freezes its table
   (lookups still answered, updates refused) until TABLE_MODE raw or reset.
+  An entry whose shadow word is lost is reported once, and its associated
+  data is written back poisoned, so lookups flag it without asking for
+  refreshes that cannot succeed.
 - Background scrub of every bank row's parity and of every shadow word.
 - Identification registers that tell the block, the build and the release
   apart. ID reads 0x534F4C54 in every build, CONFIG gives the banks, rows per
@@ -101,6 +104,39 @@ the block before:
   package constants and the scrub's shadow pass pulse are gone, the mutant
   runner ends every process of a row, and the coverage drop list was judged
   again on the current RTL.
+
+### Lost entries and the sequence wrap
+
+- The writer keeps a lost mark per row (rtl/sol_writer_lost.sv). A find of
+  an uncorrectable shadow word counts in SHADOW_ERR_CNT, captures
+  SHADOW_ERR_SLOT and raises cause 2 once per entry until the entry is
+  written again, whichever of the refresh, the shadow sweep or a command
+  finds it (interface specification, Lost entries).
+- The associated-data word carries a poison bit under its code. A refresh
+  of a lost entry that a lookup saw uncorrectable, or that the parity
+  scrub asked for, writes the word poisoned, and lookups that win it get
+  the error flag with no refresh request and no count. The refresh queue
+  keeps with each request whether its lookups saw the word uncorrectable
+  (rtl/sol_adram.sv).
+- The rewrite of a present route key writes the whole entry from the
+  command and reads no shadow word, so it restores a lost route. A shadow
+  fix writes back the corrected words of a quad around an uncorrectable
+  one.
+- A test define (`SOL_SEQ_START`) starts the sequence counters 4,096
+  lookups below 2^32, and `top_seq_wrap` runs updates, bank moves and repairs
+  across the wrap. The bank map checker orders its stamps modulo 2^32.
+- New tests: the set `top_lost` (lost entries beside a repairable one,
+  every finder, rewrites, chain moves that meet a lost entry, armed
+  injection at a refresh), `top_seq_wrap`, and `frozen_rank_change` in
+  `top_frozen_order`. Unit tests of the writer's lost marks and of the
+  queue's poison flag.
+- The two seed forms that failed on testbench faults pass: ACL fill tests
+  take the rules with mask 0 out before their aimed phase, and
+  `top_acl_repair` draws rules with distinct values and masks.
+- Mutant rows M004 and M028 left the table with their lines, and M053 to
+  M055 top up the keybld, adram and writer shares (dv/mutants/draw.py).
+  The design review of the lost-entry rules is rows P1 to P12 of
+  doc/design_review.rst.
 
 ## Use
 
@@ -293,18 +329,28 @@ daa4bec (Measured results).
   to about 15 us (ACL) or 41 us (route) at 400 MHz. It stays because every
   stored position must be renumbered before the next command reads one.
 
-- An entry whose associated data and shadow word are both uncorrectable
-  requests a refresh again after every take while lookups win it
-  (doc/design_review.rst, Q2 and Q3). Each take counts in SHADOW_ERR_CNT
-  and raises cause 2 again, and four such entries can hold every place of
-  the refresh queue, so the requests of repairable entries are dropped and
-  counted until software rewrites the lost ones. Under steady lookups of a
-  repairable entry, the lookups between a take and the refresh's write
-  request it again, so one error can take two places and two repair turns.
-  No error is lost, because a dropped request is made again by the next
-  lookup that wins the entry, and the lost entries' answers carry their
-  error flag. It stays because a fix needs a list in the queue of the slots
-  taken recently or known lost, which the 1.0 plan does not have.
+- An entry whose shadow word is lost and whose associated data has a
+  correctable error is not poisoned, because its lookups still get the
+  right answer (doc/design_review.rst, P1). Every lookup that wins it
+  corrects the word and asks for a refresh that cannot repair it, so a few
+  such entries won at line rate can hold the refresh queue and the
+  requests of repairable entries are dropped and counted in
+  REFRESH_DROP_CNT. The entry itself is counted once in SHADOW_ERR_CNT,
+  and each dropped request is made again by the next lookup that wins its
+  entry. It stays because a repair needs the corrected word carried with
+  the request and a guard against a newer write of the entry, which the
+  queue does not have. A rewrite of the entry ends it.
+- A bank row of a lost entry that also has a parity error is found on
+  every bank sweep, counted in PARITY_ERR_CNT and raises cause 4 each
+  time, because its key cannot be restored (interface specification, Lost
+  entries). Its refresh poisons the entry again and counts nothing else.
+  Software ends it by writing the entry.
+- Under steady lookups of an entry with a repairable error, the lookups
+  between a take and the refresh's write request it again, so one error
+  can take two places and two repair turns (doc/design_review.rst, Q2). No
+  error is lost, because a dropped request is made again by the next
+  lookup that wins the entry. It stays because removing it needs a list
+  of the slots taken recently in the queue.
 
 ### Verification gaps
 
@@ -360,12 +406,9 @@ daa4bec (Measured results).
   affected.
 - Some cases of the test plan are reached by no test (doc/testplan.rst,
   Not covered yet). Among them are the refresh queue with correctable
-  associated-data words, a move source that turns uncorrectable on the first move of
-  a delete ripple or the first slide of a BANK_MOVE, and sequence numbers
-  past 2^32 at the top level, which traffic reaches every 10.7 s at one
-  lookup per cycle. The command unit's testbench takes its sequence input
-  across the wrap, where the commit-order assertion compares modulo 2^32.
-  Traffic is not affected.
+  associated-data words inside a refresh window, and a move source that
+  turns uncorrectable on the first move of a delete ripple or the first
+  slide of a BANK_MOVE. Traffic is not affected.
 - The route and ACL placement monitors run on the bank-write interface
   only in the sets that turn them on. In `top_random`, `top_errors`,
   `top_bankmove_errors` and the frozen recovery sets, a route command's
@@ -375,17 +418,6 @@ daa4bec (Measured results).
   the completion's commit sequence number, while the aimed phase finds the
   commit from the answers (doc/testplan.rst, Not covered yet). Traffic is
   not affected.
-- Two seed forms of `make regress` fail on testbench faults, and both stay
-  in the suite as they are. `top_acl_seed2` (run seed 2): the aimed phase
-  of `acl_fill_a6` finds no key that tells an updated rule apart for any of
-  its 30 updates, runs them all unaimed, and then fails its own check that
-  at least one update was aimed. `top_acl_repair_seed5` (run seed 5): the
-  generator gives the class 2 rule of attempt 4 the value and mask of a
-  live rule of class 0, and the testbench names rules by value and mask,
-  so it finds the new rule at two positions and counts its commit write as
-  a copy (2 moves against the 1 the block reports). The block's writes
-  match the class rules in both runs. Traffic is not affected.
-
 ### Implementation and process
 
 - The layout build is laid out unit by unit (`make pnr`), because it is far
