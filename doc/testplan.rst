@@ -1034,7 +1034,8 @@ run seeds 2 to 5 (``NAME_seedN`` in ``dv/tests.mk``), without coverage.
        ``top_random_init``, ``top_scrub``, ``top_scrub_shadow``,
        ``top_refresh``, ``top_lost``, ``top_acl``, ``top_acl_repair``, ``top_route``,
        ``top_route_latency``, ``top_bankmove``, ``top_bankmove_errors``,
-       ``top_limits``, ``top_frozen_recovery``, ``top_frozen_recovery_nodes``
+       ``top_frozen_order``, ``top_limits``, ``top_frozen_recovery``,
+       ``top_frozen_recovery_nodes``, ``top_seq_wrap``
      - compact build
      - the same tests on the release build
    * - ``cao``
