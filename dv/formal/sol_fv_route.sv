@@ -557,14 +557,11 @@ module sol_fv_route
     if (copy_pairs > 3'd1) one_copy_ok = 1'b0;
   end
 
-  // Operations name R4 entries of the one bank, and a WRITE a valid entry.
-  // An AD_WRITE rewrites the command's own route under its own node.
+  // Operations name R4 entries of the one bank, and a WRITE or the AD_WRITE
+  // of a rewrite a valid entry.
   assign op_form_ok = !cao_cmd_op_valid || (cao_cmd_op.dst.bank == '0
       && cao_cmd_op.width_log2 == 2'd0 && cao_cmd_op.op <= SOP_HIT_QUERY
       && (!(cao_cmd_op.op inside {SOP_WRITE, SOP_AD_WRITE}) || cao_cmd_op.valid == 4'b0001)
-      && (cao_cmd_op.op != SOP_AD_WRITE || (array_q[op_dst].valid
-      && array_q[op_dst].route == command_route_q
-      && array_q[op_dst].owner == node_id_t'(cao_cmd_op.owner)))
       && (cao_cmd_op.op != SOP_MOVE && cao_cmd_op.op != SOP_CHECK || cao_cmd_op.src.bank == '0));
 
   // A successful command commits once, at its commit_seq. A failed one
