@@ -382,7 +382,7 @@ under its code.
 - A row's lost mark is removed by every write of good data to its shadow
   word: the WRITE of an insert, an ACL replace or a SLOT_WRITE, the rewrite
   of a present route key, a MOVE or slide into the row, an INVALIDATE, the
-  initialization and reset. The poison lasts until the next write of the
+  write-back of a corrected word, the initialization and reset. The poison lasts until the next write of the
   entry's associated data, which every one of these but the INVALIDATE
   makes. An invalidated entry is never won, so its stale poison is never
   seen.
