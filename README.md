@@ -202,19 +202,24 @@ commands and versions are in tools/README.rst.
 
 ### Runs after release 1.0
 
-The fixes since release 1.0 were run on commit 285bcc0 (later commits change
-only documents), on a clean clone, on one eight-core machine:
+The runs below were made on clean clones on one eight-core machine.
+`make regress` ran on commit 10a6845, which holds the RTL of 285bcc0 with
+the two seed-form fixes and comes before the lost-entry RTL. The other runs
+are of commit 54b953c, the RTL of this version (later commits change only
+documents).
 
 | run | cores | wall time | result |
 |---|---|---|---|
-| `.ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` (make -j2) | 2 | 95.9 minutes (5,751 s; target 90) | passed: lint and elaboration of both builds, 550 tests passed and 3 placement model cases skipped (the known conflicts of doc/placement.rst), 43 proof tasks, coverage, 47 mutants killed and 2 waived of 49. For its first 73 minutes `make regress` ran on the other six cores and the jobs took 1.75 times their expected seconds; for the rest only one long proof ran beside it and the jobs took their expected seconds. A two-core run alone on the machine was not made |
-| `make regress`, under `taskset -c 2-7` (make -j6), beside the two-core `.ci/run`, held stopped for 28 minutes while that run finished | 6 | not finished: 123 minutes when this table was written | 132 of its 145 jobs had ended. 98 test sets ran, with 351 tests passed and 2 failed (the two seed forms under Known issues), all 16 long proof tasks passed (route_part_shape_long in 5,251 s), and 15 coverage runs of the release model passed, while 6 were still running and 6 had not started. `make coverage-release` was not run |
-| `make coverage COV_DROPPED=` (every set under coverage) and `make coverage-redundant`, on commit b588cd1, whose RTL is that of 285bcc0 and whose `top_refresh` set lacked its two last tests | 7 | 31.7 minutes | passed: 54 sets, the same line, branch and bin figures with and without the 36 dropped sets (doc/testplan.rst, Coverage runs) |
-| `make synth`, on commit 2dffd83, whose RTL is that of 285bcc0 | 8, shared | 9.0 minutes | passed: release build +56 ps estimated slack at 400 MHz (+239.6 ps by the ideal clock), 1,610,970 cells, 500,274 um2; layout build +58 ps (+352.2 ps), 216,535 cells, 46,539 um2 |
+| `.ci/run` on a clean clone of 54b953c with an empty HOME, under `taskset -c 0,1` (make -j2) | 2 | CI_TIME | CI_RESULT |
+| `make regress` on 10a6845, under `taskset -c 2-7` (make -j6), while other test runs used the machine | 6 | 101.0 minutes (6,060 s) | passed: 144 jobs, 98 test sets with 353 tests (the release forms, `top_router_sizes` and every seed form, `top_acl_seed2` and `top_acl_repair_seed5` included), 27 coverage runs of the release model, 16 long proof tasks (route_part_shape_long in 4,665 s, route_count_long in 1,083 s). `make coverage-release` was not run |
+| `make synth` on 8616df2 (RTL of 54b953c), under `taskset -c 2-7` beside the two-core `.ci/run` | 6 | 9.5 minutes (569 s) | passed: release build +90 ps estimated slack at 400 MHz (+433.8 ps by the ideal clock), 1,634,021 cells, 499,994 um2; layout build +134 ps (+127.3 ps), 218,253 cells, 46,753 um2 |
+| `make coverage COV_DROPPED=` (every set under coverage) and `make coverage-redundant`, on commit b588cd1, whose RTL is that of 285bcc0 | 7 | 31.7 minutes | passed: 54 sets, the same line, branch and bin figures with and without the 36 dropped sets (doc/testplan.rst, Coverage runs). The drop list was not judged again for the lost-entry RTL, and the new sets `top_lost` and `top_seq_wrap` keep their coverage runs |
 
 `make pnr` and `make model` were not run after release 1.0. Their figures
 below are those of daa4bec, and the units changed since are the bank, the
-associated-data unit, the command unit, the register unit and the scrub.
+associated-data unit, the command unit, the register unit, the scrub, the
+slot writer (with its new lost-mark unit), the route engine and the bank
+map's checker.
 
 | result | value | measured by |
 |---|---|---|
@@ -424,8 +429,8 @@ daa4bec (Measured results).
   above 40,000 cells. A path between two units is timed as two halves under
   the port budgets of syn/sol_tcam.sdc, and only `make synth` times the
   path from the slot writer through the bank write decode into a bank
-  whole, and its worst estimated slack for the layout build is +48 ps at
-  400 MHz. Traffic is not affected at the timed figures.
+  whole, and its worst estimated slack for the layout build is +134 ps at
+  400 MHz (`make synth` of 8616df2). Traffic is not affected at the timed figures.
 - The slot writer has the smallest hold slack of the layout, 8.5 ps at BC
   from the shadow write stage to the write data of a shadow macro (`make
   pnr`), 3.5 ps above the repair margin. No slack is
@@ -436,11 +441,11 @@ daa4bec (Measured results).
   is used, so `make pnr` lays out the shadow store and node store macros
   but builds these RAMs from flops, and the release build's 32
   associated-data macros are timed only by `make synth`, at the macros' one
-  library corner. The worst path of the
-  release build by the ideal clock starts at the read enable register of
-  one of these RAMs and runs through the output select, the bank select
-  and the SECDED decode into the error slot register (+252.4 ps by the
-  ideal clock, +72 ps estimated for the whole build, syn/README.rst).
+  library corner. In `make synth` of 8616df2 the release build's latest
+  path by the layout estimate runs from the row-select copies of the
+  writer's commit stage through the shadow encoders into the shadow write
+  stage (+90 ps estimated for the whole build, +433.8 ps by the ideal
+  clock). syn/README.rst lists the paths of the earlier run of 2dffd83.
 - The trie's register path stack and the move list are sized for the
   longest IPv6 path and chain, about 5,300 flops at the release size. This
   costs area only.
