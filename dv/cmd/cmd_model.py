@@ -601,7 +601,8 @@ class PortLayout:
         self.op_fields = [("op", 4), ("dst", self.slot_w), ("src", self.slot_w),
                           ("width_log2", 2), ("valid", MAX_GROUP), ("x", MAX_GROUP * ROW_W),
                           ("y", MAX_GROUP * ROW_W), ("ad", 24), ("owner", 13),
-                          ("hit_clear", 1), ("retire_moved", 1), ("moved_to", self.slot_w)]
+                          ("hit_clear", 1), ("retire_moved", 1), ("moved_to", self.slot_w),
+                          ("poison", 1)]
 
     def unpack_op(self, word):
         result = {}
