@@ -176,8 +176,8 @@ runs, in doc/testplan.rst).
 `.ci/run` must end within 90 minutes on two cores and aims at 30 minutes on
 eight. The times of the release runs are under Measured results, and `make
 ci-expect` prints the time that the list schedule expects from
-dv/ci_seconds.txt (about 75 minutes on two cores and 19 on eight for the
-release commit).
+dv/ci_seconds.txt (about 78 minutes on two cores and 19 on eight for this
+version, whose two-core run took 66.6).
 
 `make regress`, which is run before each release, holds the release-size
 forms of the compact sets (`NAME_release`, the same test module on the
@@ -206,12 +206,14 @@ The runs below were made on clean clones on one eight-core machine.
 `make regress` ran on commit 10a6845, which holds the RTL of 285bcc0 with
 the two seed-form fixes and comes before the lost-entry RTL. The other runs
 are of commit 54b953c, the RTL of this version (later commits change only
-documents).
+documents and one bench), or of cff27cb.
 
 | run | cores | wall time | result |
 |---|---|---|---|
-| `.ci/run` on a clean clone of 54b953c with an empty HOME, under `taskset -c 0,1` (make -j2) | 2 | CI_TIME | CI_RESULT |
+| `.ci/run` on a clean clone of 54b953c with an empty HOME, under `taskset -c 0,1` (make -j2) | 2 | 66.6 minutes (3,997 s; target 90) | every job ran to its end, and the jobs took their expected seconds (1.00 times dv/ci_seconds.txt over the whole run), while `make regress`, `make synth` and later some test runs used other cores for parts of it. It failed: the command unit's bench still packed slot operations without their new poison field, so `cmd`, `cmd_layout` and the coverage run of `cmd` failed (70 tests), and with them the coverage check and the judgement of the six mutant rows that `cmd_layout` runs. Every other job passed: lint and elaboration of both builds, 528 tests passed and 3 placement model cases skipped, 43 proof tasks. Commit cff27cb adds the field to the bench, after which `cmd` and `cmd_layout` pass and the six rows are killed |
+| `.ci/run` on a clean clone of cff27cb with an empty HOME, on every core (make -j8), alone on the machine | 8 | 17.0 minutes (1,021 s; aim 30) | passed: lint and elaboration of both builds, 598 tests passed and 3 placement model cases skipped (the known conflicts of doc/placement.rst), 43 proof tasks, coverage 99.9% of lines (3,360 of 3,362) and 98.8% of branches (1,326 of 1,342) with every cover point bin hit, 48 mutants killed and 2 waived of 50 |
 | `make regress` on 10a6845, under `taskset -c 2-7` (make -j6), while other test runs used the machine | 6 | 101.0 minutes (6,060 s) | passed: 144 jobs, 98 test sets with 353 tests (the release forms, `top_router_sizes` and every seed form, `top_acl_seed2` and `top_acl_repair_seed5` included), 27 coverage runs of the release model, 16 long proof tasks (route_part_shape_long in 4,665 s, route_count_long in 1,083 s). `make coverage-release` was not run |
+| the `make regress` forms that the lost-entry work added or changed, on the RTL of 54b953c: `top_lost_release`, `top_seq_wrap_release`, the seed forms 2 to 5 of both, and the release forms of `top_refresh`, `top_scrub`, `top_scrub_shadow` and `top_frozen_order` | 4 | about 10 and 2 minutes | passed. `make regress` as a whole was not run on this RTL |
 | `make synth` on 8616df2 (RTL of 54b953c), under `taskset -c 2-7` beside the two-core `.ci/run` | 6 | 9.5 minutes (569 s) | passed: release build +90 ps estimated slack at 400 MHz (+433.8 ps by the ideal clock), 1,634,021 cells, 499,994 um2; layout build +134 ps (+127.3 ps), 218,253 cells, 46,753 um2 |
 | `make coverage COV_DROPPED=` (every set under coverage) and `make coverage-redundant`, on commit b588cd1, whose RTL is that of 285bcc0 | 7 | 31.7 minutes | passed: 54 sets, the same line, branch and bin figures with and without the 36 dropped sets (doc/testplan.rst, Coverage runs). The drop list was not judged again for the lost-entry RTL, and the new sets `top_lost` and `top_seq_wrap` keep their coverage runs |
 
@@ -449,12 +451,3 @@ daa4bec (Measured results).
 - The trie's register path stack and the move list are sized for the
   longest IPv6 path and chain, about 5,300 flops at the release size. This
   costs area only.
-- The two-core `.ci/run` of commit 285bcc0 took 95.9 minutes against the
-  90 of its target (Measured results, Runs after release 1.0). For its
-  first 73 minutes `make regress` ran on the other six cores and every job
-  took about 1.75 times its expected seconds, against 1.14 times in the
-  two-core run of release 1.0 (85.3 minutes). The list schedule expects 74
-  minutes from the job times of dv/ci_seconds.txt, and a two-core run with
-  the rest of the machine idle was not made, so whether `make ci` meets 90
-  minutes on a two-core machine is not measured. The runs on eight cores
-  are not affected. This touches no traffic.
