@@ -47,8 +47,9 @@ register port follows AXI4-Lite.
      - header-field vector
    * - ``s_axis_req_tuser``
      - in
-     - 20
-     - [3:0] profile, [19:4] tag
+     - 34
+     - [3:0] profile, [19:4] tag, [33:20] packet length in bytes
+       (Per-entry counters)
    * - ``m_axis_res_tvalid``
      - out
      - 1
@@ -57,6 +58,11 @@ register port follows AXI4-Lite.
      - out
      - 64
      - result
+   * - ``m_axis_res_tuser``
+     - out
+     - 24
+     - [11:0] counter id of the route winner, [23:12] counter id of the ACL
+       winner, each 0 when that side has no hit or has its error flag set
    * - ``s_axis_cmd_tvalid``, ``s_axis_cmd_tready``, ``s_axis_cmd_tlast``
      - in, out, in
      - 1
@@ -152,7 +158,8 @@ high. During reset and until E3 every ready and valid output is low.
 
 Reset empties every table: every bank is unassigned, every table is raw,
 every row is invalid, every configuration register but SCRUB_CTRL (0x3),
-every counter and every hit bit is zero, the sequence counter restarts at 0,
+every counter (the per-entry counters included) and every hit bit is zero,
+the sequence counter restarts at 0,
 and every lookup and command in flight is dropped without a result or
 completion.
 
@@ -301,7 +308,9 @@ gaps.
      - the ACL winner's associated data had an uncorrectable error or was
        poisoned
 
-Associated data is protected by SECDED. A single-bit error is corrected in
+An entry's associated data is 36 bits: [23:0] are the next hop ([19:0])
+or the action, and [35:24] are its counter id (Per-entry counters).
+Associated data is protected by SECDED, the counter id included. A single-bit error is corrected in
 the result and counted. A syndrome that names no code position counts as
 uncorrectable. Any error seen by a lookup, correctable or not,
 raises its interrupt cause and requests a refresh of the entry from the
@@ -482,7 +491,8 @@ Beat 0
      - beats
    * - ROUTE_INSERT
      - 0x01
-     - [47:40] prefix length, [59:48] VRF, [83:64] next hop
+     - [47:40] prefix length, [59:48] VRF, [83:64] next hop, [107:96]
+       counter id
      - 2: beat 1 holds the address (R4 in [31:0], with [127:32] ignored; R6
        in [127:0])
    * - ROUTE_DELETE
@@ -501,6 +511,7 @@ Beat 0
    * - SLOT_WRITE
      - 0x05
      - [43:40] bank, [55:48] row, [63] valid, [87:64] associated data
+       [23:0], [107:96] counter id
      - 1 + 2V, V = 1 (R4), 2 (R6, A4), 3 (A6)
    * - BANK_MOVE
      - 0x06
@@ -752,8 +763,8 @@ VRF. A lookup's route result is the longest matching prefix of the lookup's
 VRF in the route table, because the engine keeps every route ahead of the
 routes that cover it in table order (chain-ancestor order).
 
-- ROUTE_INSERT of a key that is present rewrites its next hop at one commit
-  with no moves, even in a full table. The hit bit is kept. The rewrite
+- ROUTE_INSERT of a key that is present rewrites its next hop and its
+  counter id at one commit with no moves, even in a full table. The hit bit is kept. The rewrite
   writes the whole entry (key, next hop and shadow word) from the command
   and reads no shadow word, so it also restores a lost entry.
 - ROUTE_INSERT of a new key into a table with a free entry adds the route
@@ -865,6 +876,95 @@ cleared, a lookup accepted after the B transfer keeps it, and a lookup
 accepted in between may do either. When a managed table moves an entry, the
 hit bit follows the entry at the retirement of its old slot.
 
+Per-entry counters
+------------------
+
+Every lookup that wins an entry adds one packet and the request's packet
+length (``s_axis_req_tuser[33:20]``, 0 to 16,383 bytes) to that entry's
+counter, for the route winner and the ACL winner alike. The lookup pipe,
+its 16-cycle latency and its answers do not change.
+
+Counter ids. A counter belongs to an id, not to a slot. The id is
+``[35:24]`` of the entry's associated data, so it is stored and checked with
+the data and travels with it through every move, slide, AD_WRITE of a
+present route key, refresh and scrub repair. Moves never touch a counter,
+and both copies of a moving entry count into the same counter.
+
+- There are two kinds, route and ACL, with one counter per id each. Ids are
+  12 bits in every build. The release build keeps 4,096 counters per kind.
+  A smaller build keeps one counter per row of its array (512 in the compact
+  build, 128 in the layout build) and uses the low bits of the id, so ids
+  that differ only above those bits share a counter there, in counting,
+  reads, clears and error injection alike. The counter index
+  is the id modulo the number of counters.
+- A route inserted by ROUTE_INSERT takes the counter id of beat 0
+  ``[107:96]``, a raw entry written by SLOT_WRITE takes ``[107:96]`` of its
+  beat 0, and a managed ACL rule takes its rule id. ACL_INSERT of a live id
+  keeps the id.
+- Software owns the ids. Entries of one kind that carry the same id share a
+  counter, and nothing checks against it. A delete leaves the counter's
+  value, so software can read the final count of a deleted entry. The
+  block zeroes a counter only when software clears it and at reset.
+- ROUTE_INSERT of a present key rewrites the next hop and the counter id
+  together at its commit sequence ``N``: lookups below ``N`` count into the
+  old id and lookups from ``N`` on into the new one.
+
+What is counted. A lookup counts into the route counter of its route
+winner and into the ACL counter of its ACL winner, each at most once. A
+miss, a table that is not searched, and a winner whose result has its
+error flag set (an uncorrectable or poisoned associated-data word, whose id
+cannot be trusted) count nothing. A corrected word counts into its
+corrected id. ``m_axis_res_tuser`` carries the counted ids, 0 for a side
+that counted nothing, so a receiver can tell which entry was counted. When
+several rules of the best matching ACL class match, which of them wins is
+free (Tables and matching), and so which of their counters counts is free
+too; the result's TUSER names the one that counted.
+
+Counts wrap: the packet count is 40 bits and the byte count 56 bits. Each
+counter word is protected by SECDED over both counts and kept in two
+copies, written together. An update reads the first copy, and the second
+as well whenever a host read does not use it in that cycle, and corrects a
+single-bit error. When every copy it read is uncorrectable, the update
+counts one in CNT_ERR_CNT, captures the kind and counter index in
+CNT_ERR_SLOT, raises cause 6, and restarts the counter from its own
+increment. Both copies are written with the corrected sum. A refresh walk
+visits every counter of a kind in turn in the cycles in which that kind has
+no update, reads it as an update of increment zero would, and writes it
+back corrected, with the same error rules. It never delays an update.
+
+Host reads. Software selects a counter in CNT_SEL and writes CNT_CMD:
+
+- A read (``[0]``) returns in CNT_PKT and CNT_BYTE exactly the counts of the
+  lookups numbered below CNT_BOUNDARY that counted into the counter since
+  it was last zeroed (or since reset), and sets CNT_STATUS.done.
+- A read with clear (``[1]``) does the same and zeroes the counter at the
+  same boundary: the lookups from CNT_BOUNDARY on count from zero. No
+  lookup is counted twice or lost between two reads with clear.
+- A clear of the kind (``[2]``) zeroes every counter of the selected kind at
+  one boundary, reported in CNT_BOUNDARY. It returns no counts (CNT_PKT and
+  CNT_BYTE read 0).
+- A read is taken in order with the lookups: its boundary ``B`` is the
+  sequence number of the first lookup whose counting follows it. ``B`` is
+  never below the commit sequence of a completion that left
+  ``m_axis_cpl`` before the edge of the CNT_CMD write's W transfer, so a
+  read issued after a delete's or a rewrite's completion holds every count
+  of the old entry or id.
+- CNT_STATUS.busy is set from the W transfer of the command until done is
+  set, which takes at most 40 cycles under any traffic: the read waits at
+  most 24 cycles for its boundary and then completes in a fixed number of
+  cycles.
+- A read whose value comes from its copy of the counter word and finds it
+  uncorrectable sets CNT_STATUS.error, returns zero counts and zeroes
+  nothing, also for a read with clear. It counts nothing in CNT_ERR_CNT;
+  the next update or refresh of the counter reads both copies.
+- A read of a counter in the first cycle after reset returns zero counts.
+
+``ERR_INJECT[6:5]`` plants one or two code-bit errors in the next write of
+the counter that CNT_SEL selects, in the copies that ``ERR_INJECT[8:7]``
+select, so that software can test every case above. Because the refresh
+walk writes every counter in turn, an armed field is used within one walk
+of the kind's counters at the latest.
+
 Registers
 ---------
 
@@ -922,7 +1022,11 @@ write clearing it (reads never clear).
        write (the first row that it stores), [4] invert the parity of the first row of
        the next bank write; each field clears itself when used by a slot
        operation (refreshes included, the initialization excluded), and an
-       arming write in the cycle of a use wins
+       arming write in the cycle of a use wins. [6:5] number of code bits
+       (0 to 2, 3 acting as 2) to invert in the next write of the counter
+       that CNT_SEL selects, in the first copy when [7] is set and in the
+       second copy when [8] is set; [6:5] clears itself when used by any
+       write of that counter (refresh walk included), and [8:7] stay
    * - 0x0020
      - TABLE_MODES
      - RO
@@ -931,7 +1035,7 @@ write clearing it (reads never clear).
    * - 0x0024
      - VERSION
      - RO
-     - [15:8] major release, [7:0] minor release, 0x00000100 for release 1.0
+     - [15:8] major release, [7:0] minor release, 0x00000101 for release 1.1
    * - 0x0030
      - SCRUB_CTRL
      - RW
@@ -999,6 +1103,54 @@ write clearing it (reads never clear).
      - REFRESH_DROP_CNT
      - WC
      - refresh requests dropped because the refresh queue was full
+   * - 0x0160
+     - CNT_SEL
+     - RW
+     - [11:0] counter id, [16] kind (0 route, 1 ACL); selects the counter
+       of CNT_CMD and of ``ERR_INJECT[8:5]``
+   * - 0x0164
+     - CNT_CMD
+     - WO
+     - [0] read the selected counter, [1] read it and zero it, [2] zero
+       every counter of the selected kind; the highest set bit acts, and a
+       write while CNT_STATUS.busy is set or with none of them set is
+       ignored
+   * - 0x0168
+     - CNT_STATUS
+     - RO
+     - [0] busy, [1] done, [2] error: the read found its copy uncorrectable
+       and cleared nothing; [1] and [2] are cleared when a command starts
+   * - 0x016C
+     - CNT_BOUNDARY
+     - RO
+     - sequence boundary of the last command: it counted the lookups
+       below it
+   * - 0x0170
+     - CNT_PKT_LO
+     - RO
+     - packet count [31:0] of the last read
+   * - 0x0174
+     - CNT_PKT_HI
+     - RO
+     - [7:0] packet count [39:32]
+   * - 0x0178
+     - CNT_BYTE_LO
+     - RO
+     - byte count [31:0] of the last read
+   * - 0x017C
+     - CNT_BYTE_HI
+     - RO
+     - [23:0] byte count [55:32]
+   * - 0x0180
+     - CNT_ERR_CNT
+     - WC
+     - counter words that an update or the refresh walk found
+       uncorrectable in every copy it read
+   * - 0x0184
+     - CNT_ERR_SLOT
+     - RO
+     - [31] valid, [16] kind, [11:0] counter index of the last word counted
+       in CNT_ERR_CNT
    * - 0x0200 + 4i
      - RANGE[i]
      - RW
@@ -1083,6 +1235,9 @@ Interrupt causes (bit of IRQ_STATUS, IRQ_ENABLE and IRQ_TEST):
    * - 5
      - a shadow word was corrected and written back (scrub, refresh or a
        command's source check)
+   * - 6
+     - a counter word was uncorrectable in every copy an update or the
+       refresh walk read (Per-entry counters)
 
 ``irq`` is a register. It is high in the cycle after any cause is set and
 enabled in IRQ_STATUS and IRQ_ENABLE, and low in the cycle after none is. A
@@ -1147,3 +1302,12 @@ Meeting points
        operations (24 when all three repair ports wait)
    * - two commands
      - strictly in arrival order
+   * - a counter read or clear and lookups
+     - by sequence number against CNT_BOUNDARY
+   * - a counter read and a completion
+     - a completion that left before the CNT_CMD write's W transfer is
+       below the read's boundary
+   * - a counter update and the refresh walk or a host read of the same
+       counter in one cycle
+     - the update and the read both see every earlier update; the walk
+       yields to the update

@@ -38,7 +38,8 @@ package sol_pkg;
   localparam int PROFILE_W = 4;
   localparam int NUM_PROFILES = 1 << PROFILE_W;
   localparam int TAG_W = 16;
-  localparam int REQ_USER_W = PROFILE_W + TAG_W;
+  localparam int PKT_LEN_W = 14;  // request packet length in bytes
+  localparam int REQ_USER_W = PROFILE_W + TAG_W + PKT_LEN_W;
   localparam int RES_W = 64;
   localparam int CMD_W = 128;
   localparam int CPL_W = 128;
@@ -69,9 +70,14 @@ package sol_pkg;
   // RESULT DATA
   localparam int NEXT_HOP_W = 20;
   localparam int ACTION_W = 24;
-  localparam int AD_W = 24;
+  // Associated data of an entry: [35:24] counter id, [23:0] next hop
+  // ([19:0]) or action
+  localparam int AD_DATA_W = 24;
+  localparam int CNT_ID_W = 12;
+  localparam int AD_W = CNT_ID_W + AD_DATA_W;
+  localparam int RES_USER_W = 2 * CNT_ID_W;  // route and ACL winners' counter ids
   localparam int AD_WORD_W = AD_W + 1;  // stored word, poison bit above the data
-  localparam int AD_ECC_W = 6;  // Hamming 5 plus overall parity
+  localparam int AD_ECC_W = 7;  // Hamming 6 plus overall parity
   localparam int AD_CODE_W = AD_WORD_W + AD_ECC_W;
   localparam int OWNER_W = 13;
   localparam int RULE_ID_W = 12;
@@ -115,6 +121,11 @@ package sol_pkg;
   typedef logic [ROW_W-1:0] row_bits_t;
   typedef logic [AD_W-1:0] ad_t;
   typedef logic [OWNER_W-1:0] owner_t;
+  typedef logic [CNT_ID_W-1:0] cnt_id_t;
+
+  function automatic cnt_id_t ad_cnt_id(ad_t ad);
+    return ad[AD_W-1:AD_DATA_W];
+  endfunction
 
   typedef struct packed {
     bank_idx_t bank;
@@ -193,6 +204,7 @@ package sol_pkg;
     table_e                acl_table;
     logic [NEXT_HOP_W-1:0] default_next_hop;
     logic [ACTION_W-1:0]   default_action;
+    logic [PKT_LEN_W-1:0]  pkt_len;
   } lookup_meta_t;
 
   // Result TDATA
@@ -383,7 +395,52 @@ package sol_pkg;
   localparam int IRQ_CMD_ERROR = 3;
   localparam int IRQ_PARITY = 4;
   localparam int IRQ_SHADOW_CORRECTED = 5;
-  localparam int NUM_IRQ = 6;
+  localparam int IRQ_CNT_UNCORRECTABLE = 6;
+  localparam int NUM_IRQ = 7;
+
+  // PER-ENTRY COUNTERS
+  // One counter per id and kind. A build keeps one counter per row of its
+  // array and takes the low bits of the 12-bit id.
+  localparam int NUM_CNT_KINDS = 2;
+  localparam int CNT_KIND_ROUTE = 0;
+  localparam int CNT_KIND_ACL = 1;
+  localparam int NUM_COUNTERS = NUM_ROWS;
+  localparam int CNT_PKT_W = 40;
+  localparam int CNT_BYTE_W = 56;
+  // A lookup's counter updates leave the result unit at this stage.
+  localparam int STG_STATS = STG_RESULT;
+
+  // One lookup's updates at STG_STATS, one per kind
+  typedef struct packed {
+    logic                            valid;  // a lookup is at STG_STATS
+    seq_t                            seq;
+    logic [NUM_CNT_KINDS-1:0]        win;    // a winner with a trustworthy id
+    cnt_id_t [NUM_CNT_KINDS-1:0]     id;
+    logic [PKT_LEN_W-1:0]            len;
+  } stats_upd_t;
+
+  // Host access through the indirect counter registers
+  typedef struct packed {
+    logic    kind;        // CNT_KIND_ROUTE or CNT_KIND_ACL
+    cnt_id_t id;
+    logic    clear;       // read the counter and zero it at the boundary
+    logic    clear_kind;  // zero every counter of the kind, no counts
+  } stats_req_t;
+
+  typedef struct packed {
+    logic                  error;     // the read copy was uncorrectable
+    seq_t                  boundary;  // first lookup not counted
+    logic [CNT_PKT_W-1:0]  pkts;
+    logic [CNT_BYTE_W-1:0] bytes;
+  } stats_resp_t;
+
+  // Error injection into the next write of the selected counter
+  typedef struct packed {
+    logic [1:0] flips;   // code bits to invert, 0 to 2
+    logic [1:0] copies;  // bit 0 first copy, bit 1 second copy
+    logic       kind;
+    cnt_id_t    id;
+  } stats_inject_t;
 
   // ROUTE ENGINE
   // The trie node store keeps two nodes per row, enough for the 2n - 1
@@ -476,6 +533,6 @@ package sol_pkg;
 
   // RELEASE
   localparam int VERSION_MAJOR = 1;
-  localparam int VERSION_MINOR = 0;
+  localparam int VERSION_MINOR = 1;
 
 endpackage

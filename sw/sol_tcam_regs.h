@@ -20,7 +20,7 @@
 #define SOL_VERSION_MINOR_MASK  (0xFFu << 0)
 #define SOL_VERSION_MAJOR_SHIFT 8
 #define SOL_VERSION_MAJOR_MASK  (0xFFu << 8)
-#define SOL_VERSION_VALUE       0x00000100u
+#define SOL_VERSION_VALUE       0x00000101u
 #define SOL_SCRUB_CTRL          0x0030u
 #define SOL_SCRUB_BANK_EN       (1u << 0)
 #define SOL_SCRUB_SHADOW_EN     (1u << 1)
@@ -39,6 +39,24 @@
 #define SOL_AD_ERR_SLOT         0x0150u
 #define SOL_SHADOW_ERR_SLOT     0x0154u
 #define SOL_REFRESH_DROP_CNT    0x0158u
+#define SOL_CNT_SEL             0x0160u
+#define SOL_CNT_SEL_ID_MASK     0xFFFu
+#define SOL_CNT_SEL_KIND_ACL    (1u << 16)
+#define SOL_CNT_CMD             0x0164u
+#define SOL_CNT_CMD_READ        (1u << 0)
+#define SOL_CNT_CMD_READ_CLEAR  (1u << 1)
+#define SOL_CNT_CMD_CLEAR_KIND  (1u << 2)
+#define SOL_CNT_STATUS          0x0168u
+#define SOL_CNT_STATUS_BUSY     (1u << 0)
+#define SOL_CNT_STATUS_DONE     (1u << 1)
+#define SOL_CNT_STATUS_ERROR    (1u << 2)
+#define SOL_CNT_BOUNDARY        0x016Cu
+#define SOL_CNT_PKT_LO          0x0170u
+#define SOL_CNT_PKT_HI          0x0174u
+#define SOL_CNT_BYTE_LO         0x0178u
+#define SOL_CNT_BYTE_HI         0x017Cu
+#define SOL_CNT_ERR_CNT         0x0180u
+#define SOL_CNT_ERR_SLOT        0x0184u
 #define SOL_RANGE(i)            (0x0200u + 4u * (i))
 #define SOL_PROFILE(p, w)       (0x0400u + 64u * (p) + 4u * (w))
 #define SOL_HIT(k)              (0x1000u + 4u * (k))
@@ -50,11 +68,15 @@
 #define SOL_IRQ_CMD_ERROR         (1u << 3)
 #define SOL_IRQ_PARITY            (1u << 4)
 #define SOL_IRQ_SHADOW_CORRECTED  (1u << 5)
+#define SOL_IRQ_CNT_UNCORRECTABLE (1u << 6)
 
 /* Error injection fields */
 #define SOL_INJECT_AD(n)        ((n) & 0x3u)
 #define SOL_INJECT_SHADOW(n)    (((n) & 0x3u) << 2)
 #define SOL_INJECT_PARITY       (1u << 4)
+#define SOL_INJECT_CNT(n)       (((n) & 0x3u) << 5)
+#define SOL_INJECT_CNT_COPY1    (1u << 7)
+#define SOL_INJECT_CNT_COPY2    (1u << 8)
 
 /* Profile word 0 */
 #define SOL_PROF0_ROUTE_EN      (1u << 0)
