@@ -484,6 +484,38 @@ top_router_sizes_MOD = test_top_router_sizes
 top_router_sizes_PYDIR = dv/top
 REGRESS_TESTS += top_router_sizes
 
+# PER-ENTRY COUNTERS
+# The proof size keeps eight counters per kind and short counts that wrap
+# (dv/stats/tb_stats.sv); the release form has 4,096 counters of full width.
+TESTS += stats
+stats_TOP = tb_stats
+stats_F = dv/stats/tb.f
+stats_MOD = test_stats
+stats_PYDIR = dv/stats
+stats_DEFS = +define+SOL_CFG_PROOF
+
+TESTS += stats_release
+stats_release_TOP = tb_stats
+stats_release_F = dv/stats/tb.f
+stats_release_MOD = test_stats
+stats_release_PYDIR = dv/stats
+
+TESTS += stats_layout
+stats_layout_TOP = tb_stats
+stats_layout_F = dv/stats/tb.f
+stats_layout_MOD = test_stats
+stats_layout_PYDIR = dv/stats
+stats_layout_DEFS = +define+SOL_CFG_LAYOUT
+
+# Lookups start 40 below 2^32, so that the boundaries and the hold cross the
+# wrap
+TESTS += stats_wrap
+stats_wrap_TOP = tb_stats
+stats_wrap_F = dv/stats/tb.f
+stats_wrap_MOD = test_stats
+stats_wrap_PYDIR = dv/stats
+stats_wrap_DEFS = +define+SOL_CFG_PROOF +define+SOL_SEQ_START=-40
+
 # RELEASE FORMS
 # The release build itself keeps top_smoke, top_latency, top_tables,
 # top_acl_fill and top_wide_last_quad_release in make ci.

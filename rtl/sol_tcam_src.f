@@ -14,6 +14,8 @@ sol_prio_bank.sv
 sol_prio.sv
 sol_adram.sv
 sol_result.sv
+sol_stats_kind.sv
+sol_stats.sv
 sol_cmd_pkg.sv
 sol_cmd_intake.sv
 sol_cmd_move.sv
