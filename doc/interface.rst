@@ -923,14 +923,22 @@ too; the result's TUSER names the one that counted.
 Counts wrap: the packet count is 40 bits and the byte count 56 bits. Each
 counter word is protected by SECDED over both counts and kept in two
 copies, written together. An update reads the first copy, and the second
-as well whenever a host read does not use it in that cycle, and corrects a
-single-bit error. When every copy it read is uncorrectable, the update
-counts one in CNT_ERR_CNT, captures the kind and counter index in
-CNT_ERR_SLOT, raises cause 6, and restarts the counter from its own
-increment. Both copies are written with the corrected sum. A refresh walk
-visits every counter of a kind in turn in the cycles in which that kind has
-no update, reads it as an update of increment zero would, and writes it
-back corrected, with the same error rules. It never delays an update.
+as well whenever no host read of its kind uses it in that cycle, and
+corrects a single-bit error. An update of the same counter as the host read
+of its cycle takes that read's word as its second copy. When every copy it
+read is uncorrectable, the update counts one in CNT_ERR_CNT, captures the
+kind and counter index in CNT_ERR_SLOT, raises cause 6, and restarts the
+counter from its own increment. When both kinds find such a word in one
+cycle, CNT_ERR_CNT goes up by two and CNT_ERR_SLOT keeps the route kind.
+Both copies are written with the corrected sum.
+
+A refresh walk visits every counter of a kind in turn in the cycles in
+which that kind has neither an update nor a host read, reads it as an
+update of increment zero would, and writes it back corrected, with the same
+error rules. It never delays an update. A full walk takes NUM_COUNTERS such
+free cycles. At the router's line rate (2x100GbE, at most 297.6 million
+lookups per second) at least one cycle in four is free, but a stream that
+wins an entry of the kind in every cycle stops the walk until it ends.
 
 Host reads. Software selects a counter in CNT_SEL and writes CNT_CMD:
 
@@ -955,15 +963,18 @@ Host reads. Software selects a counter in CNT_SEL and writes CNT_CMD:
   cycles.
 - A read whose value comes from its copy of the counter word and finds it
   uncorrectable sets CNT_STATUS.error, returns zero counts and zeroes
-  nothing, also for a read with clear. It counts nothing in CNT_ERR_CNT;
-  the next update or refresh of the counter reads both copies.
+  nothing, also for a read with clear. It counts nothing in CNT_ERR_CNT.
+  The next update or refresh of the counter in a cycle without a host read
+  of its kind reads both copies and rewrites them.
 - A read of a counter in the first cycle after reset returns zero counts.
 
 ``ERR_INJECT[6:5]`` plants one or two code-bit errors in the next write of
-the counter that CNT_SEL selects, in the copies that ``ERR_INJECT[8:7]``
-select, so that software can test every case above. Because the refresh
-walk writes every counter in turn, an armed field is used within one walk
-of the kind's counters at the latest.
+the counter that CNT_SEL selects in the cycle of that write, in the copies
+that ``ERR_INJECT[8:7]`` select, so that software can test every case
+above. An arming write in the cycle of a use wins. The refresh walk also
+writes every counter in turn, so with free cycles an armed field is used
+within one walk of the kind's counters; while every cycle has an update of
+the kind, it waits for the next update of its counter.
 
 Registers
 ---------
@@ -1310,4 +1321,10 @@ Meeting points
    * - a counter update and the refresh walk or a host read of the same
        counter in one cycle
      - the update and the read both see every earlier update; the walk
-       yields to the update
+       yields to the update and to the host read
+   * - counter errors of both kinds in one cycle
+     - CNT_ERR_CNT counts two, CNT_ERR_SLOT keeps the route kind
+   * - an ERR_INJECT or CNT_SEL write and a counter write that uses the
+       armed field in one cycle
+     - the arming write wins; the used field targets the counter selected
+       before the write
