@@ -44,35 +44,43 @@ module sol_stats
     end
   end
 
-  // LAST COMPLETION
-  // The completion is forgotten once the lookups have passed its commit
-  // sequence, so that an old one never looks ahead after 2^31 lookups.
-  seq_t last_cpl_seq_q;
-  logic last_cpl_live_q;
-  seq_t last_cpl_lead;
+  // COMPLETION AHEAD
+  // A completion whose commit sequence is ahead of the boundary is kept
+  // until the lookups reach it, and then forgotten, so that an old one never
+  // looks ahead again after 2^31 lookups. A completion leaves at most 16
+  // lookups ahead of stage 11.
+  logic cpl_ahead_q;
+  seq_t cpl_target_q;
+  seq_t cpl_lead;
+  seq_t cpl_target_lead;
 
-  assign last_cpl_lead = last_cpl_seq_q - next_seq_q;
+  logic cpl_new_ahead;
+
+  assign cpl_lead = cmd_stats_cpl_seq - next_seq_q;
+  assign cpl_target_lead = cpl_target_q - next_seq_q;
+  assign cpl_new_ahead = cmd_stats_cpl_valid && !cpl_lead[SEQ_W-1] && cpl_lead != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_cpl_live_q <= 1'b0;
-    end else if (cmd_stats_cpl_valid) begin
-      last_cpl_live_q <= 1'b1;
-    end else if (last_cpl_lead[SEQ_W-1] || last_cpl_lead == '0) begin
-      last_cpl_live_q <= 1'b0;
+      cpl_ahead_q <= 1'b0;
+    end else if (cpl_new_ahead) begin
+      cpl_ahead_q <= 1'b1;
+    end else if (cpl_target_lead[SEQ_W-1] || cpl_target_lead == '0) begin
+      cpl_ahead_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cmd_stats_cpl_valid) begin
-      last_cpl_seq_q <= cmd_stats_cpl_seq;
+    if (cpl_new_ahead) begin
+      cpl_target_q <= cmd_stats_cpl_seq;
     end
   end
 
   // HOST REQUEST HOLD
-  // The request waits until its boundary reaches the last completion that
-  // had left by its own cycle. The target minus one is kept as well, so the
-  // boundary of a cycle with a lookup (its seq + 1) needs one subtraction.
+  // The request waits until its boundary reaches the completion that was
+  // ahead in its own cycle; later completions do not extend the wait. The
+  // target minus one is kept as well, so the boundary of a cycle with a
+  // lookup (its seq + 1) needs one subtraction.
   logic       request_pending_q;
   stats_req_t request_q;
   logic       target_live_q;
@@ -85,7 +93,7 @@ module sol_stats
   logic       request_enter;
   seq_t       boundary_q;
 
-  assign target = cmd_stats_cpl_valid ? cmd_stats_cpl_seq : last_cpl_seq_q;
+  assign target = cmd_stats_cpl_valid ? cmd_stats_cpl_seq : cpl_target_q;
   assign idle_margin = next_seq_q - target_q;
   assign lookup_margin = result_stats_upd_q11.seq - target_before_q;
   assign boundary_reached = !target_live_q || (result_stats_upd_q11.valid ?
@@ -98,7 +106,7 @@ module sol_stats
       target_live_q <= 1'b0;
     end else if (csr_stats_req_valid) begin
       request_pending_q <= 1'b1;
-      target_live_q <= cmd_stats_cpl_valid || last_cpl_live_q;
+      target_live_q <= cmd_stats_cpl_valid || cpl_ahead_q;
     end else if (request_enter) begin
       request_pending_q <= 1'b0;
     end

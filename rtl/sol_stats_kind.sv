@@ -38,11 +38,11 @@ module sol_stats_kind
     logic [PKT_W-1:0]  pkts;
   } count_t;
 
-  // Every stage holds one entry in every cycle after reset: an update or,
-  // in a cycle without one, a refresh of the walk index.
-
   // READ STAGE
+  // The walk takes the cycles without an update or a host read of the kind.
   index_t walk_index_q;
+  logic   walk_valid;
+  logic   read_valid;
   index_t read_index;
   logic   read_near;  // the entry one stage ahead has this index
   logic   read_far;  // the entry two stages ahead has this index
@@ -56,7 +56,7 @@ module sol_stats_kind
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_index_q <= '0;
-    end else if (!update_valid) begin
+    end else if (walk_valid) begin
       walk_index_q <= walk_index_q + index_t'(1);
     end
   end
@@ -72,23 +72,25 @@ module sol_stats_kind
   index_t write_index_q;
   logic   write_killed_q;
 
+  assign walk_valid = !update_valid && !host_valid;
+  assign read_valid = update_valid || walk_valid;
   assign read_index = update_valid ? update_index : walk_index_q;
   assign read_near = decode_valid_q && read_index == decode_index_q;
   assign read_far = add_valid_q && read_index == add_index_q;
 
-  assign host_same = host_index == read_index;
+  assign host_same = update_valid && host_index == update_index;
   assign host_near = decode_valid_q && host_index == decode_index_q;
   assign host_far = add_valid_q && host_index == add_index_q;
 
   // A clear takes the older entries of its counter out at once: they write
   // zero, and newer entries no longer take their sums.
-  assign kill_read = host_valid && (host_clear_kind || (host_clear && host_same));
+  assign kill_read = host_valid && (host_clear_kind || (host_clear && host_same)) && read_valid;
   assign kill_decode = host_valid && (host_clear_kind || (host_clear && host_near));
   assign kill_add = host_valid && (host_clear_kind || (host_clear && host_far));
 
   // RAM COPIES
-  // Copy 1 serves the update; copy 2 serves the host read when one enters,
-  // and the update otherwise.
+  // Copy 1 serves the update. Copy 2 serves the host read when one enters,
+  // and the update otherwise or when both have the same index.
   logic   [NUM_COPIES-1:0]             ram_wr_en;
   index_t [NUM_COPIES-1:0]             ram_rd_addr;
   logic   [NUM_COPIES-1:0][CODE_W-1:0] ram_rd_data;
@@ -136,7 +138,7 @@ module sol_stats_kind
       decode_valid_q <= 1'b0;
       host_decode_valid_q <= 1'b0;
     end else begin
-      decode_valid_q <= 1'b1;
+      decode_valid_q <= read_valid;
       host_decode_valid_q <= host_valid;
     end
   end
@@ -148,7 +150,7 @@ module sol_stats_kind
     decode_killed_q <= kill_read;
     decode_packet_q <= update_valid;
     decode_len_q <= update_valid ? update_len : '0;
-    decode_second_q <= !host_valid;
+    decode_second_q <= !host_valid || host_same;
     decode_near_q <= read_near;
     decode_near_dead_q <= decode_killed_q;
     decode_far_q <= read_far;

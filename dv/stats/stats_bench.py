@@ -71,6 +71,7 @@ class StatsBench:
                       "waited": 0, "same_cycle": 0, "resets": 0}
         self.wait_max = 0
         self.release = False  # leave reset at the next falling edge
+        self.schedule = {}  # cycle -> (win, ids, len) of a lookup at stage 11
 
     async def start(self):
         Clock(self.dut.clk, CLOCK_NS, unit="ns").start()
@@ -132,7 +133,14 @@ class StatsBench:
             lookup = {"seq": self.accepted_next, "win": win, "id": ids, "len": length}
             self.accepted_next = (self.accepted_next + 1) & SEQ_MASK
         self.upstream.append(lookup)
-        return self.upstream.popleft()
+        lookup = self.upstream.popleft()
+        planned = self.schedule.pop(self.cycle, None)
+        if planned is not None:
+            assert lookup is None, "bench: a planned lookup meets a random one"
+            win, ids, length = planned
+            lookup = {"seq": self.accepted_next, "win": win, "id": ids, "len": length}
+            self.accepted_next = (self.accepted_next + 1) & SEQ_MASK
+        return lookup
 
     def next_completion(self):
         """A completion's commit sequence lies between lookups already past
@@ -212,6 +220,17 @@ class StatsBench:
             # The register unit clears the armed count at this edge
             self.inject = dict(self.inject, flips=0)
             self.stats["inject_used"] += 1
+
+    def report(self):
+        self.dut._log.info(f"bench: {self.stats}, longest hold {self.wait_max} cycles")
+        for name, count in sorted(self.model.events.items()):
+            self.dut._log.info(f"  {name}: {count}")
+
+    def require(self, *names):
+        """Each named case of the model occurred at least once."""
+        missing = [name for name in names if self.model.events[name] == 0]
+        if missing:
+            raise BenchError(f"cases not reached: {missing}")
 
     async def run(self, cycles):
         for _ in range(cycles):

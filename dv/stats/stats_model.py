@@ -1,3 +1,4 @@
+from collections import Counter
 from dataclasses import dataclass, field
 
 SEQ_MASK = (1 << 32) - 1
@@ -58,7 +59,8 @@ class Expected:
 
 
 class KindModel:
-    def __init__(self, num_ids, pkt_w, byte_w):
+    def __init__(self, num_ids, pkt_w, byte_w, events):
+        self.events = events  # how often each case occurred
         self.num_ids = num_ids
         self.pkt_mask = (1 << pkt_w) - 1
         self.byte_mask = (1 << byte_w) - 1
@@ -68,6 +70,7 @@ class KindModel:
 
     def reset(self):
         self.zero = [True] * self.num_ids
+        self.aborted = {}
         self.inflight = []
         self.walk = 0
         self.zero_sets = []  # (cycle of the edge, index or None for every index)
@@ -118,27 +121,45 @@ class KindModel:
         if update is not None:
             index, length = update
             increment = (1, length)
-        else:
+        elif host is None:
             index = self.walk
             self.walk = (self.walk + 1) % self.num_ids
             increment = (0, 0)
+        else:
+            index = None
+        if index is not None:
+            self.count_entry(cycle, index, increment, host)
+        return self.host_entry(cycle, index, host)
 
+    def count_entry(self, cycle, index, increment, host):
+        """An update or refresh: its base, its sum and its error."""
         failed = False
+        kind = "update" if increment[0] else "walk"
         source = self.older(index, cycle)
         if source is not None:
             base = source.value_for(cycle)
+            self.events[f"{kind} after {cycle - source.cycle}"] += 1
+            if source.killed_at is not None and source.killed_at < cycle:
+                self.events[f"{kind} after a killed entry"] += 1
         elif self.zero[index]:
             base = (0, 0)
+            self.events[f"{kind} of a zeroed counter"] += 1
         else:
             first = self.copies[0][index]
             second = self.copies[1][index]
             if first.flips < 2:
                 base = (first.pkts, first.bytes)
-            elif host is None and second.flips < 2:
+                self.events[f"{kind} from copy 1" + (" corrected" if first.flips else "")] += 1
+            elif (host is None or host[1] == index) and second.flips < 2:
                 base = (second.pkts, second.bytes)
+                self.events[f"{kind} from copy 2" + (" corrected" if second.flips else "")] += 1
             else:
                 base = (0, 0)
                 failed = True
+                self.events[f"{kind} uncorrectable"] += 1
+        aborted = self.aborted.get(index)
+        if aborted is not None and 0 < cycle - aborted < WRITE_DELAY:
+            self.events[f"{kind} after a read with clear that failed"] += 1
         if not failed:
             assert base == self.count[index], (
                 f"model: base of counter {index} is {base}, expected {self.count[index]}")
@@ -146,7 +167,10 @@ class KindModel:
         entry = Entry(cycle, index, total[0], total[1], failed)
         self.inflight.append(entry)
         self.count[index] = total
+        return total
 
+    def host_entry(self, cycle, index, host):
+        """The host request beside the entry of its cycle, after it."""
         if host is None:
             return None
         op, host_index = host
@@ -154,34 +178,43 @@ class KindModel:
             for other in self.inflight:
                 if other.cycle > cycle - WRITE_DELAY and other.killed_at is None:
                     other.killed_at = cycle
+                    self.events[f"clear_kind kills at {cycle - other.cycle}"] += 1
             self.zero_sets.append((cycle + 1, None))
             self.count = [(0, 0)] * self.num_ids
             return (False, 0, 0)
 
         error = False
         if host_index == index:
-            value = total
+            value = self.count[index]
+            self.events[f"{op} beside its update"] += 1
         else:
             source = self.older(host_index, cycle)
             if source is not None:
                 value = source.value_for(cycle)
+                self.events[f"{op} after {cycle - source.cycle}"] += 1
             elif self.zero[host_index]:
                 value = (0, 0)
+                self.events[f"{op} of a zeroed counter"] += 1
             else:
                 second = self.copies[1][host_index]
                 if second.flips < 2:
                     value = (second.pkts, second.bytes)
+                    self.events[f"{op} from copy 2" + (" corrected" if second.flips else "")] += 1
                 else:
                     value = (0, 0)
                     error = True
+                    self.events[f"{op} uncorrectable"] += 1
         if not error:
             assert value == self.count[host_index], (
                 f"model: read of counter {host_index} gives {value}, expected {self.count[host_index]}")
+        if op == "clear" and error:
+            self.aborted[host_index] = cycle
         if op == "clear" and not error:
             for other in self.inflight:
                 if (other.index == host_index and other.cycle > cycle - WRITE_DELAY
                         and other.killed_at is None):
                     other.killed_at = cycle
+                    self.events[f"clear kills at {cycle - other.cycle}"] += 1
             self.zero_sets.append((cycle + 1, host_index))
             self.count[host_index] = (0, 0)
         return (error, value[0], value[1])
@@ -191,7 +224,8 @@ class StatsModel:
     def __init__(self, num_ids, pkt_w, byte_w, seq_start):
         self.num_ids = num_ids
         self.seq_start = seq_start
-        self.kinds = [KindModel(num_ids, pkt_w, byte_w) for _ in range(NUM_KINDS)]
+        self.events = Counter()
+        self.kinds = [KindModel(num_ids, pkt_w, byte_w, self.events) for _ in range(NUM_KINDS)]
         self.cycle = 0
         self.reset()
 

@@ -2,7 +2,7 @@ import random
 
 import cocotb
 
-from stats_bench import PKT_LEN_MAX, BenchError, StatsBench
+from stats_bench import ACCEPT_TO_STATS, PKT_LEN_MAX, BenchError, StatsBench
 
 KINDS = (0, 1)
 OPS = ("read", "clear", "clear_kind")
@@ -42,6 +42,7 @@ def random_request(rng, bench, ids, op_weights=(5, 4, 1)):
 
 def expect_counts(bench):
     """Every counter read ends up checked against the model."""
+    bench.report()
     if bench.stats["responses"] == 0:
         raise BenchError("no response was checked")
 
@@ -98,6 +99,9 @@ async def test_hot_id(dut):
     bench.accept_rate = 0.8
     await traffic(bench, rng, 1500, [hot, hot ^ 1], request_rate=0.5)
     expect_counts(bench)
+    bench.require("update after 1", "update after a killed entry", "read beside its update",
+                  "clear beside its update", "clear kills at 0", "clear kills at 1", "clear kills at 2",
+                  "clear_kind kills at 2")
 
 
 @cocotb.test()
@@ -119,6 +123,7 @@ async def test_alternating_ids(dut):
     aliases = pair + [full_id(rng, bench, 1), full_id(rng, bench, 6 % bench.num_ids)]
     await traffic(bench, rng, 3000, aliases, request_rate=0.4)
     expect_counts(bench)
+    bench.require("update after 2", "read after 1", "read after 2", "clear after 2")
 
 
 @cocotb.test()
@@ -159,10 +164,14 @@ async def test_injected_errors(dut):
                 random_request(rng, bench, ids, (6, 6, 1))
             await bench.step()
         await bench.drain()
+    expect_counts(bench)
     for name in ("errors", "uncorrectable", "inject_used"):
         if bench.stats[name] == 0:
             raise BenchError(f"no {name} seen: {bench.stats}")
-    expect_counts(bench)
+    bench.require("update from copy 1 corrected", "update from copy 2", "update uncorrectable")
+    # The walk comes back to a planted error in a short run only at the proof size
+    if bench.num_ids <= 8:
+        bench.require("walk from copy 1 corrected", "walk uncorrectable")
 
 
 @cocotb.test()
@@ -187,3 +196,54 @@ async def test_reset_in_traffic(dut):
         random_request(rng, bench, ids)
     await bench.drain()
     expect_counts(bench)
+
+
+@cocotb.test()
+async def test_clear_meets_updates(dut):
+    """A host request of one counter with updates of it planned in the three
+    cycles before and after its entry, often right after an error planted in
+    its copies. Updates of another counter keep the walk away meanwhile."""
+    rng = random.Random(17)
+    bench = StatsBench(dut, rng)
+    await bench.start()
+    await bench.run(2 * ACCEPT_TO_STATS)
+    for trial in range(300):
+        kind = rng.choice(KINDS)
+        index = rng.randrange(bench.num_ids)
+        counter_id = full_id(rng, bench, index)
+        other_id = full_id(rng, bench, (index + rng.randrange(1, bench.num_ids)) % bench.num_ids)
+        ids = [full_id(rng, bench, rng.randrange(bench.num_ids)) for _ in KINDS]
+
+        def plan(cycle, win, target=counter_id):
+            planned = list(ids)
+            planned[kind] = target
+            bench.schedule[cycle] = (win, planned, random_length(rng))
+
+        for offset in range(rng.randrange(0, 6)):
+            plan(bench.cycle + offset, 1 << kind)
+        await bench.run(6)
+
+        # One write of the counter takes the error, three cycles after its
+        # update
+        plant = rng.random() < 0.7
+        if plant:
+            plan(bench.cycle, 1 << kind)
+            for offset in range(1, 12):
+                plan(bench.cycle + offset, 1 << kind, other_id)
+            await bench.run(3)
+            bench.arm(rng.choice((1, 2, 2)), rng.choice((1, 2, 2, 3)), kind, counter_id)
+
+        # The request enters in the cycle after its own
+        entry = bench.cycle + 3 + rng.randrange(0, 3)
+        for distance in range(-3, 4):
+            if rng.random() < (0.35 if distance < 0 else 0.7):
+                plan(entry + distance, rng.choice((1 << kind, 3)))
+        await bench.run(entry - 1 - bench.cycle)
+        bench.request(kind, counter_id, rng.choices(OPS, weights=(2, 5, 1))[0])
+        await bench.run(8)
+        bench.schedule.clear()
+        bench.request(kind, counter_id, "read")
+        await bench.drain()
+    expect_counts(bench)
+    bench.require("clear uncorrectable", "update after a read with clear that failed", "clear kills at 0", "clear kills at 1", "clear kills at 2",
+                  "clear_kind kills at 0", "clear_kind kills at 1", "clear_kind kills at 2")
