@@ -686,3 +686,89 @@ so the repair's read meets the MOVE's mark in the same cycle, and the
 wrapper's same-address bypass hands it the new mark. A shadow fix writes
 its correctable words around an uncorrectable one, and an injected shadow
 flip then goes to the first word it writes.
+
+Counter unit
+------------
+
+``sol_stats`` keeps the per-entry counters. It holds one ``sol_stats_kind``
+per kind, and each of them has its own update pipe, two copies of its
+counter RAM (``sol_ram_1r1w``, one SECDED word over ``{bytes, packets}``
+per counter) and one zero flag per counter in flops. Both copies are written
+with the same word in the same cycle. The pipe takes one entry per cycle and
+never stalls. An entry is the update of a lookup that won an entry of the
+kind, or else a refresh of the walk index with an increment of zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - stage
+     - work
+   * - read
+     - RAM read addresses, id compares with the entries of the decode and
+       add stages, kills of a clear entering beside the entry
+   * - decode
+     - SECDED decode of both copies, zero flag read, choice of the base
+       source
+   * - add
+     - base select (an AND-OR of registered selects) and the add
+   * - write
+     - SECDED encode, injected flips, write of both copies, flag cleared
+
+We read every entry's base from the newest older entry of the same counter
+still in flight. The add stage takes back its own sum of the previous cycle
+from the write stage, and the sum of the cycle before that from one more
+register. Older writes are in the RAM, and a write in the entry's read cycle
+reaches it through the wrapper's same-address bypass. The id compares are
+made in the read stage and the SECDED decode sits in the decode stage, so
+the one-cycle loop holds only the base select and the 56-bit add.
+
+An entry without an older one in flight reads the zero flag. A flagged
+counter counts from zero. Otherwise the entry takes copy 1 when it decodes,
+or else copy 2 when it was read, and when neither decodes it counts from its
+own increment and pulses ``stats_csr_uncorrectable``. Copy 2's read port
+belongs to the host read when one enters, and the update reads it only when
+no host read enters or when both have the same counter index. The walk
+issues only in cycles with neither an update nor a host read of its kind.
+
+Host requests
+~~~~~~~~~~~~~
+
+A request is registered, waits for its boundary, and then enters beside the
+update of its cycle, ordered after it. Its response leaves exactly four
+cycles after it entered, so a request that does not wait is answered five
+cycles after ``csr_stats_req_valid``. The boundary is the ``seq`` of that
+cycle's lookup plus one, or the number of the next lookup to reach stage 11
+when there is none.
+
+- A read takes its value like an update would, from the same-cycle update,
+  an older entry in flight, the zero flag or copy 2. Only a value from copy
+  2 can fail, and it then returns the error flag with zero counts.
+- A read with clear also kills every older entry of its counter in the
+  read, decode and add stages. A killed entry writes zero, and newer entries
+  take zero from it instead of its sum. The read's own value still sees the
+  sums. The clear sets the flag one cycle after it entered, so that the
+  older entry of its own cycle reads the flag without it.
+- A clear of the kind kills every entry in those three stages and sets every
+  flag of the kind in one cycle.
+- An entry in the write stage is not killed. Its write lands in the cycle
+  the clear enters, and the flag set of the next cycle covers it.
+
+When a read with clear takes its value from copy 2 and that word is
+uncorrectable, no entry was killed, since none of its counter was in flight.
+We then drop the flag set, which is decided in the decode stage from the
+same decode, so the entries that follow read the flag as it was and count
+on the value that copy 1 holds.
+
+The hold compares modulo 2\ :sup:`32` by the sign of the difference. A
+completion whose commit sequence is ahead of the next lookup to reach stage
+11 sets a pending bit and loads its target, and the bit clears once the
+lookups reach it. A request captures the bit and the target in its own
+cycle, so later completions never extend its wait. A completion is never
+more than 16 lookups ahead of stage 11, which keeps the wait within the 24
+cycles of the interface specification.
+
+Reset sets every zero flag, so the RAMs need no sweep, and drops every entry
+and request in flight. An armed injection inverts code bit 0, or bits 0 and
+1, of the next write of its counter (a walk write included) in the selected
+copies, and ``stats_csr_inject_used`` pulses in that write cycle.
