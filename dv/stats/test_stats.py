@@ -1,8 +1,18 @@
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 
-from stats_bench import ACCEPT_TO_STATS, PKT_LEN_MAX, BenchError, StatsBench
+# The stimulus seeds follow SIM_SEED like those of the top-level sets, from
+# the generator package, which needs the model package beside it
+DV = Path(__file__).resolve().parent.parent
+for package_dir in ("model", "gen"):
+    if str(DV / package_dir) not in sys.path:
+        sys.path.insert(0, str(DV / package_dir))
+
+from solgen import stimulus_seed  # noqa: E402
+from stats_bench import ACCEPT_TO_STATS, PKT_LEN_MAX, BenchError, StatsBench  # noqa: E402
 
 KINDS = (0, 1)
 OPS = ("read", "clear", "clear_kind")
@@ -51,7 +61,7 @@ def expect_counts(bench):
 async def test_smoke(dut):
     """Counts of a few ids, a read in the first cycle after reset, a read
     with clear and a clear of the kind."""
-    rng = random.Random(11)
+    rng = random.Random(stimulus_seed(11))
     bench = StatsBench(dut, rng)
     await bench.start()
     bench.request(0, 3, "read")
@@ -88,7 +98,7 @@ async def traffic(bench, rng, cycles, ids, request_rate=0.2, op_weights=(5, 4, 1
 async def test_hot_id(dut):
     """One id won in every cycle by both kinds, with reads, reads with clear
     and clears of the kind at every distance."""
-    rng = random.Random(12)
+    rng = random.Random(stimulus_seed(12))
     bench = StatsBench(dut, rng)
     await bench.start()
     hot = full_id(rng, bench, 3 % bench.num_ids)
@@ -107,7 +117,7 @@ async def test_hot_id(dut):
 @cocotb.test()
 async def test_alternating_ids(dut):
     """Two ids in turn, and ids that differ only above the counter index."""
-    rng = random.Random(13)
+    rng = random.Random(stimulus_seed(13))
     bench = StatsBench(dut, rng)
     await bench.start()
     pair = [full_id(rng, bench, 1), full_id(rng, bench, 6 % bench.num_ids)]
@@ -129,7 +139,7 @@ async def test_alternating_ids(dut):
 @cocotb.test()
 async def test_random_traffic(dut):
     """Random ids and gaps, completions that make requests wait."""
-    rng = random.Random(14)
+    rng = random.Random(stimulus_seed(14))
     bench = StatsBench(dut, rng)
     await bench.start()
     span = min(bench.num_ids, 16)
@@ -148,7 +158,7 @@ async def test_random_traffic(dut):
 async def test_injected_errors(dut):
     """Single and double errors in either copy and both, planted in the
     counters that updates, the walk and host reads meet."""
-    rng = random.Random(15)
+    rng = random.Random(stimulus_seed(15))
     bench = StatsBench(dut, rng)
     await bench.start()
     ids = [full_id(rng, bench, index % bench.num_ids) for index in (0, 1, 2, 5)]
@@ -178,7 +188,7 @@ async def test_injected_errors(dut):
 async def test_reset_in_traffic(dut):
     """Resets at random moments drop everything in flight; a request right
     after reset returns zeros."""
-    rng = random.Random(16)
+    rng = random.Random(stimulus_seed(16))
     bench = StatsBench(dut, rng)
     await bench.start()
     ids = [full_id(rng, bench, index % bench.num_ids) for index in (0, 3, 4)]
@@ -203,7 +213,7 @@ async def test_clear_meets_updates(dut):
     """A host request of one counter with updates of it planned in the three
     cycles before and after its entry, often right after an error planted in
     its copies. Updates of another counter keep the walk away meanwhile."""
-    rng = random.Random(17)
+    rng = random.Random(stimulus_seed(17))
     bench = StatsBench(dut, rng)
     await bench.start()
     await bench.run(2 * ACCEPT_TO_STATS)
