@@ -126,8 +126,8 @@ module sol_stats
   // KINDS
   logic [NUM_CNT_KINDS-1:0]              kind_done;
   logic [NUM_CNT_KINDS-1:0]              kind_error;
-  logic [NUM_CNT_KINDS-1:0][PKT_W-1:0]   kind_pkts;
-  logic [NUM_CNT_KINDS-1:0][BYTE_W-1:0]  kind_bytes;
+  logic [NUM_CNT_KINDS-1:0][  PKT_W-1:0] kind_pkts;
+  logic [NUM_CNT_KINDS-1:0][ BYTE_W-1:0] kind_bytes;
   logic [NUM_CNT_KINDS-1:0]              kind_inject_used;
   logic [NUM_CNT_KINDS-1:0][INDEX_W-1:0] kind_err_index;
 

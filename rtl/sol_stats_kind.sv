@@ -116,22 +116,22 @@ module sol_stats_kind
   end
 
   // DECODE STAGE
-  logic                         decode_packet_q;
-  logic   [    PKT_LEN_W-1:0]   decode_len_q;
-  logic                         decode_second_q;  // copy 2 was read for the update
-  logic                         decode_near_q;
-  logic                         decode_near_dead_q;
-  logic                         decode_far_q;
-  logic                         decode_far_dead_q;
-  logic                         host_decode_valid_q;
-  index_t                       host_decode_index_q;
-  logic                         host_decode_clear_q;
-  logic                         host_decode_clear_kind_q;
-  logic                         host_decode_same_q;
-  logic                         host_decode_near_q;
-  logic                         host_decode_near_dead_q;
-  logic                         host_decode_far_q;
-  logic                         host_decode_far_dead_q;
+  logic                   decode_packet_q;
+  logic   [PKT_LEN_W-1:0] decode_len_q;
+  logic                   decode_second_q;  // copy 2 was read for the update
+  logic                   decode_near_q;
+  logic                   decode_near_dead_q;
+  logic                   decode_far_q;
+  logic                   decode_far_dead_q;
+  logic                   host_decode_valid_q;
+  index_t                 host_decode_index_q;
+  logic                   host_decode_clear_q;
+  logic                   host_decode_clear_kind_q;
+  logic                   host_decode_same_q;
+  logic                   host_decode_near_q;
+  logic                   host_decode_near_dead_q;
+  logic                   host_decode_far_q;
+  logic                   host_decode_far_dead_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,20 +240,20 @@ module sol_stats_kind
   end
 
   // ADD STAGE
-  logic                add_packet_q;
-  logic [PKT_LEN_W-1:0] add_len_q;
-  logic                add_take_near_q;
-  logic                add_take_far_q;
-  logic                add_take_first_q;
-  logic                add_take_second_q;
-  logic                add_failed_q;
+  logic                    add_packet_q;
+  logic   [ PKT_LEN_W-1:0] add_len_q;
+  logic                    add_take_near_q;
+  logic                    add_take_far_q;
+  logic                    add_take_first_q;
+  logic                    add_take_second_q;
+  logic                    add_failed_q;
   count_t [NUM_COPIES-1:0] add_copy_q;
-  logic                host_add_valid_q;
-  logic                host_add_same_q;
-  logic                host_add_take_near_q;
-  logic                host_add_take_far_q;
-  logic                host_add_take_second_q;
-  logic                host_add_error_q;
+  logic                    host_add_valid_q;
+  logic                    host_add_same_q;
+  logic                    host_add_take_near_q;
+  logic                    host_add_take_far_q;
+  logic                    host_add_take_second_q;
+  logic                    host_add_error_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,7 +383,7 @@ module sol_stats_kind
   always_ff @(posedge clk) begin
     if (host_write_valid_q) begin
       host_error <= host_write_error_q;
-      host_pkts <= host_count.pkts;
+      host_pkts  <= host_count.pkts;
       host_bytes <= host_count.bytes;
     end
   end
