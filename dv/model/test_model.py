@@ -311,9 +311,9 @@ def test_registers():
     assert model.read_register(Reg.ID).value == 0x534F4C54
     assert model.read_register(Reg.CONFIG).value == 0x50010010
     assert model.write_register(Reg.IRQ_ENABLE, 0xFFFFFFFF) == OKAY
-    assert model.read_register(Reg.IRQ_ENABLE).value == 0x3F
+    assert model.read_register(Reg.IRQ_ENABLE).value == 0x7F
     assert model.write_register(Reg.IRQ_ENABLE, 0x1, strb=0x3) == SLVERR
-    assert model.read_register(Reg.IRQ_ENABLE).value == 0x3F
+    assert model.read_register(Reg.IRQ_ENABLE).value == 0x7F
     assert model.write_register(Reg.IRQ_TEST, 0x24) == OKAY
     assert model.irq
     assert model.write_register(Reg.IRQ_STATUS, 0x04) == OKAY
@@ -321,9 +321,9 @@ def test_registers():
     assert model.write_register(0x0028, 1) == SLVERR
     assert model.read_register(0x0028).resp == SLVERR
     assert model.read_register(0x0028).value == 0
-    assert model.read_register(Reg.VERSION).value == 0x00000100
+    assert model.read_register(Reg.VERSION).value == 0x00000101
     assert model.write_register(Reg.VERSION, 0xFFFFFFFF) == OKAY
-    assert model.read_register(Reg.VERSION).value == 0x00000100
+    assert model.read_register(Reg.VERSION).value == 0x00000101
     assert model.read_register(0x010C).resp == SLVERR
     assert model.read_register(0x1200).resp == SLVERR
     assert model.write_register(0x0400 + 4, 0xFFFFFFFF) == OKAY

@@ -170,6 +170,86 @@ def register(name, access):
     pass
 
 
+# PER-ENTRY COUNTERS
+
+COUNTER_KINDS = ["ROUTE", "ACL"]
+COUNTER_ACTIONS = ["READ", "READ_CLEAR", "CLEAR_KIND"]
+LENGTH_BINS = ["zero", "short", "long", "largest"]
+LATENCY_BINS = ["to_16", "to_32", "to_40"]
+# Where a counted entry was while lookups won it every cycle
+MOVING_CASES = ["route_move", "acl_move", "bank_slide", "scrub_repair", "rewrite", "acl_shift_tie"]
+AFTER_COMPLETION = ["ROUTE_DELETE", "ACL_DELETE", "ROUTE_INSERT"]
+
+
+def length_bin(length):
+    if length == 0:
+        return "zero"
+    if length == 16383:
+        return "largest"
+    return "short" if length < 2048 else "long"
+
+
+def latency_bin(cycles):
+    if cycles <= 16:
+        return "to_16"
+    return "to_32" if cycles <= 32 else "to_40"
+
+
+@CoverPoint("top.counter.kind", xf=lambda kind, length, aliased: kind, bins=COUNTER_KINDS)
+@CoverPoint("top.counter.length", xf=lambda kind, length, aliased: length_bin(length), bins=LENGTH_BINS)
+@CoverCross("top.counter.kind_x_length", items=["top.counter.kind", "top.counter.length"])
+@CoverPoint("top.counter.alias", xf=lambda kind, length, aliased: kind if aliased else None, bins=COUNTER_KINDS)
+def counted(kind, length, aliased):
+    pass
+
+
+@CoverPoint("top.counter.tie", vname="tie", bins=[True])
+def counted_tie(tie):
+    pass
+
+
+@CoverPoint("top.counter.action", xf=lambda action, kind: action, bins=COUNTER_ACTIONS)
+@CoverPoint("top.counter.command_kind", xf=lambda action, kind: kind, bins=COUNTER_KINDS)
+@CoverCross("top.counter.action_x_kind", items=["top.counter.action", "top.counter.command_kind"])
+def counter_command(action, kind):
+    pass
+
+
+@CoverPoint("top.counter.error", vname="action", bins=COUNTER_ACTIONS[:2])
+def counter_error(action):
+    pass
+
+
+@CoverPoint("top.counter.boundary_hot", vname="action", bins=COUNTER_ACTIONS[:2])
+def counter_boundary_hot(action):
+    pass
+
+
+@CoverPoint("top.counter.latency", xf=lambda cycles: latency_bin(cycles), bins=LATENCY_BINS)
+def counter_latency(cycles):
+    pass
+
+
+@CoverPoint("top.counter.issue_offset", vname="offset", bins=list(range(16)))
+def counter_offset(offset):
+    pass
+
+
+@CoverPoint("top.counter.after_completion", vname="opcode", bins=AFTER_COMPLETION)
+def counter_after_completion(opcode):
+    pass
+
+
+@CoverPoint("top.counter.moving", vname="case", bins=MOVING_CASES)
+def counter_moving(case):
+    pass
+
+
+@CoverPoint("top.counter.reset", vname="case", bins=["mid_traffic", "first_access"])
+def counter_reset(case):
+    pass
+
+
 def export(log, path):
     for name in sorted(coverage_db):
         item = coverage_db[name]

@@ -28,6 +28,8 @@ for package_dir in ("model", "gen"):
 from solmodel import (  # noqa: E402
     LOOKUP_LATENCY,
     Completion,
+    CounterAction,
+    CounterKind,
     ModelError,
     Opcode,
     Status,
@@ -37,11 +39,21 @@ from solmodel import (  # noqa: E402
 )
 from solmodel.banks import UP, Placement, Splice, splice  # noqa: E402
 from solmodel.commands import Command  # noqa: E402
+from solmodel.counters import CounterResult  # noqa: E402
 from solmodel.routes import ChainForest, decode_route  # noqa: E402
 from solmodel.spec import ACL_TABLES, DEST_NONE, NUM_CLASSES, ROUTE_TABLES, ROWS_PER_ENTRY, ROW_BITS, ones  # noqa: E402
 from solgen import RawTables, run_seed, standard_profiles, standard_ranges, stimulus_seed  # noqa: E402
 from solmodel.model import OKAY  # noqa: E402
-from solmodel.spec import BUILDS, Reg, seq_add, seq_before, seq_diff  # noqa: E402
+from solmodel.spec import (  # noqa: E402
+    BUILDS,
+    COUNTER_DONE_BOUND,
+    COUNTER_ID_BITS,
+    PACKET_LENGTH_SHIFT,
+    Reg,
+    seq_add,
+    seq_before,
+    seq_diff,
+)
 
 import tcam_coverage as coverage  # noqa: E402
 from acl_monitor import AclMonitor  # noqa: E402
@@ -65,7 +77,7 @@ READY_VALID_OUTPUTS = (
 )
 
 # Writes the model can place while lookups and commands run
-TRAFFIC_SAFE_WRITES = {Reg.PROFILE, Reg.RANGE, Reg.IRQ_ENABLE, Reg.HIT, Reg.SCRUB_CTRL}
+TRAFFIC_SAFE_WRITES = {Reg.PROFILE, Reg.RANGE, Reg.IRQ_ENABLE, Reg.HIT, Reg.SCRUB_CTRL, Reg.CNT_SEL, Reg.CNT_CMD}
 
 # Writes that only the next command uses, so lookups may be in flight
 COMMAND_SAFE_WRITES = {Reg.ERR_INJECT}
@@ -87,6 +99,12 @@ SCRUB_REGISTERS = {
 SEARCH_STAGE = 5
 MAX_GROUP = 4
 
+# The model keeps lookups apart for counter boundaries down to this many
+# lookups below those whose results had left at the CNT_CMD write. A lookup
+# counts before its result leaves, so a lower boundary is an error.
+COUNTER_MARGIN = 64
+COUNTER_STATUS_VALUES = {0x1, 0x2, 0x6}  # busy, done, done with error
+
 
 class TestbenchError(AssertionError):
     pass
@@ -107,6 +125,7 @@ class LookupRecord:
     tuser: int
     result: int = None
     result_cycle: int = None
+    result_tuser: int = None
     missing: bool = False
     answer: object = None
 
@@ -139,6 +158,23 @@ class RegisterWrite:
     version: object = None
     b_cycle: int = None
     resp: int = None
+
+
+@dataclass
+class CounterOp:
+    """One CNT_CMD, from its W transfer to the check of its response against the model."""
+
+    kind: int
+    counter_id: int
+    action: int
+    w_cycle: int
+    results_before: int  # lookups whose results had left at the W transfer
+    commit_floor: int  # commit of the last completion that left before the W transfer
+    done_cycle: int = None
+    seen: CounterResult = None
+    expected: CounterResult = None
+    resolved: Event = field(default_factory=Event)
+    dropped: bool = False
 
 
 @dataclass
@@ -182,7 +218,12 @@ class TcamEnv:
         self.seed = stimulus_seed(seed)
         self.rng = random.Random(self.seed)
         self.log.info("stimulus seed %d (test seed %d, run seed %d)", self.seed, seed, run_seed())
-        self.model = TcamModel(self.config, seq_start=seq_start)
+        # Release 1.0 RTL has no result TUSER and no counter registers
+        try:
+            self.res_tuser = dut.m_axis_res_tuser
+        except AttributeError:
+            self.res_tuser = None
+        self.model = TcamModel(self.config, seq_start=seq_start, counters=self.res_tuser is not None)
         self.cycle = 0
         self.errors = []
         self.error_event = Event()
@@ -235,6 +276,9 @@ class TcamEnv:
         self.ar_queue = deque()
         self.reads = []
         self.writes = []
+        self.counter_ops = deque()
+        self.last_cpl_commit = None
+        self.cpl_commit_before = None  # last completion commit before the current cycle
         if self.routes is not None:
             self.routes.reset()
         if self.refresh is not None:
@@ -337,6 +381,7 @@ class TcamEnv:
         self._sample_registers()
         while not self.cpl_sink.empty():
             self.cpl_sink.recv_nowait()
+        self._counter_horizon()
         self._score()
         if self.refresh is not None:
             self.refresh.sample(self.cycle)
@@ -357,6 +402,10 @@ class TcamEnv:
                 self.error(f"result 0x{data:016x} with no request in flight")
             else:
                 record = self.inflight.popleft()
+                if self.res_tuser is not None:
+                    record.result_tuser = self.level(self.res_tuser)
+                    if record.result_tuser is None:
+                        self.error("m_axis_res_tuser has X or Z bits while valid")
                 if self.cycle != record.cycle + LOOKUP_LATENCY:
                     self.error(
                         f"result of lookup {record.seq} (accepted in cycle {record.cycle}) "
@@ -373,6 +422,7 @@ class TcamEnv:
 
     def _sample_commands(self):
         dut = self.dut
+        self.cpl_commit_before = self.last_cpl_commit
         if self._control("s_axis_cmd_tvalid") and self._control("s_axis_cmd_tready"):
             self.cmd_beats.append(int(dut.s_axis_cmd_tdata.value))
             if self._control("s_axis_cmd_tlast"):
@@ -404,6 +454,7 @@ class TcamEnv:
                 record = self.cmd_inflight.popleft()
                 record.raw = data
                 record.cpl_cycle = self.cycle
+                self.last_cpl_commit = Completion.from_int(data).commit_seq
                 record.accepted_when_valid = self.cpl_valid_count
                 self.cmd_done.append(record)
                 if self.routes is not None:
@@ -470,6 +521,8 @@ class TcamEnv:
             self.error(f"write to {name} while lookups or commands are in flight is not modelled")
         versions = len(self.model.config_log)
         clears = len(self.model.hit_clears)
+        if reg == Reg.CNT_CMD and strb == 0xF:
+            self._counter_write(data, w_cycle)
         write.expected_resp = self.model.write_register(addr, data, strb, w_cycle, FOREVER)
         if len(self.model.config_log) > versions:
             write.version = self.model.config_log[-1]
@@ -483,7 +536,8 @@ class TcamEnv:
         return not self.sent_commands and not self.cmd_inflight and not self.cmd_done and not self.cmd_beats
 
     def idle(self):
-        return not self.inflight and self.commands_idle() and self.scored == self.req_count
+        return (not self.inflight and self.commands_idle() and self.scored == self.req_count
+                and not self.counter_ops)
 
     def _lookup_safe(self, record):
         if self.cmd_done:
@@ -502,6 +556,10 @@ class TcamEnv:
                 self.cmd_done.popleft()
                 progress = True
                 continue
+            if self.counter_ops and self._try_counter(self.counter_ops[0]):
+                self.counter_ops.popleft()
+                progress = True
+                continue
             index = self.scored
             if index < self.req_count and self.lookups[index].known and self._lookup_safe(self.lookups[index]):
                 self._check_lookup(self.lookups[index])
@@ -514,15 +572,18 @@ class TcamEnv:
             matching = [a for a in answers if a.result == record.result]
             if matching:
                 chosen = matching[0]
+                if record.result_tuser is not None:
+                    self._check_result_tuser(record, chosen)
             else:
                 expected = ", ".join(f"0x{a.result:016x}" for a in answers)
                 self.error(
-                    f"lookup {record.seq} (cycle {record.cycle}, tuser 0x{record.tuser:05x}, "
+                    f"lookup {record.seq} (cycle {record.cycle}, tuser 0x{record.tuser:09x}, "
                     f"header 0x{record.header:064x}): result 0x{record.result:016x}, "
                     f"expected {expected}"
                 )
-        self.model.accept_lookup(record.seq, record.cycle, chosen)
+        self.model.accept_lookup(record.seq, record.cycle, chosen, record.tuser, record.result_tuser)
         record.answer = chosen
+        self._cover_counting(record, chosen)
         if self.refresh is not None:
             self.refresh.lookup(record, chosen)
         for winner in chosen.winners:
@@ -534,6 +595,174 @@ class TcamEnv:
         rules = {a.acl.entry.rule_id for a in answers if a.acl is not None and a.acl.managed}
         if len(rules) > 1:
             coverage.acl_tie(True)
+
+    def _check_result_tuser(self, record, answer):
+        if self.model.tuser_allowed(answer, record.result_tuser):
+            return
+        route_ids, acl_ids = self.model.counted_ids(answer)
+        route_id = record.result_tuser & ((1 << COUNTER_ID_BITS) - 1)
+        acl_id = record.result_tuser >> COUNTER_ID_BITS
+        self.error(
+            f"lookup {record.seq} (result 0x{record.result:016x}): result TUSER route id {route_id} ACL id "
+            f"{acl_id}, expected route {sorted(route_ids) or [0]} and ACL {sorted(acl_ids) or [0]}"
+        )
+
+    def _cover_counting(self, record, answer):
+        if record.result_tuser is None:
+            return
+        route_ids, acl_ids = self.model.counted_ids(answer)
+        length = record.tuser >> PACKET_LENGTH_SHIFT
+        counted = {CounterKind.ROUTE: record.result_tuser & ones(COUNTER_ID_BITS),
+                   CounterKind.ACL: record.result_tuser >> COUNTER_ID_BITS}
+        for kind, ids in ((CounterKind.ROUTE, route_ids), (CounterKind.ACL, acl_ids)):
+            if ids:
+                coverage.counted(kind.name, length, counted[kind] >= self.config.num_counters)
+        if len(acl_ids) > 1:
+            coverage.counted_tie(True)
+
+    # COUNTER COMMANDS
+
+    def _counter_write(self, data, w_cycle):
+        """A CNT_CMD W transfer: follow the command it starts, unless the block ignores it."""
+        action = next((bit for bit in (CounterAction.CLEAR_KIND, CounterAction.READ_CLEAR, CounterAction.READ)
+                       if data & bit), None)
+        busy = bool(self.model.cnt_status & 1)
+        if action is None or busy or self.res_tuser is None:
+            return
+        select = self.model.cnt_sel
+        op = CounterOp(
+            kind=select >> 16 & 1,
+            counter_id=select & ((1 << COUNTER_ID_BITS) - 1),
+            action=action,
+            w_cycle=w_cycle,
+            results_before=self.results_known,
+            commit_floor=self.cpl_commit_before,
+        )
+        self.counter_ops.append(op)
+
+    def _try_counter(self, op):
+        """Check a counter response once every lookup below its boundary has been scored."""
+        if op.seen is None:
+            return False
+        boundary_index = self.index_of(op.seen.boundary)
+        if boundary_index > self.scored:
+            return False
+        try:
+            op.expected = self.model.counter_command(op.kind, op.counter_id, op.action, op.seen.boundary,
+                                                     op.seen.error)
+        except ModelError as exc:
+            self.error(f"counter command {self.describe_counter(op)}: {exc}")
+            op.resolved.set()
+            return True
+        if op.seen != op.expected:
+            self.error(f"counter command {self.describe_counter(op)}: {op.seen.describe()}, "
+                       f"expected {op.expected.describe()}")
+        self._cover_counter(op)
+        op.resolved.set()
+        return True
+
+    @staticmethod
+    def describe_counter(op):
+        return (f"{CounterAction(op.action).name} of {CounterKind(op.kind).name} id {op.counter_id} "
+                f"(W transfer in cycle {op.w_cycle})")
+
+    def _cover_counter(self, op):
+        coverage.counter_command(CounterAction(op.action).name, CounterKind(op.kind).name)
+        if op.seen.error:
+            coverage.counter_error(CounterAction(op.action).name)
+        index = self.index_of(op.seen.boundary)
+        if 0 < index < self.req_count and self.lookups[index].cycle == self.lookups[index - 1].cycle + 1:
+            # Lookups ran every cycle across the boundary, and the counted ones below it were in flight
+            previous = self.lookups[index - 1].answer
+            if previous is not None and op.action != CounterAction.CLEAR_KIND:
+                route_ids, acl_ids = self.model.counted_ids(previous)
+                ids = route_ids if op.kind == CounterKind.ROUTE else acl_ids
+                if op.counter_id in ids:
+                    coverage.counter_boundary_hot(CounterAction(op.action).name)
+        if op.done_cycle is not None:
+            coverage.counter_latency(op.done_cycle - op.w_cycle)
+
+    def _counter_horizon(self):
+        lowest = self.results_known
+        for op in self.counter_ops:
+            lowest = min(lowest, op.results_before)
+        self.model.stats.advance(max(0, lowest - COUNTER_MARGIN))
+
+    async def collect_counter(self, op, bound=4000):
+        """Poll CNT_STATUS until done, read the response registers and wait for the model's check."""
+        while True:
+            status, resp = await self.read(Reg.CNT_STATUS)
+            read = self.reads[-1]
+            if resp != OKAY or status not in COUNTER_STATUS_VALUES:
+                self.error(f"CNT_STATUS read 0x{status:08x} response {resp} after {self.describe_counter(op)}")
+            late = read.ar_cycle > op.w_cycle + COUNTER_DONE_BOUND
+            if status & 0x2:
+                break
+            if late:
+                self.error(f"CNT_STATUS 0x{status:08x} read from cycle {read.ar_cycle}, over "
+                           f"{COUNTER_DONE_BOUND} cycles after the W transfer of {self.describe_counter(op)}")
+                if read.ar_cycle > op.w_cycle + bound:
+                    raise TestbenchError(f"counter command {self.describe_counter(op)} never done")
+        op.done_cycle = read.r_cycle
+        self.model.cnt_status &= ~1
+        words = {}
+        for reg in (Reg.CNT_BOUNDARY, Reg.CNT_PKT_LO, Reg.CNT_PKT_HI, Reg.CNT_BYTE_LO, Reg.CNT_BYTE_HI):
+            words[reg], resp = await self.read(reg)
+            if resp != OKAY:
+                self.error(f"read of {reg.name} gave response {resp}")
+        if words[Reg.CNT_PKT_HI] >> 8 or words[Reg.CNT_BYTE_HI] >> 24:
+            self.error(f"counter response has bits set past the counts: PKT_HI 0x{words[Reg.CNT_PKT_HI]:08x} "
+                       f"BYTE_HI 0x{words[Reg.CNT_BYTE_HI]:08x}")
+        op.seen = CounterResult(
+            error=bool(status & 0x4),
+            boundary=words[Reg.CNT_BOUNDARY],
+            packets=words[Reg.CNT_PKT_LO] | (words[Reg.CNT_PKT_HI] & 0xFF) << 32,
+            bytes=words[Reg.CNT_BYTE_LO] | (words[Reg.CNT_BYTE_HI] & 0xFFFFFF) << 32,
+        )
+        self._check_boundary(op)
+        await self.wait_until(lambda: op.resolved.is_set(), bound, f"check of {self.describe_counter(op)}")
+        if op.dropped:
+            raise TestbenchError(f"counter command {self.describe_counter(op)} was dropped by a reset")
+        self.raise_errors()
+        return op
+
+    def _check_boundary(self, op):
+        boundary = op.seen.boundary
+        what = f"counter command {self.describe_counter(op)}: boundary {boundary}"
+        if op.commit_floor is not None and seq_before(boundary, op.commit_floor):
+            self.error(f"{what} is below commit {op.commit_floor} of a completion that left before its W transfer")
+        accepted = len(self.lookups)
+        while accepted and self.lookups[accepted - 1].cycle > op.done_cycle:
+            accepted -= 1
+        if seq_before(self.seq_of(accepted), boundary):
+            self.error(f"{what} is past the {accepted} lookups accepted when done was read")
+            op.seen.boundary = self.seq_of(accepted)
+        if self.index_of(boundary) < op.results_before - COUNTER_MARGIN:
+            self.error(f"{what} is below lookups whose results had left {COUNTER_MARGIN} lookups before its W "
+                       f"transfer (up to number {self.seq_of(op.results_before - 1)})")
+            op.seen.boundary = self.seq_of(max(0, op.results_before - COUNTER_MARGIN))
+
+    async def counter_command(self, kind, counter_id, action, select=True):
+        """Select a counter, start a counter command and check its response; returns the CounterOp."""
+        if select:
+            await self.write(Reg.CNT_SEL, counter_id & ((1 << COUNTER_ID_BITS) - 1) | int(kind) << 16)
+        ops = len(self.counter_ops)
+        started = {id(op) for op in self.counter_ops}
+        await self.write(Reg.CNT_CMD, int(action))
+        new = [op for op in self.counter_ops if id(op) not in started]
+        if not new:
+            raise TestbenchError(f"CNT_CMD write of {int(action)} started no command (busy or ignored), "
+                                 f"{ops} command(s) pending")
+        return await self.collect_counter(new[0])
+
+    async def read_counter(self, kind, counter_id, clear=False):
+        action = CounterAction.READ_CLEAR if clear else CounterAction.READ
+        op = await self.counter_command(kind, counter_id, action)
+        return op.seen
+
+    async def clear_counters(self, kind):
+        op = await self.counter_command(kind, 0, CounterAction.CLEAR_KIND)
+        return op.seen
 
     def _try_command(self, record):
         seen = Completion.from_int(record.raw)
@@ -670,6 +899,9 @@ class TcamEnv:
         for record in list(self.sent_commands) + list(self.cmd_inflight) + list(self.cmd_done):
             record.dropped = True
             record.done.set()
+        for op in self.counter_ops:
+            op.dropped = True
+            op.resolved.set()
         self._clear_state()
         self.model.reset()
         await ClockCycles(self.dut.clk, hold)

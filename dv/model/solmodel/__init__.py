@@ -15,6 +15,7 @@ from .commands import (
     slot_write,
     table_mode,
     to_bytes,
+    with_counter_id,
 )
 from .keys import Profile, PortRange, acl_key, header_field, range_bits, route_key, table_key
 from .model import (
@@ -47,6 +48,8 @@ from .spec import (
     ROWS_PER_ENTRY,
     Cause,
     Config,
+    CounterAction,
+    CounterKind,
     Opcode,
     Reason,
     Reg,

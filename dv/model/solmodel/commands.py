@@ -2,6 +2,7 @@ from dataclasses import dataclass
 
 from .spec import (
     CMD_BEAT_BITS,
+    COUNTER_ID_BITS,
     ROWS_PER_ENTRY,
     ROW_BITS,
     Opcode,
@@ -12,6 +13,7 @@ from .spec import (
 )
 
 BEAT_BYTES = CMD_BEAT_BITS // 8
+COUNTER_ID_LOW = 96  # beat 0 [107:96] of ROUTE_INSERT and SLOT_WRITE
 
 
 def data_beats(table):
@@ -39,8 +41,9 @@ def beat0(opcode, tag, table=0, extra=0):
     return (opcode & 0xFF) | (tag & 0xFFFF) << 16 | (table & 0x3) << 32 | extra
 
 
-def slot_write(tag, table, bank, row, value, mask, data, valid=True):
+def slot_write(tag, table, bank, row, value, mask, data, valid=True, counter_id=0):
     extra = (bank & 0xF) << 40 | (row & 0xFF) << 48 | int(valid) << 63 | (data & ones(24)) << 64
+    extra |= (counter_id & ones(COUNTER_ID_BITS)) << COUNTER_ID_LOW
     count = data_beats(table)
     return (
         [beat0(Opcode.SLOT_WRITE, tag, table, extra)]
@@ -68,8 +71,9 @@ def hit_query_rule(tag, table, rule_id, clear=False):
     return [beat0(Opcode.HIT_QUERY, tag, table, extra), 0]
 
 
-def route_insert(tag, table, length, vrf, address, next_hop):
+def route_insert(tag, table, length, vrf, address, next_hop, counter_id=0):
     extra = (length & 0xFF) << 40 | (vrf & 0xFFF) << 48 | (next_hop & ones(20)) << 64
+    extra |= (counter_id & ones(COUNTER_ID_BITS)) << COUNTER_ID_LOW
     return [beat0(Opcode.ROUTE_INSERT, tag, table, extra), address & ones(128)]
 
 
@@ -90,6 +94,13 @@ def acl_insert(tag, table, rule_class, rule_id, action, value, mask):
 
 def acl_delete(tag, table, rule_id):
     return [beat0(Opcode.ACL_DELETE, tag, table, (rule_id & 0xFFF) << 48)]
+
+
+def with_counter_id(beats, counter_id):
+    """A copy of a ROUTE_INSERT or SLOT_WRITE with another counter id in beat 0."""
+    field_mask = ones(COUNTER_ID_BITS) << COUNTER_ID_LOW
+    head = beats[0] & ~field_mask | (counter_id & ones(COUNTER_ID_BITS)) << COUNTER_ID_LOW
+    return [head] + list(beats[1:])
 
 
 def to_bytes(beats):
@@ -144,6 +155,10 @@ class Command:
     @property
     def data(self):
         return field(self.head, 87, 64)
+
+    @property
+    def counter_id(self):
+        return field(self.head, COUNTER_ID_LOW + COUNTER_ID_BITS - 1, COUNTER_ID_LOW)
 
     @property
     def destination(self):

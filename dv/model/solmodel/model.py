@@ -2,6 +2,7 @@ from dataclasses import dataclass, field as dc_field
 from itertools import combinations, permutations, product
 
 from .banks import Splice, pool_after_leave, splice
+from .counters import CounterResult, CounterStore
 from .commands import Command, Completion, data_beats
 from .routes import ADDRESS_BITS, ChainForest, make_key, route_mask, route_value
 from .keys import PROFILE_WORD_MASKS, PortRange, Profile, acl_key, route_key, table_key
@@ -20,7 +21,10 @@ from .spec import (
     ACL_DELETE_MOVES,
     ACL_INSERT_MOVES,
     ACL_TABLES,
+    COUNTER_ID_BITS,
     ID_VALUE,
+    LEGACY_IRQ_CAUSES,
+    LEGACY_VERSION_VALUE,
     MAX_CMD_BEATS,
     NUM_CLASSES,
     NUM_IRQ_CAUSES,
@@ -32,11 +36,16 @@ from .spec import (
     ROWS_PER_ENTRY,
     ROW_BITS,
     SEQ_MODULUS,
+    PACKET_LENGTH_BITS,
+    PACKET_LENGTH_SHIFT,
     VERSION_VALUE,
     seq_add,
     seq_before,
+    seq_diff,
     DEST_NONE,
     Cause,
+    CounterAction,
+    CounterKind,
     Opcode,
     Reason,
     Reg,
@@ -59,7 +68,6 @@ REFRESH_BOUND = 1024
 # Lookups accepted this many cycles after a refresh is taken see its word
 REFRESH_SEEN = 32
 
-IRQ_MASK = ones(NUM_IRQ_CAUSES)
 PROFILE_DATA_WORDS = 14
 READ_ONLY = {
     Reg.ID,
@@ -73,8 +81,33 @@ READ_ONLY = {
     Reg.AD_ERR_SLOT,
     Reg.SHADOW_ERR_SLOT,
     Reg.PARITY_ERR_SLOT,
+    Reg.CNT_STATUS,
+    Reg.CNT_BOUNDARY,
+    Reg.CNT_PKT_LO,
+    Reg.CNT_PKT_HI,
+    Reg.CNT_BYTE_LO,
+    Reg.CNT_BYTE_HI,
+    Reg.CNT_ERR_SLOT,
+}
+COUNTER_REGISTERS = {
+    Reg.CNT_SEL,
+    Reg.CNT_CMD,
+    Reg.CNT_STATUS,
+    Reg.CNT_BOUNDARY,
+    Reg.CNT_PKT_LO,
+    Reg.CNT_PKT_HI,
+    Reg.CNT_BYTE_LO,
+    Reg.CNT_BYTE_HI,
+    Reg.CNT_ERR_CNT,
+    Reg.CNT_ERR_SLOT,
 }
 ERR_INJECT_MASK = 0x1F
+COUNTER_INJECT_MASK = 0x1E0  # ERR_INJECT[8:5], kept apart from the slot-operation fields
+COUNTER_INJECT_FLIPS = 0x60
+CNT_SEL_MASK = 0x10FFF
+CNT_STATUS_BUSY = 0x1
+CNT_STATUS_DONE = 0x2
+CNT_STATUS_ERROR = 0x4
 SCRUB_CTRL_MASK = 0x3
 ALL_BITS = ones(32)
 INJECT_AD = 0x3
@@ -102,6 +135,7 @@ class Entry:
     poisoned: bool = False  # poison bit of the stored associated-data word
     lost: bool = False  # the rows of its uncorrectable shadow word are marked
     older: list = dc_field(default_factory=list)  # (take, fault, poisoned) of words a refresh replaced
+    counter_id: int = 0
 
     def matches(self, key):
         return ((key ^ self.value) & self.mask) == 0
@@ -184,6 +218,8 @@ class Answer:
     route: Winner = None
     acl: Winner = None
     config_version: int = 0
+    route_options: list = dc_field(default_factory=list)  # winners that give this result
+    acl_options: list = dc_field(default_factory=list)
 
     @property
     def winners(self):
@@ -301,11 +337,16 @@ class Counters:
 class TcamModel:
     """Transaction-level model of the lookup block, driven in sequence order."""
 
-    def __init__(self, config=RELEASE, seq_start=0):
+    def __init__(self, config=RELEASE, seq_start=0, counters=True):
         self.config = config
         self.seq_start = seq_start % SEQ_MODULUS  # number of the first lookup after reset
         self.follow_refresh = False  # the writer's refresh takes are reported by refresh_taken
+        self.counter_block = counters  # release 1.1 registers; False models release 1.0
         self.reset()
+
+    @property
+    def irq_mask(self):
+        return ones(NUM_IRQ_CAUSES if self.counter_block else LEGACY_IRQ_CAUSES)
 
     # RESET
 
@@ -322,7 +363,15 @@ class TcamModel:
         self.irq_status = 0
         self.irq_enable = 0
         self.err_inject = 0
+        self.counter_inject = 0
+        self.counter_inject_open = False
         self.inject_writes = 0
+        self.stats = CounterStore(self.config.num_counters)
+        self.cnt_sel = 0
+        self.cnt_status = 0
+        self.cnt_last = CounterResult()
+        self.cnt_err_cnt = 0
+        self.cnt_err_slot = 0
         self.counters = Counters()
         self.ad_err_slot = 0
         self.ad_err_slot_options = ()
@@ -613,6 +662,8 @@ class TcamModel:
                             other.acl.ties += 1
                         if other.result == result:
                             self._same_result(other, route_variant, acl_variant)
+                            other.route_options.append(route_variant)
+                            other.acl_options.append(acl_variant)
                     continue
                 seen.add(result)
                 found.append(
@@ -623,9 +674,79 @@ class TcamModel:
                         route=route_variant,
                         acl=acl_variant,
                         config_version=version_index,
+                        route_options=[route_variant],
+                        acl_options=[acl_variant],
                     )
                 )
         return found
+
+    # PER-ENTRY COUNTERS
+
+    @staticmethod
+    def counted_ids(answer):
+        """Counter ids the result may name on each side, an empty set for a side that counts nothing."""
+        route_counts = answer.result >> 60 & 1 and not answer.result >> 62 & 1
+        acl_counts = answer.result >> 61 & 1 and not answer.result >> 63 & 1
+        route_ids = {w.entry.counter_id for w in answer.route_options if w is not None} if route_counts else set()
+        acl_ids = {w.entry.counter_id for w in answer.acl_options if w is not None} if acl_counts else set()
+        return route_ids, acl_ids
+
+    @staticmethod
+    def expected_tuser(answer):
+        """The result TUSER of the first allowed winner on each side."""
+        route_ids, acl_ids = TcamModel.counted_ids(answer)
+        route_id = min(route_ids) if route_ids else 0
+        acl_id = min(acl_ids) if acl_ids else 0
+        return route_id | acl_id << COUNTER_ID_BITS
+
+    def tuser_allowed(self, answer, tuser):
+        route_ids, acl_ids = self.counted_ids(answer)
+        route_id = tuser & ones(COUNTER_ID_BITS)
+        acl_id = tuser >> COUNTER_ID_BITS & ones(COUNTER_ID_BITS)
+        route_good = route_id in route_ids if route_ids else route_id == 0
+        acl_good = acl_id in acl_ids if acl_ids else acl_id == 0
+        return route_good and acl_good
+
+    def lookup_index(self, seq):
+        return seq_diff(seq, self.seq_start)
+
+    def _count_lookup(self, seq, answer, request_tuser, tuser):
+        """Add the lookup to the counters of the ids the result names, or of the first allowed ones."""
+        route_ids, acl_ids = self.counted_ids(answer)
+        if tuser is None or not self.tuser_allowed(answer, tuser):
+            tuser = self.expected_tuser(answer)
+        length = request_tuser >> PACKET_LENGTH_SHIFT & ones(PACKET_LENGTH_BITS)
+        index = self.lookup_index(seq)
+        if route_ids:
+            self.stats.add(CounterKind.ROUTE, tuser & ones(COUNTER_ID_BITS), index, length)
+        if acl_ids:
+            self.stats.add(CounterKind.ACL, tuser >> COUNTER_ID_BITS & ones(COUNTER_ID_BITS), index, length)
+
+    def counter_command(self, kind, counter_id, action, boundary, error=False):
+        """Expected response of a counter command taken at this boundary; applies its clear.
+
+        error is what the block reported. An error response is allowed only
+        while a planted counter fault may have made the read copy
+        uncorrectable, and it zeroes nothing.
+        """
+        index = self.lookup_index(boundary)
+        if not self.stats.covers(index):
+            raise ModelError(f"counter boundary {boundary} falls below the lookups the model keeps apart")
+        if error and action != CounterAction.CLEAR_KIND and self.counter_fault_possible(kind, counter_id):
+            expected = CounterResult(error=True, boundary=boundary)
+        else:
+            packets, total = self.stats.apply(kind, counter_id, action, index)
+            expected = CounterResult(boundary=boundary, packets=packets, bytes=total)
+        self.cnt_last = expected
+        self.cnt_status = CNT_STATUS_DONE | (CNT_STATUS_ERROR if expected.error else 0)
+        return expected
+
+    def counter_fault_possible(self, kind, counter_id):
+        """A double flip armed for the second copy of this counter, whose use the model does not time."""
+        sel_kind = self.cnt_sel >> 16 & 1
+        sel_index = self.config.counter_index(self.cnt_sel & ones(COUNTER_ID_BITS))
+        armed = self.counter_inject_open and self.counter_inject >> 8 & 1
+        return bool(armed) and sel_kind == kind and sel_index == self.config.counter_index(counter_id)
 
     @staticmethod
     def _same_result(kept, route_variant, acl_variant):
@@ -636,11 +757,16 @@ class TcamModel:
             if mine.word not in theirs.words:
                 theirs.alt_words = theirs.alt_words + (mine.word,)
 
-    def accept_lookup(self, seq, cycle, answer):
-        """Apply the side effects of the answer the block gave for lookup seq."""
+    def accept_lookup(self, seq, cycle, answer, request_tuser=0, tuser=None):
+        """Apply the side effects of the answer the block gave for lookup seq.
+
+        request_tuser carries the packet length and tuser is the result TUSER
+        seen, which picks the counted ACL rule of a tie.
+        """
         if seq != self.next_seq:
             raise ModelError(f"lookup {seq} evaluated out of order (expected {self.next_seq})")
         self.next_seq = seq_add(self.next_seq, 1)
+        self._count_lookup(seq, answer, request_tuser, tuser)
         for table in (answer.route_table, answer.acl_table):
             if table is not None:
                 self.counters.lookup[table] = (self.counters.lookup[table] + 1) & ones(32)
@@ -1116,6 +1242,7 @@ class TcamModel:
             # The rewrite writes the whole entry from the command and keeps the hit bit
             self._rewrite_entry(route)
             route.data = next_hop
+            route.counter_id = command.counter_id
             if self.err_inject:
                 self._take_rewrite_injection(route, cycles)
             return Status.OK
@@ -1129,6 +1256,7 @@ class TcamModel:
             rows=ROWS_PER_ENTRY[table],
             key=key,
             table=table,
+            counter_id=command.counter_id,
         )
         self._take_injection(route, seen, cycles)
         routes[key] = route
@@ -1343,6 +1471,7 @@ class TcamModel:
             rule_id=command.rule_id,
             rule_class=command.rule_class,
             table=table,
+            counter_id=command.rule_id,
         )
         if self.err_inject:
             self._take_rule_injection(rule, seen, cycles)
@@ -1448,7 +1577,8 @@ class TcamModel:
             code_errors = min(self.err_inject & INJECT_AD, 2)
             shadow_bad = (self.err_inject >> INJECT_SHADOW_SHIFT) & 0x3 >= 2
             self.entries[bank][row] = Entry(
-                value=value, mask=mask, data=command.data, rows=rows, fault=code_errors, shadow_bad=shadow_bad
+                value=value, mask=mask, data=command.data, rows=rows, fault=code_errors, shadow_bad=shadow_bad,
+                counter_id=command.counter_id,
             )
         else:
             self.entries[bank].pop(row, None)
@@ -1774,6 +1904,8 @@ class TcamModel:
             Reg.SHADOW_ERR_SLOT,
             Reg.REFRESH_DROP_CNT,
         }
+        if self.counter_block:
+            fixed |= COUNTER_REGISTERS
         if addr % 4:
             return None, 0
         if addr in fixed:
@@ -1863,12 +1995,12 @@ class TcamModel:
         values = {
             Reg.ID: lambda: ID_VALUE,
             Reg.CONFIG: lambda: self.config.config_word,
-            Reg.VERSION: lambda: VERSION_VALUE,
+            Reg.VERSION: lambda: VERSION_VALUE if self.counter_block else LEGACY_VERSION_VALUE,
             Reg.STATUS: lambda: 1,
             Reg.SEQ: lambda: (self.next_seq if seq is None else seq) % SEQ_MODULUS,
             Reg.IRQ_STATUS: lambda: self.irq_status,
             Reg.IRQ_ENABLE: lambda: self.irq_enable,
-            Reg.ERR_INJECT: lambda: self.err_inject,
+            Reg.ERR_INJECT: lambda: self.err_inject | self.counter_inject,
             Reg.TABLE_MODES: lambda: sum(int(m) << t | int(f) << (4 + t)
                                          for t, (m, f) in enumerate(zip(self.managed, self.frozen))),
             Reg.BANK_MAP: lambda: self.bank_map_word(index),
@@ -1886,9 +2018,22 @@ class TcamModel:
             Reg.RANGE: lambda: self.ranges[index],
             Reg.PROFILE: lambda: self.profiles[index // PROFILE_WORDS][index % PROFILE_WORDS],
             Reg.HIT: lambda: self.hit_word(index),
+            Reg.CNT_SEL: lambda: self.cnt_sel,
+            Reg.CNT_CMD: lambda: 0,
+            Reg.CNT_STATUS: lambda: self.cnt_status,
+            Reg.CNT_BOUNDARY: lambda: self.cnt_last.boundary,
+            Reg.CNT_PKT_LO: lambda: self.cnt_last.packets & ALL_BITS,
+            Reg.CNT_PKT_HI: lambda: self.cnt_last.packets >> 32,
+            Reg.CNT_BYTE_LO: lambda: self.cnt_last.bytes & ALL_BITS,
+            Reg.CNT_BYTE_HI: lambda: self.cnt_last.bytes >> 32,
+            Reg.CNT_ERR_CNT: lambda: self.cnt_err_cnt,
+            Reg.CNT_ERR_SLOT: lambda: self.cnt_err_slot,
         }
         if name == Reg.IRQ_TEST:
             return RegExpect(0)
+        if name == Reg.ERR_INJECT and self.counter_inject & COUNTER_INJECT_FLIPS:
+            # The armed flips clear themselves at the selected counter's next write, which the model does not time
+            return RegExpect(values[name](), OKAY, care=ALL_BITS & ~COUNTER_INJECT_FLIPS)
         if name in (Reg.PARITY_ERR_CNT, Reg.PARITY_ERR_SLOT, Reg.SHADOW_ERR_CNT, Reg.SHADOW_ERR_SLOT,
                     Reg.IRQ_STATUS):
             self.settle_scrub(cycles)
@@ -1924,15 +2069,27 @@ class TcamModel:
             self._check_scrub_clear(data >> Cause.SCRUB_PARITY & 1, w_cycle, (PARITY,))
             self._check_scrub_clear(data >> Cause.SHADOW_UNCORRECTABLE & 1, w_cycle, (SHADOW_BAD,))
             self._check_scrub_clear(data >> Cause.SCRUB_SHADOW_CORRECTED & 1, w_cycle, (SHADOW_FIXED,))
-            self.irq_status &= ~data & IRQ_MASK
-            self.irq_maybe &= ~data & IRQ_MASK
+            self.irq_status &= ~data & self.irq_mask
+            self.irq_maybe &= ~data & self.irq_mask
         elif name == Reg.IRQ_ENABLE:
-            self.irq_enable = data & IRQ_MASK
+            self.irq_enable = data & self.irq_mask
         elif name == Reg.IRQ_TEST:
-            self.irq_status |= data & IRQ_MASK
+            self.irq_status |= data & self.irq_mask
         elif name == Reg.ERR_INJECT:
             self.err_inject = data & ERR_INJECT_MASK
             self.inject_writes += 1
+            if self.counter_block:
+                self.counter_inject = data & COUNTER_INJECT_MASK
+                if data >> 5 & 3 >= 2 and data >> 8 & 1:
+                    self.counter_inject_open = True
+        elif name == Reg.CNT_SEL:
+            self.cnt_sel = data & CNT_SEL_MASK
+        elif name == Reg.CNT_CMD:
+            # The testbench follows the command and resolves it with counter_command
+            if data & 0x7 and not self.cnt_status & CNT_STATUS_BUSY:
+                self.cnt_status = CNT_STATUS_BUSY
+        elif name == Reg.CNT_ERR_CNT:
+            self.cnt_err_cnt = 0
         elif name == Reg.SCRUB_CTRL:
             self.scrub_ctrl = data & SCRUB_CTRL_MASK
             wide_bad = any(entry.shadow_bad and entry.rows > 1 for bank in self.entries for entry in bank.values())

@@ -15,9 +15,11 @@ NEXT_HOP_BITS = 20
 NUM_PROFILES = 16
 PROFILE_WORDS = 16
 NUM_RANGES = 32
-NUM_IRQ_CAUSES = 6
+NUM_IRQ_CAUSES = 7
+LEGACY_IRQ_CAUSES = 6
 ID_VALUE = 0x534F4C54
-VERSION_VALUE = 0x00000100  # release 1.0
+VERSION_VALUE = 0x00000101  # release 1.1
+LEGACY_VERSION_VALUE = 0x00000100  # release 1.0, without the per-entry counters
 RULE_ID_BITS = 12
 NUM_CLASSES = 64
 ACL_INSERT_MOVES = 31
@@ -25,6 +27,14 @@ ACL_DELETE_MOVES = 32
 ACL_COMMIT_BOUND = 384
 SCRUB_SWEEP_BOUND = 20000
 RELEASE_TOTAL_ROWS = 16 * 256
+
+# PER-ENTRY COUNTERS
+COUNTER_ID_BITS = 12
+PACKET_BITS = 40
+BYTE_BITS = 56
+PACKET_LENGTH_BITS = 14
+PACKET_LENGTH_SHIFT = 20  # request TUSER [33:20]
+COUNTER_DONE_BOUND = 40
 
 
 class Table(IntEnum):
@@ -85,6 +95,18 @@ class Cause(IntEnum):
     COMMAND_ERROR = 3
     SCRUB_PARITY = 4
     SCRUB_SHADOW_CORRECTED = 5
+    COUNTER_UNCORRECTABLE = 6
+
+
+class CounterKind(IntEnum):
+    ROUTE = 0
+    ACL = 1
+
+
+class CounterAction(IntEnum):
+    READ = 1
+    READ_CLEAR = 2
+    CLEAR_KIND = 4
 
 
 class Reg(IntEnum):
@@ -114,6 +136,16 @@ class Reg(IntEnum):
     AD_ERR_SLOT = 0x0150
     SHADOW_ERR_SLOT = 0x0154
     REFRESH_DROP_CNT = 0x0158
+    CNT_SEL = 0x0160
+    CNT_CMD = 0x0164
+    CNT_STATUS = 0x0168
+    CNT_BOUNDARY = 0x016C
+    CNT_PKT_LO = 0x0170
+    CNT_PKT_HI = 0x0174
+    CNT_BYTE_LO = 0x0178
+    CNT_BYTE_HI = 0x017C
+    CNT_ERR_CNT = 0x0180
+    CNT_ERR_SLOT = 0x0184
     RANGE = 0x0200
     PROFILE = 0x0400
     HIT = 0x1000
@@ -192,6 +224,14 @@ class Config:
     def scrub_bound(self):
         """Cycles for a bank sweep, scaled from the release figure by the row count."""
         return -(-SCRUB_SWEEP_BOUND * self.total_rows // RELEASE_TOTAL_ROWS)
+
+    @property
+    def num_counters(self):
+        """Counters per kind: one per row of the array, the id taken modulo this count."""
+        return self.total_rows
+
+    def counter_index(self, counter_id):
+        return counter_id % self.num_counters
 
     def slot_id(self, bank, row):
         """Bank in [15:8] and row in [7:0], as the error registers report them."""
