@@ -211,12 +211,30 @@ def counted_tie(tie):
 @CoverPoint("top.counter.action", xf=lambda action, kind: action, bins=COUNTER_ACTIONS)
 @CoverPoint("top.counter.command_kind", xf=lambda action, kind: kind, bins=COUNTER_KINDS)
 @CoverCross("top.counter.action_x_kind", items=["top.counter.action", "top.counter.command_kind"])
-def counter_command(action, kind):
+def counter_op(action, kind):
     pass
 
 
-@CoverPoint("top.counter.error", vname="action", bins=COUNTER_ACTIONS[:2])
-def counter_error(action):
+@CoverPoint("top.counter.error_response", vname="action", bins=COUNTER_ACTIONS[:2])
+def counter_error_response(action):
+    pass
+
+
+# Counter errors and register accesses that the error and register tests make
+ERROR_FINDERS = ["update", "walk", "host_read"]
+ERROR_COPIES = ["copy1", "copy2", "both"]
+COMMAND_CASES = ["read", "read_clear", "clear_kind", "ignored_none", "ignored_busy", "refused_strobe"]
+
+
+@CoverPoint("top.counter.error.finder", xf=lambda finder, copies, flips: finder, bins=ERROR_FINDERS)
+@CoverPoint("top.counter.error.copies", xf=lambda finder, copies, flips: copies, bins=ERROR_COPIES)
+@CoverPoint("top.counter.error.flips", xf=lambda finder, copies, flips: flips, bins=[1, 2])
+def counter_error(finder, copies, flips):
+    pass
+
+
+@CoverPoint("top.counter.command", vname="kind", bins=COMMAND_CASES)
+def counter_command(kind):
     pass
 
 

@@ -43,7 +43,7 @@ from solmodel.counters import CounterResult  # noqa: E402
 from solmodel.routes import ChainForest, decode_route  # noqa: E402
 from solmodel.spec import ACL_TABLES, DEST_NONE, NUM_CLASSES, ROUTE_TABLES, ROWS_PER_ENTRY, ROW_BITS, ones  # noqa: E402
 from solgen import RawTables, run_seed, standard_profiles, standard_ranges, stimulus_seed  # noqa: E402
-from solmodel.model import OKAY  # noqa: E402
+from solmodel.model import ERR_INJECT_MASK, OKAY  # noqa: E402
 from solmodel.spec import (  # noqa: E402
     BUILDS,
     COUNTER_DONE_BOUND,
@@ -171,6 +171,7 @@ class CounterOp:
     results_before: int  # lookups whose results had left at the W transfer
     commit_floor: int  # commit of the last completion that left before the W transfer
     done_cycle: int = None
+    status: int = None  # CNT_STATUS as read when done
     seen: CounterResult = None
     expected: CounterResult = None
     resolved: Event = field(default_factory=Event)
@@ -513,7 +514,10 @@ class TcamEnv:
         kind = "write" if strb == 0xF else "partial"
         coverage.register(name, kind)
         reg, _ = self.model.register_at(addr)
-        if reg in COMMAND_SAFE_WRITES:
+        if reg == Reg.ERR_INJECT and not (data | self.model.err_inject) & ERR_INJECT_MASK:
+            # Only the counter fields, which no command uses
+            safe = True
+        elif reg in COMMAND_SAFE_WRITES:
             safe = self.commands_idle()
         else:
             safe = reg in TRAFFIC_SAFE_WRITES or self.idle()
@@ -667,9 +671,9 @@ class TcamEnv:
                 f"(W transfer in cycle {op.w_cycle})")
 
     def _cover_counter(self, op):
-        coverage.counter_command(CounterAction(op.action).name, CounterKind(op.kind).name)
+        coverage.counter_op(CounterAction(op.action).name, CounterKind(op.kind).name)
         if op.seen.error:
-            coverage.counter_error(CounterAction(op.action).name)
+            coverage.counter_error_response(CounterAction(op.action).name)
         index = self.index_of(op.seen.boundary)
         if 0 < index < self.req_count and self.lookups[index].cycle == self.lookups[index - 1].cycle + 1:
             # Lookups ran every cycle across the boundary, and the counted ones below it were in flight
@@ -704,6 +708,7 @@ class TcamEnv:
                 if read.ar_cycle > op.w_cycle + bound:
                     raise TestbenchError(f"counter command {self.describe_counter(op)} never done")
         op.done_cycle = read.r_cycle
+        op.status = status
         self.model.cnt_status &= ~1
         words = {}
         for reg in (Reg.CNT_BOUNDARY, Reg.CNT_PKT_LO, Reg.CNT_PKT_HI, Reg.CNT_BYTE_LO, Reg.CNT_BYTE_HI):

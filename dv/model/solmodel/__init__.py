@@ -14,6 +14,7 @@ from .commands import (
     route_insert,
     slot_write,
     table_mode,
+    request_tuser,
     to_bytes,
     with_counter_id,
 )

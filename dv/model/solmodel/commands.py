@@ -3,6 +3,8 @@ from dataclasses import dataclass
 from .spec import (
     CMD_BEAT_BITS,
     COUNTER_ID_BITS,
+    PACKET_LENGTH_BITS,
+    PACKET_LENGTH_SHIFT,
     ROWS_PER_ENTRY,
     ROW_BITS,
     Opcode,
@@ -94,6 +96,11 @@ def acl_insert(tag, table, rule_class, rule_id, action, value, mask):
 
 def acl_delete(tag, table, rule_id):
     return [beat0(Opcode.ACL_DELETE, tag, table, (rule_id & 0xFFF) << 48)]
+
+
+def request_tuser(profile, tag=0, length=0):
+    """Lookup request TUSER: profile [3:0], tag [19:4], packet length in bytes [33:20]."""
+    return (profile & 0xF) | (tag & 0xFFFF) << 4 | (length & ones(PACKET_LENGTH_BITS)) << PACKET_LENGTH_SHIFT
 
 
 def with_counter_id(beats, counter_id):

@@ -372,6 +372,7 @@ class TcamModel:
         self.cnt_last = CounterResult()
         self.cnt_err_cnt = 0
         self.cnt_err_slot = 0
+        self.counter_read_errors = set()
         self.counters = Counters()
         self.ad_err_slot = 0
         self.ad_err_slot_options = ()
@@ -742,11 +743,38 @@ class TcamModel:
         return expected
 
     def counter_fault_possible(self, kind, counter_id):
-        """A double flip armed for the second copy of this counter, whose use the model does not time."""
+        """An error response is allowed: the test said so, or a double flip was armed for the second copy
+        of this counter, whose use the model does not time."""
+        index = self.config.counter_index(counter_id)
+        if (kind, index) in self.counter_read_errors:
+            return True
         sel_kind = self.cnt_sel >> 16 & 1
         sel_index = self.config.counter_index(self.cnt_sel & ones(COUNTER_ID_BITS))
         armed = self.counter_inject_open and self.counter_inject >> 8 & 1
-        return bool(armed) and sel_kind == kind and sel_index == self.config.counter_index(counter_id)
+        return bool(armed) and sel_kind == kind and sel_index == index
+
+    def expect_counter_read_error(self, kind, counter_id, allowed=True):
+        """Allow (or stop allowing) an error response of host reads of this counter."""
+        key = (CounterKind(kind), self.config.counter_index(counter_id))
+        if allowed:
+            self.counter_read_errors.add(key)
+        else:
+            self.counter_read_errors.discard(key)
+
+    def counter_error(self, kind, counter_id, boundary):
+        """An update or the walk found the counter uncorrectable in every copy it read.
+
+        The counter restarts at the boundary: it holds the lookups numbered
+        from there on (the finding update's own increment included), as if
+        cleared there. CNT_ERR_CNT, CNT_ERR_SLOT and cause 6 follow.
+        """
+        index = self.lookup_index(boundary)
+        if not self.stats.covers(index):
+            raise ModelError(f"counter restart at {boundary} falls below the lookups the model keeps apart")
+        self.stats.apply(kind, counter_id, CounterAction.READ_CLEAR, index)
+        self.cnt_err_cnt = (self.cnt_err_cnt + 1) & ones(32)
+        self.cnt_err_slot = 1 << 31 | int(kind) << 16 | self.config.counter_index(counter_id)
+        self.irq_status |= 1 << Cause.COUNTER_UNCORRECTABLE
 
     @staticmethod
     def _same_result(kept, route_variant, acl_variant):
