@@ -470,6 +470,20 @@ top_wide_last_quad_release_F = dv/top/tb.f
 top_wide_last_quad_release_MOD = test_top_wide_last_quad
 top_wide_last_quad_release_PYDIR = dv/top
 
+# PER-ENTRY COUNTERS
+TESTS += top_counters
+top_counters_TOP = sol_tcam_top
+top_counters_F = dv/top/tb_compact.f
+top_counters_MOD = test_top_counters
+top_counters_PYDIR = dv/top
+
+# Long random, hot-flow, move and tie runs of the counters, in make regress only
+top_counters_long_TOP = sol_tcam_top
+top_counters_long_F = dv/top/tb_compact.f
+top_counters_long_MOD = test_top_counters_long
+top_counters_long_PYDIR = dv/top
+REGRESS_TESTS += top_counters_long
+
 # ROUTER TABLE SIZES
 # A long run at the release size, so it goes to the regression run and not
 # to the test list. On a busy machine the R4 case alone took 56 minutes of
@@ -487,7 +501,7 @@ REGRESS_TESTS += top_router_sizes
 # RELEASE FORMS
 # The release build itself keeps top_smoke, top_latency, top_tables,
 # top_acl_fill and top_wide_last_quad_release in make ci.
-COMPACT_TESTS := top_errors top_regs top_reg_edges top_reset top_random top_random_init top_scrub top_scrub_shadow top_refresh top_lost top_acl top_acl_repair top_route top_route_latency top_bankmove top_bankmove_errors top_frozen_order top_limits top_frozen_recovery top_frozen_recovery_nodes top_seq_wrap cao plo
+COMPACT_TESTS := top_errors top_regs top_reg_edges top_reset top_random top_random_init top_scrub top_scrub_shadow top_refresh top_lost top_acl top_acl_repair top_route top_route_latency top_bankmove top_bankmove_errors top_frozen_order top_limits top_frozen_recovery top_frozen_recovery_nodes top_seq_wrap top_counters cao plo
 $(foreach name,$(COMPACT_TESTS),$(eval $(call release_form,$(name))))
 
 # SEED FORMS
