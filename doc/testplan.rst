@@ -129,6 +129,21 @@ counts in ``SHADOW_ERR_CNT``, captures ``SHADOW_ERR_SLOT`` and raises cause
 managed table the model needs the slot of a planted fault, which the tests
 take from the bank writes of a clean write of the same entry first.
 
+The model keeps the per-entry counters of both kinds by counter index
+(the id modulo the build's counter count). Every scored lookup adds one
+packet and its request length to the counters of the ids that its result
+TUSER names. A side counts only when its hit flag is set and its error flag
+is clear, and the route id must be the winner's. When rules of the best
+class tie with one action, the ACL id must be one of theirs, and the model
+counts the one named. A counter command is followed from its CNT_CMD W
+transfer. The testbench polls CNT_STATUS, reads the boundary and counts, and
+checks them once the scoreboard has reached the boundary. Its boundary is
+known only then, so the model keeps the lookups of the last stretch apart
+per counter and folds older ones into a sum. The stretch reaches 64 lookups
+below those whose results had left at the W transfer of the oldest command
+still open. An uncorrectable counter word is declared by the test, because
+the refresh walk is not timed at the ports.
+
 Checks on every test
 --------------------
 
@@ -152,6 +167,13 @@ Checks on every test
 - During reset and until E3 every ready and valid output is low, and from E3
   ``s_axis_req_tready`` stays high.
 - A control output that is X or Z fails the test.
+- Every result TUSER names the counted route and ACL ids, and 0 for a side
+  that counted nothing.
+- Every counter command is done within 40 cycles of its W transfer. Each
+  CNT_STATUS poll shows busy, done, or done with error. The boundary is not
+  below the commit of a completion that left before the W transfer, and not
+  past the lookups accepted when done was read. The counts equal the model's
+  exactly, and bits past the counts read 0.
 
 Each test carries a time bound, and every wait in the environment has a cycle
 bound. Either one ends the test with a failure.
@@ -254,6 +276,19 @@ readings.
   searched, five edges after that lookup is taken. It is one cycle longer
   than a count to the commit write, so it errs on the safe side of the
   targets.
+- A counter command starts at the cycle in which both its AW and W
+  transfers have been seen. The cocotb master offers them together, so this
+  is the W transfer.
+- A lookup updates its counters before its result leaves. A boundary more
+  than 64 lookups below those whose results had left at the W transfer is
+  therefore reported as an error, although the specification bounds the
+  boundary from below only by completions.
+- An error response of a counter read is accepted only where the test
+  planted a fault that can reach the read copy. A good read there is still
+  checked exactly.
+- Counts wrap at 2\ :sup:`40` packets and 2\ :sup:`56` bytes in the model,
+  but no top-level run comes near either, because the counters cannot be
+  preset.
 
 Tests
 -----
@@ -676,6 +711,62 @@ forms of ``make regress`` (CI and regress runs).
        2\ :sup:`32` - 1 and lookup 2\ :sup:`32` - 1 sees them, then a route
        delete and a BANK_MOVE commit at 0 and lookup 0 no longer finds the
        route
+   * - ``counters_random``
+     - ``top_counters``
+     - managed R4 and A4, raw R6 and A6, ids drawn from a small pool with two
+       ids that alias in the compact build, 3,000 lookups at one per cycle
+       with drawn lengths (0, common frame sizes, any, 16,383), route and
+       ACL updates and SLOT_WRITEs with new ids, reads, reads with clear and
+       clears of a kind at random times, then every id read
+   * - ``counters_hot_flow``
+     - ``top_counters``
+     - one flow that wins a raw R4 and a raw A4 entry in every cycle for
+       1,500 lookups, then two such flows in turn, with reads and reads with
+       clear at random gaps of 0 to 60 cycles
+   * - ``counters_clear_sweep``
+     - ``top_counters``
+     - bursts of 48 lookups of one flow after the pipe has drained, with a
+       read with clear or a clear of the kind whose W transfer falls 6 to
+       21 cycles after the burst's first lookup (all 16 offsets for each
+       kind and action), each followed by a read
+   * - ``counters_after_completion``
+     - ``top_counters``
+     - a route or rule won every cycle while a present-key ROUTE_INSERT
+       changes its id, or a ROUTE_DELETE or ACL_DELETE removes it. The
+       completion is held until a read with clear of the old id can have
+       its W transfer in the next cycle, then both ids are read
+   * - ``counters_moves``
+     - ``top_counters``
+     - managed R4 and A4 at 60% under lookups aimed at every entry, inserts
+       that shift entries (the bank-write monitor tells which moved), a
+       BANK_MOVE into each table with slides, rewrites that change the id
+       of a managed route and a raw R6 entry won every cycle, and a parity
+       error and an uncorrectable associated-data word on raw entries won
+       every cycle until the scrub and the refresh repair them
+   * - ``counters_acl_tie``
+     - ``top_counters``
+     - four overlapping A4 rules of one class with one action, won every
+       cycle, while 20 inserts into better classes shift the class and
+       deletes free other rules, with reads and reads with clear of the four
+       ids. The counted rule is the one the result TUSER names
+   * - ``counters_reset``
+     - ``top_counters``
+     - counting on route id 0, a reset asserted at a random point with a
+       command in flight, a read of the selected counter whose write waits
+       for the first cycle the register port accepts after reset, zero
+       counts everywhere, then counting from zero again
+   * - ``counters_alias``
+     - ``top_counters``
+     - route, raw ACL and managed A6 entries in pairs of ids 512 apart,
+       which share a counter in the compact build and not in its release
+       form, with random reads and reads with clear through either id
+   * - ``counters_random_long``, ``counters_random_long_second``,
+       ``counters_hot_flow_long``, ``counters_moves_long``,
+       ``counters_acl_tie_long``
+     - ``top_counters_long``
+     - the random test with 30,000 lookups on two seeds, the hot flows with
+       20,000, 96 shifting updates and 120 tie updates, in ``make regress``
+       only
    * - ``router_sizes_r4``, ``router_sizes_r6``, ``router_sizes_acl``
      - ``top_router_sizes``
      - tables of router size in the release build at 95%: R4 over eight
