@@ -24,10 +24,13 @@ SCRUB_EVENTS = ["parity", "shadow_fixed", "shadow_bad"]
 REGISTERS = ["ID", "CONFIG", "STATUS", "SEQ", "IRQ_STATUS", "IRQ_ENABLE", "IRQ_TEST", "ERR_INJECT",
              "TABLE_MODES", "SCRUB_CTRL", "SCRUB_PASSES", "PARITY_ERR_CNT", "PARITY_ERR_SLOT", "BANK_MAP", "VALID_COUNT", "LOOKUP_CNT", "HIT_CNT", "UPDATE_CNT",
              "AD_CORR_CNT", "AD_UNCORR_CNT", "CMD_ERR_CNT", "SHADOW_ERR_CNT", "AD_ERR_SLOT",
-             "SHADOW_ERR_SLOT", "REFRESH_DROP_CNT", "RANGE", "PROFILE", "HIT", "UNMAPPED"]
+             "SHADOW_ERR_SLOT", "REFRESH_DROP_CNT", "CNT_SEL", "CNT_CMD", "CNT_STATUS", "CNT_BOUNDARY", "CNT_PKT_LO",
+             "CNT_PKT_HI", "CNT_BYTE_LO", "CNT_BYTE_HI", "CNT_ERR_CNT", "CNT_ERR_SLOT", "RANGE", "PROFILE", "HIT",
+             "UNMAPPED"]
 ACCESSES = ["read", "write", "partial"]
 READ_ONLY = ["ID", "CONFIG", "STATUS", "SEQ", "TABLE_MODES", "BANK_MAP", "VALID_COUNT", "AD_ERR_SLOT",
-             "SHADOW_ERR_SLOT", "PARITY_ERR_SLOT"]
+             "SHADOW_ERR_SLOT", "PARITY_ERR_SLOT", "CNT_STATUS", "CNT_BOUNDARY", "CNT_PKT_LO", "CNT_PKT_HI",
+             "CNT_BYTE_LO", "CNT_BYTE_HI", "CNT_ERR_SLOT"]
 # Only the writes that tests make are bins; read-only registers ignore writes.
 UNTESTED_ACCESS = [(name, "write") for name in READ_ONLY] + [("IRQ_TEST", "read")]
 UNTESTED_ACCESS += [
