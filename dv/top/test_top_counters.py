@@ -567,11 +567,14 @@ async def run_moves(dut, seed, updates):
         before_rules = dict(monitor.positions[Table.A4])
         if rng.random() < 0.5:
             key = routes.new_key()
-            if key is None or len(routes.live) >= routes.capacity:
-                continue
-            route_ids[key] = bench.draw_id()
-            targets.add((ROUTE, route_ids[key]))
-            await env.command(with_counter_id(routes.insert(key), route_ids[key]))
+            if key is None or len(routes.live) >= routes.capacity - 1:
+                await env.command(routes.delete(rng.choice(list(routes.live))))
+            else:
+                route_ids[key] = bench.draw_id()
+                targets.add((ROUTE, route_ids[key]))
+                await env.command(with_counter_id(routes.insert(key), route_ids[key]))
+        elif len(rules.rules_of(Table.A4)) >= rules.capacity(Table.A4) - 1:
+            await env.command(rules.delete(Table.A4, rng.choice(rules.rules_of(Table.A4))))
         else:
             beats = rules.insert(Table.A4, rule_class=rng.choice((0, 4, 9)))
             targets.add((ACL, Command(beats).rule_id))
@@ -634,14 +637,15 @@ async def run_moves(dut, seed, updates):
     remaining = bench.run_flows(repaired, 1 << 20)
     bound = cfg.scrub_bound + 256
     await env.cycles(bound)
-    while env.model.scrub_events and not env.model.scrub_settled():
+    while not env.model.scrub_settled():
         await env.check_read(Reg.PARITY_ERR_CNT, quiet=False)
         await env.cycles(64)
         bound -= 64
         if bound < -cfg.scrub_bound:
             env.error("the parity error was not repaired within two bank sweeps")
             break
-    coverage.counter_moving("scrub_repair")
+    if env.model.scrub_settled():
+        coverage.counter_moving("scrub_repair")
     await bench.read_all(targets)
     remaining[0] = 0
     await bench.finish_traffic(remaining)
@@ -683,9 +687,10 @@ async def run_acl_tie(dut, seed, updates):
     reader = cocotb.start_soon(bench.random_commands(targets, remaining, gap=(20, 80), clear_share=0.5,
                                                      kind_share=0))
     spare = filler_ids[12:]
+    capacity = 2 * env.config.entries_per_bank(Table.A4)
     for _ in range(updates):
         await env.cycles(rng.randint(20, 60))
-        if filler and rng.random() < 0.3:
+        if filler and (rng.random() < 0.3 or len(tie_ids) + len(filler) >= capacity):
             rule_id, _ = filler.pop(rng.randrange(len(filler)))
             await bench.ok(acl_delete(bench.tag(), Table.A4, rule_id))
             spare.append(rule_id)
