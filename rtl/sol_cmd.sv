@@ -467,7 +467,7 @@ module sol_cmd
     cmd_plo_req.rule_id  = decoded.fields.rule_id;
     if (decoded.fields.opcode == OP_ACL_INSERT) begin
       cmd_plo_req.acl_class = CLASS_W'(decoded.fields.prefix_len);
-      cmd_plo_req.ad = decoded.fields.ad;
+      cmd_plo_req.ad = {decoded.fields.rule_id, decoded.fields.ad[AD_DATA_W-1:0]};
       cmd_plo_req.x = decoded.row_x;
       cmd_plo_req.y = decoded.row_y;
     end
@@ -479,7 +479,7 @@ module sol_cmd
   assign cmd_plo_req_valid = disp_state_q == DISP_ENGINE && !route_engine;
 
   // The route key and the encoded entry come straight from stage registers.
-  // The next hop is zero extended.
+  // The next hop is zero extended under the counter id.
   always_comb begin
     cmd_cao_req            = '0;
     cmd_cao_req.opcode     = decoded.fields.opcode;
@@ -487,7 +487,8 @@ module sol_cmd
     cmd_cao_req.prefix_len = decoded.fields.prefix_len;
     cmd_cao_req.route_key  = {decoded.fields.vrf, decoded.route_address};
     if (decoded.fields.opcode == OP_ROUTE_INSERT) begin
-      cmd_cao_req.ad = AD_W'(decoded.fields.ad[NEXT_HOP_W-1:0]);
+      cmd_cao_req.ad = {ad_cnt_id(decoded.fields.ad), (AD_DATA_W - NEXT_HOP_W)'(0),
+                        decoded.fields.ad[NEXT_HOP_W-1:0]};
       cmd_cao_req.x  = decoded.row_x;
       cmd_cao_req.y  = decoded.row_y;
     end

@@ -113,7 +113,7 @@ module sol_cmd_intake
     fields.rule_id    = beat0[59:48];
     fields.vrf        = beat0[59:48];
     fields.flag       = beat0[63];
-    fields.ad         = beat0[87:64];
+    fields.ad         = {beat0[107:96], beat0[87:64]};
     fields.dest       = beat0[50:48];
     fields.rank       = beat0[59:56];
     fields.managed    = beat0[40];

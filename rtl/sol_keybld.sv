@@ -26,6 +26,7 @@ module sol_keybld
     seq_t                 seq;
     logic [TAG_W-1:0]     tag;
     logic [PROFILE_W-1:0] profile_id;
+    logic [PKT_LEN_W-1:0] pkt_len;
   } lookup_id_t;
 
   // Profile fields used after the profile read
@@ -51,6 +52,7 @@ module sol_keybld
     table_e                acl_table;
     logic [NEXT_HOP_W-1:0] default_next_hop;
     logic [ACTION_W-1:0]   default_action;
+    logic [PKT_LEN_W-1:0]  pkt_len;
   } lookup_info_t;
 
   typedef logic [MAX_GROUP-1:0][ROW_W-1:0] bank_lanes_t;
@@ -122,6 +124,7 @@ module sol_keybld
       lookup_id_q1.seq        <= seq_next_q;
       lookup_id_q1.tag        <= s_axis_req_tuser[PROFILE_W+:TAG_W];
       lookup_id_q1.profile_id <= s_axis_req_tuser[PROFILE_W-1:0];
+      lookup_id_q1.pkt_len    <= s_axis_req_tuser[PROFILE_W+TAG_W+:PKT_LEN_W];
     end
   end
 
@@ -224,6 +227,7 @@ module sol_keybld
       lookup_info_q4.acl_table        <= lookup_profile_q3.acl_v6 ? TBL_A6 : TBL_A4;
       lookup_info_q4.default_next_hop <= lookup_profile_q3.default_next_hop;
       lookup_info_q4.default_action   <= lookup_profile_q3.default_action;
+      lookup_info_q4.pkt_len          <= lookup_id_q3.pkt_len;
     end
   end
 
@@ -302,6 +306,7 @@ module sol_keybld
     keybld_result_meta_q5.acl_table        = lookup_info_q5.acl_table;
     keybld_result_meta_q5.default_next_hop = lookup_info_q5.default_next_hop;
     keybld_result_meta_q5.default_action   = lookup_info_q5.default_action;
+    keybld_result_meta_q5.pkt_len          = lookup_info_q5.pkt_len;
   end
 
 endmodule

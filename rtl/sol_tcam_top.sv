@@ -12,8 +12,9 @@ module sol_tcam_top
     input  logic [REQ_USER_W-1:0] s_axis_req_tuser,
 
     // Results, taken every cycle they are valid
-    output logic             m_axis_res_tvalid,
-    output logic [RES_W-1:0] m_axis_res_tdata,
+    output logic                  m_axis_res_tvalid,
+    output logic [     RES_W-1:0] m_axis_res_tdata,
+    output logic [RES_USER_W-1:0] m_axis_res_tuser,
 
     // Commands
     input  logic             s_axis_cmd_tvalid,
@@ -95,6 +96,7 @@ module sol_tcam_top
 
   logic           [NUM_TABLES-1:0]                result_csr_lookup_q11;
   logic           [NUM_TABLES-1:0]                result_csr_hit_q11;
+  stats_upd_t                                     result_stats_upd_q11;
 
   logic                                           cmd_writer_op_valid;
   logic                                           writer_cmd_op_ready;
@@ -261,8 +263,10 @@ module sol_tcam_top
       .adram_result_acl_err_q10   (adram_result_acl_err_q10),
       .m_axis_res_tvalid          (m_axis_res_tvalid),
       .m_axis_res_tdata           (m_axis_res_tdata),
+      .m_axis_res_tuser           (m_axis_res_tuser),
       .result_csr_lookup_q11      (result_csr_lookup_q11),
-      .result_csr_hit_q11         (result_csr_hit_q11)
+      .result_csr_hit_q11         (result_csr_hit_q11),
+      .result_stats_upd_q11       (result_stats_upd_q11)
   );
 
   // COMMANDS
