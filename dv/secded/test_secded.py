@@ -5,8 +5,8 @@ from cocotb.triggers import Timer
 
 from secded_model import check_width, code_width, data_positions, encode
 
-AD_WORD_W = 25  # associated data and its poison bit
-SHADOW_DATA_W = 198  # owner, associated data, valid, x and y of one row
+AD_WORD_W = 37  # associated data and its poison bit
+SHADOW_DATA_W = 210  # owner, associated data, valid, x and y of one row
 DOUBLE_TRIALS = 3000
 TRIPLE_TRIALS = 300
 
@@ -45,7 +45,7 @@ class Port:
 
 
 def check_widths(dut):
-    assert len(dut.ad_code) == code_width(AD_WORD_W) == 31
+    assert len(dut.ad_code) == code_width(AD_WORD_W) == 44
     assert len(dut.shadow_data) == SHADOW_DATA_W
     assert len(dut.shadow_code) == code_width(SHADOW_DATA_W)
 
