@@ -1,7 +1,7 @@
 BANK_ROWS = 256
 BANK_W = 4
 ROW_W = 8
-AD_W = 24
+AD_W = 36
 SLOT_W = BANK_W + ROW_W
 
 
