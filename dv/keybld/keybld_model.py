@@ -11,6 +11,9 @@ NUM_RANGES = 16
 NUM_PROFILES = 16
 MAX_GROUP = 4
 SEQ_MASK = (1 << 32) - 1
+TAG_W = 16
+PKT_LEN_W = 14
+REQ_USER_W = 4 + TAG_W + PKT_LEN_W  # profile, tag, packet length
 STAGES = 5
 
 TBL_R4, TBL_R6, TBL_A4, TBL_A6 = 0, 1, 2, 3
@@ -168,6 +171,7 @@ class Lookup:
     tag: int
     profile_id: int
     header: tuple
+    pkt_len: int = 0
     profile: Profile = None
     src_port: int = 0
     dst_port: int = 0
@@ -219,6 +223,7 @@ class KeybldModel:
                 tag=(inp.tuser >> 4) & 0xFFFF,
                 profile_id=inp.tuser & 0xF,
                 header=tuple(header_bytes(inp.tdata)),
+                pkt_len=(inp.tuser >> (4 + TAG_W)) & ((1 << PKT_LEN_W) - 1),
             )
             self.next_seq = (self.next_seq + 1) & SEQ_MASK
 
@@ -279,4 +284,5 @@ class KeybldModel:
             "acl_table": TBL_A6 if prof.acl_v6 else TBL_A4,
             "default_next_hop": prof.default_next_hop,
             "default_action": prof.default_action,
+            "pkt_len": s5.pkt_len,
         }

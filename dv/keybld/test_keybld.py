@@ -12,6 +12,8 @@ from keybld_model import (
     MAX_GROUP,
     NUM_PROFILES,
     NUM_RANGES,
+    PKT_LEN_W,
+    REQ_USER_W,
     ROW_W,
     SEL_DST_RANGE_HI,
     SEL_DST_RANGE_LO,
@@ -43,6 +45,7 @@ META_FIELDS = [
     ("acl_table", 2),
     ("default_next_hop", 20),
     ("default_action", 24),
+    ("pkt_len", PKT_LEN_W),
 ]
 
 
@@ -96,6 +99,7 @@ class Bench:
         self.packed = {}
         self.lookups_checked = 0
         self.idle_rng = None  # random payload under tvalid low
+        self.len_rng = random.Random(97)  # packet lengths of requests that name none
         self.held_checks = 0
         self.lane_checks = 0
 
@@ -115,10 +119,12 @@ class Bench:
         if req is None:
             tvalid, tdata, tuser = 0, 0, 0
             if self.idle_rng is not None:
-                tdata, tuser = self.idle_rng.getrandbits(8 * HDR_BYTES), self.idle_rng.getrandbits(20)
+                tdata = self.idle_rng.getrandbits(8 * HDR_BYTES)
+                tuser = self.idle_rng.getrandbits(REQ_USER_W)
         else:
-            tdata, profile_id, tag = req
-            tvalid, tuser = 1, (tag << 4) | profile_id
+            tdata, profile_id, tag, *length = req
+            pkt_len = length[0] if length else self.len_rng.getrandbits(PKT_LEN_W)
+            tvalid, tuser = 1, (pkt_len << 20) | (tag << 4) | profile_id
         dut.rst_n.value = self.rst_n
         dut.s_axis_req_tvalid.value = tvalid
         dut.s_axis_req_tdata.value = tdata
@@ -231,6 +237,22 @@ async def run_lookups(bench, lookups):
 
 
 # DIRECTED TESTS
+
+
+@cocotb.test()
+async def test_packet_length(dut):
+    """A one walks through the packet length of TUSER, next to a tag and
+    profile of all ones, and reaches the stage-5 fields unchanged."""
+    bench = Bench(dut)
+    await bench.start()
+    assign_tables(bench, [TBL_R4, TBL_A6])
+    bench.profiles[15] = full_profile()
+    lengths = [0, (1 << PKT_LEN_W) - 1] + [1 << bit for bit in range(PKT_LEN_W)]
+    await run_lookups(bench, [(header_with({0: index}), 15, 0xFFFF, length)
+                              for index, length in enumerate(lengths)])
+    await run_lookups(bench, [(header_with({0: index}), 0, 0, length)
+                              for index, length in enumerate(lengths)])
+    assert bench.lookups_checked == 2 * len(lengths)
 
 
 @cocotb.test()
