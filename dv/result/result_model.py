@@ -4,8 +4,12 @@ TBL_R4, TBL_R6, TBL_A4, TBL_A6 = range(4)
 NUM_TABLES = 4
 NEXT_HOP_W = 20
 ACTION_W = 24
+AD_DATA_W = 24
+CNT_ID_W = 12
+AD_W = CNT_ID_W + AD_DATA_W
 TAG_W = 16
 SEQ_W = 32
+PKT_LEN_W = 14
 WIN_SLOT_W = 12  # bank and row at the release size
 
 # Cycles after the lookup's fields are valid at stage 5
@@ -24,7 +28,9 @@ META_FIELDS = [
     ("acl_table", 2),
     ("default_next_hop", NEXT_HOP_W),
     ("default_action", ACTION_W),
+    ("pkt_len", PKT_LEN_W),
 ]
+META_W = sum(width for _, width in META_FIELDS)
 
 
 def pack(fields, values):
@@ -44,6 +50,7 @@ class Lookup:
     acl_table: int
     default_next_hop: int
     default_action: int
+    pkt_len: int = 0
     route_win: int = 0
     acl_win: int = 0
     route_ad: int = 0
@@ -82,6 +89,34 @@ class Lookup:
             | self.tag
         )
 
+    def counted_ids(self):
+        """Counter ids of the route and ACL winners, None for a side that
+        counts nothing."""
+        ids = []
+        for enabled, win, err, ad in (
+            (self.route_en, self.route_win, self.route_err, self.route_ad),
+            (self.acl_en, self.acl_win, self.acl_err, self.acl_ad),
+        ):
+            counted = enabled and win and not err
+            ids.append((ad >> AD_DATA_W) & ((1 << CNT_ID_W) - 1) if counted else None)
+        return ids
+
+    def user(self):
+        route_id, acl_id = self.counted_ids()
+        return ((acl_id or 0) << CNT_ID_W) | (route_id or 0)
+
+    def stats_update(self):
+        """Fields of stats_upd_t: valid, seq, win, id, len."""
+        route_id, acl_id = self.counted_ids()
+        win = int(route_id is not None) | (int(acl_id is not None) << 1)
+        return dict(
+            valid=1,
+            seq=self.seq,
+            win=win,
+            id=((acl_id or 0) << CNT_ID_W) | (route_id or 0),
+            len=self.pkt_len,
+        )
+
     def events(self):
         lookups = 0
         hits = 0
@@ -94,3 +129,20 @@ class Lookup:
             if self.acl_win:
                 hits |= 1 << self.acl_table
         return lookups, hits
+
+
+STATS_FIELDS = [
+    ("valid", 1),
+    ("seq", SEQ_W),
+    ("win", 2),
+    ("id", 2 * CNT_ID_W),
+    ("len", PKT_LEN_W),
+]
+
+
+def unpack(fields, word):
+    values = {}
+    for name, width in reversed(fields):
+        values[name] = word & ((1 << width) - 1)
+        word >>= width
+    return values

@@ -6,8 +6,13 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from result_model import (
     AD_DELAY,
+    AD_W,
     EVENT_DELAY,
+    META_W,
+    PKT_LEN_W,
     RESULT_DELAY,
+    SEQ_W,
+    STATS_FIELDS,
     TBL_A4,
     TBL_A6,
     TBL_R4,
@@ -15,6 +20,7 @@ from result_model import (
     WINNER_DELAY,
     WIN_SLOT_W,
     Lookup,
+    unpack,
 )
 
 CLOCK_NS = 2.5
@@ -27,6 +33,7 @@ class Bench:
         self.cycle = 0
         self.schedule = {}  # cycle -> lookup presented at stage 5
         self.results = 0
+        self.stats = 0
         self.seq = 0
 
     async def start(self):
@@ -60,10 +67,11 @@ class Bench:
             acl_table=rng.choice((TBL_A4, TBL_A6)),
             default_next_hop=rng.getrandbits(20),
             default_action=rng.getrandbits(24),
+            pkt_len=rng.getrandbits(PKT_LEN_W),
             route_win=int(rng.random() < 0.6),
             acl_win=int(rng.random() < 0.6),
-            route_ad=rng.getrandbits(24),
-            acl_ad=rng.getrandbits(24),
+            route_ad=rng.getrandbits(AD_W),
+            acl_ad=rng.getrandbits(AD_W),
         )
         lookup.route_err = int(lookup.route_win and rng.random() < 0.1)
         lookup.acl_err = int(lookup.acl_win and rng.random() < 0.1)
@@ -82,7 +90,8 @@ class Bench:
         rng = self.rng
         if lookup is not None:
             self.schedule[self.cycle] = lookup
-        dut.keybld_result_meta_q5.value = lookup.meta_word() if lookup else rng.getrandbits(98)
+        # The valid bit is the top bit of the meta word.
+        dut.keybld_result_meta_q5.value = lookup.meta_word() if lookup else rng.getrandbits(META_W - 1)
         # Bubbles carry random winners and data, which must have no effect.
         at_winner = self.schedule.get(self.cycle - WINNER_DELAY)
         route_win = at_winner.route_win if at_winner else rng.getrandbits(1)
@@ -96,8 +105,8 @@ class Bench:
             dut.adram_result_route_err_q10.value = at_data.route_err
             dut.adram_result_acl_err_q10.value = at_data.acl_err
         else:
-            dut.adram_result_route_data_q10.value = rng.getrandbits(24)
-            dut.adram_result_acl_data_q10.value = rng.getrandbits(24)
+            dut.adram_result_route_data_q10.value = rng.getrandbits(AD_W)
+            dut.adram_result_acl_data_q10.value = rng.getrandbits(AD_W)
             dut.adram_result_route_err_q10.value = rng.getrandbits(1)
             dut.adram_result_acl_err_q10.value = rng.getrandbits(1)
 
@@ -113,11 +122,34 @@ class Bench:
                 f"cycle {self.cycle} seq {expected.seq}: tdata {int(seen):#018x}, "
                 f"expected {expected.result():#018x}"
             )
+            user = dut.m_axis_res_tuser.value
+            assert user.is_resolvable, f"cycle {self.cycle}: tuser {user}"
+            assert int(user) == expected.user(), (
+                f"cycle {self.cycle} seq {expected.seq}: tuser {int(user):#08x}, "
+                f"expected {expected.user():#08x}"
+            )
             self.results += 1
         at_events = self.schedule.get(self.cycle - EVENT_DELAY)
         lookups, hits = at_events.events() if at_events else (0, 0)
         assert int(dut.result_csr_lookup_q11.value) == lookups, f"cycle {self.cycle}: lookup events"
         assert int(dut.result_csr_hit_q11.value) == hits, f"cycle {self.cycle}: hit events"
+        self.check_stats(at_events)
+
+    def check_stats(self, expected):
+        word = self.dut.result_stats_upd_q11.value
+        if expected is None:
+            # Without a lookup only valid and win are defined, and both are 0.
+            # The text of the word is most significant bit first.
+            text = str(word)
+            assert text[0] == "0" and text[1 + SEQ_W : 3 + SEQ_W] == "00", (
+                f"cycle {self.cycle}: stats update without a lookup {text}"
+            )
+            return
+        assert word.is_resolvable, f"cycle {self.cycle}: stats update {word}"
+        seen = unpack(STATS_FIELDS, int(word))
+        wanted = expected.stats_update()
+        assert seen == wanted, f"cycle {self.cycle} seq {expected.seq}: stats {seen}, expected {wanted}"
+        self.stats += 1
 
     async def flush(self):
         for _ in range(RESULT_DELAY + 2):
@@ -172,6 +204,7 @@ async def test_hits_and_errors(dut):
     for case in cases * 4:
         await bench.step(bench.random_lookup(**case))
     await bench.flush()
+    assert bench.stats == 20
 
 
 @cocotb.test()
@@ -183,6 +216,7 @@ async def test_random(dut):
         await bench.step(lookup)
     await bench.flush()
     assert bench.results > 6000
+    assert bench.stats == bench.results
 
 
 @cocotb.test()
