@@ -379,7 +379,7 @@ class CmdBench:
                 "width_log2": width_log2, "valid": self.rng.getrandbits(cm.MAX_GROUP),
                 "x": self.rng.getrandbits(cm.MAX_GROUP * cm.ROW_W),
                 "y": self.rng.getrandbits(cm.MAX_GROUP * cm.ROW_W),
-                "ad": self.rng.getrandbits(24), "owner": self.rng.getrandbits(13),
+                "ad": self.rng.getrandbits(cm.AD_W), "owner": self.rng.getrandbits(13),
                 "hit_clear": self.rng.getrandbits(1), "retire_moved": self.rng.getrandbits(1),
                 "moved_to": self.rng.getrandbits(self.layout.slot_w)}
 
@@ -1035,11 +1035,14 @@ class CmdBench:
     def move(self, bank, dest, rank=0, name=None):
         return self.send(cm.bank_move(self.next_tag(), bank, dest, rank), name or "BANK_MOVE")
 
-    def write(self, table, bank, row, valid=1, ad=None, value=None, mask=None, name=None):
+    def write(self, table, bank, row, valid=1, ad=None, value=None, mask=None, name=None,
+              counter_id=None):
         if value is None:
             value, mask = cm.clean_ternary(table, self.rng)
-        ad = self.rng.getrandbits(24) if ad is None else ad
-        beats = cm.slot_write(self.next_tag(), table, bank, row, valid, ad, value, mask)
+        ad = self.rng.getrandbits(cm.AD_DATA_W) if ad is None else ad
+        counter_id = self.rng.getrandbits(cm.CNT_ID_W) if counter_id is None else counter_id
+        beats = cm.slot_write(self.next_tag(), table, bank, row, valid, ad, value, mask,
+                              counter_id)
         return self.send(beats, name or f"SLOT_WRITE {cm.TABLE_NAMES[table]}")
 
     def query(self, table, bank, row, clear, name=None):
@@ -1052,8 +1055,9 @@ class CmdBench:
 
     def insert(self, table, rule_class, rule_id, action=None, script=None, name=None):
         value, mask = cm.clean_ternary(table, self.rng)
-        action = self.rng.getrandbits(24) if action is None else action
-        beats = cm.acl_insert(self.next_tag(), table, rule_class, rule_id, action, value, mask)
+        action = self.rng.getrandbits(cm.AD_DATA_W) if action is None else action
+        beats = cm.acl_insert(self.next_tag(), table, rule_class, rule_id, action, value, mask,
+                              reserved_id=self.rng.getrandbits(cm.CNT_ID_W))
         return self.send(beats, name or f"ACL_INSERT {cm.TABLE_NAMES[table]}", script=script)
 
     def delete(self, table, rule_id, script=None, name=None):
@@ -1061,9 +1065,10 @@ class CmdBench:
                          name or f"ACL_DELETE {cm.TABLE_NAMES[table]}", script=script)
 
     def route(self, opcode, table, prefix_len, vrf, address, next_hop=0, script=None,
-              name=None):
+              name=None, counter_id=None):
+        counter_id = self.rng.getrandbits(cm.CNT_ID_W) if counter_id is None else counter_id
         beats = cm.route_command(opcode, self.next_tag(), table, prefix_len, vrf, address,
-                                 next_hop)
+                                 next_hop, counter_id)
         kind = "ROUTE_INSERT" if opcode == cm.OP_ROUTE_INSERT else "ROUTE_DELETE"
         return self.send(beats, name or f"{kind} {cm.TABLE_NAMES[table]}", script=script)
 

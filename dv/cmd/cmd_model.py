@@ -43,6 +43,9 @@ V6_ADDR_W = 128
 ROUTE_KEY_W = 2 * 80  # route key of a lookup, VRF first
 ROUTE_TRIE_W = VRF_W + V6_ADDR_W
 NEXT_HOP_W = 20
+AD_DATA_W = 24  # next hop or action
+CNT_ID_W = 12
+AD_W = CNT_ID_W + AD_DATA_W  # counter id above the data
 
 # Slot operation codes of the writer port
 SOP_WRITE = 0
@@ -85,12 +88,13 @@ def beat0(opcode, tag, table=0):
     return put(word, 32, 2, table)
 
 
-def slot_write(tag, table, bank, row, valid, ad, value=0, mask=0):
+def slot_write(tag, table, bank, row, valid, ad, value=0, mask=0, counter_id=0):
     word = beat0(OP_SLOT_WRITE, tag, table)
     word = put(word, 40, 4, bank)
     word = put(word, 48, 8, row)
     word = put(word, 63, 1, valid)
-    word = put(word, 64, 24, ad)
+    word = put(word, 64, AD_DATA_W, ad)
+    word = put(word, 96, CNT_ID_W, counter_id)
     return [word] + ternary_beats(table, value, mask)
 
 
@@ -121,20 +125,24 @@ def rule_query(tag, table, rule_id, clear, beat1=0):
     return [word, beat1]
 
 
-def route_command(opcode, tag, table, prefix_len, vrf, address, next_hop=0):
+def route_command(opcode, tag, table, prefix_len, vrf, address, next_hop=0, counter_id=0):
     word = beat0(opcode, tag, table)
     word = put(word, 40, 8, prefix_len)
     word = put(word, 48, 12, vrf)
     if opcode == OP_ROUTE_INSERT:
-        word = put(word, 64, 20, next_hop)
+        word = put(word, 64, NEXT_HOP_W, next_hop)
+        word = put(word, 96, CNT_ID_W, counter_id)
     return [word, address]
 
 
-def acl_insert(tag, table, rule_class, rule_id, action, value, mask, value_table=None):
+def acl_insert(tag, table, rule_class, rule_id, action, value, mask, value_table=None,
+               reserved_id=0):
+    # reserved_id fills beat 0 [107:96], which ACL_INSERT ignores
     word = beat0(OP_ACL_INSERT, tag, table)
     word = put(word, 40, 8, rule_class)
     word = put(word, 48, 12, rule_id)
-    word = put(word, 64, 24, action)
+    word = put(word, 64, AD_DATA_W, action)
+    word = put(word, 96, CNT_ID_W, reserved_id)
     return [word] + ternary_beats(table if value_table is None else value_table, value, mask)
 
 
@@ -490,13 +498,14 @@ class CmdModel:
             fields["prefix_len"] = length
             fields["route_key"] = route_key(table, vrf, beats[1])
             if opcode == OP_ROUTE_INSERT:
-                fields["ad"] = bits(b0, 64, NEXT_HOP_W)
+                fields["ad"] = bits(b0, 96, CNT_ID_W) << AD_DATA_W | bits(b0, 64, NEXT_HOP_W)
                 fields["x"], fields["y"] = route_rows(table, length, vrf, beats[1])
         else:
             fields["rule_id"] = bits(b0, 48, 12)
         if opcode == OP_ACL_INSERT:
+            # A managed rule counts under its rule id.
             fields["acl_class"] = bits(b0, 40, 8)
-            fields["ad"] = bits(b0, 64, 24)
+            fields["ad"] = bits(b0, 48, CNT_ID_W) << AD_DATA_W | bits(b0, 64, AD_DATA_W)
             fields["x"], fields["y"] = ternary_rows(beats, table)
         if opcode == OP_HIT_QUERY:
             fields["hit_clear"] = bits(b0, 63, 1)
@@ -531,7 +540,7 @@ class CmdModel:
         if opcode == OP_SLOT_WRITE:
             if bits(b0, 63, 1):
                 op = SlotOp(SOP_WRITE, bank, row, width_log2, valid=(1 << rows) - 1,
-                            ad=bits(b0, 64, 24))
+                            ad=bits(b0, 96, CNT_ID_W) << AD_DATA_W | bits(b0, 64, AD_DATA_W))
                 op.x, op.y = ternary_rows(beats, table)
                 self.valid_rows[bank].update(range(row, row + rows))
             else:
@@ -600,7 +609,7 @@ class PortLayout:
         # slot_op_t fields, most significant first
         self.op_fields = [("op", 4), ("dst", self.slot_w), ("src", self.slot_w),
                           ("width_log2", 2), ("valid", MAX_GROUP), ("x", MAX_GROUP * ROW_W),
-                          ("y", MAX_GROUP * ROW_W), ("ad", 24), ("owner", 13),
+                          ("y", MAX_GROUP * ROW_W), ("ad", AD_W), ("owner", 13),
                           ("hit_clear", 1), ("retire_moved", 1), ("moved_to", self.slot_w),
                           ("poison", 1)]
 
@@ -644,7 +653,7 @@ class PortLayout:
 # engine_cmd_t and engine_result_t, most significant field first
 ENGINE_CMD_FIELDS = [("opcode", 8), ("table_id", 2), ("acl_class", 6), ("rule_id", 12),
                      ("prefix_len", 8), ("route_key", ROUTE_TRIE_W),
-                     ("ad", 24), ("hit_clear", 1), ("x", MAX_GROUP * ROW_W),
+                     ("ad", AD_W), ("hit_clear", 1), ("x", MAX_GROUP * ROW_W),
                      ("y", MAX_GROUP * ROW_W)]
 ENGINE_RESULT_FIELDS = [("status", 8), ("detail", 32), ("commit_seq", 32), ("moves", 16),
                         ("hit", 1)]

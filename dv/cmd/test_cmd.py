@@ -301,7 +301,7 @@ def named_bits(opcode, managed_query=False, route=False):
     # Beat 0 bits that the command names
     fields = [(0, 8), (16, 16), (32, 2)]
     route_query = [(40, 8), (48, 12), (63, 1)] if route else [(48, 12), (63, 1)]
-    fields += {cm.OP_ROUTE_INSERT: [(40, 8), (48, 12), (64, 20)],
+    fields += {cm.OP_ROUTE_INSERT: [(40, 8), (48, 12), (64, 20), (96, 12)],
                cm.OP_ROUTE_DELETE: [(40, 8), (48, 12)],
                cm.OP_ACL_INSERT: [(40, 8), (48, 12), (64, 24)],
                cm.OP_ACL_DELETE: [(48, 12)],
@@ -1217,6 +1217,61 @@ async def test_route_request_fields(dut):
 
 
 @cocotb.test()
+async def test_route_counter_ids(dut):
+    # A one walks through the counter id of ROUTE_INSERT (beat 0 [107:96]),
+    # with reserved bits set around it.
+    bench = await route_bench(dut, 43)
+    rng = bench.rng
+    quick = dict(done_delay=(1, 1), bookkeeping=(0, 1))
+    ids = [1 << bit for bit in range(cm.CNT_ID_W)] + [0, (1 << cm.CNT_ID_W) - 1]
+    routes = []
+    for index, counter_id in enumerate(ids):
+        table = cm.ROUTE_TABLES[index % 2]
+        length, vrf, address = bench.random_route(table)
+        hop = rng.getrandbits(cm.NEXT_HOP_W)
+        beats = cm.route_command(cm.OP_ROUTE_INSERT, bench.next_tag(), table, length, vrf,
+                                 address, hop, counter_id)
+        command = bench.send(with_reserved(beats, rng), f"ROUTE_INSERT id {counter_id:#x}",
+                             script=EngineScript(status=cm.ST_TABLE_FULL, **quick))
+        routes.append((command, counter_id << cm.AD_DATA_W | hop))
+    await bench.drain()
+    for command, ad in routes:
+        assert command.engine_req["ad"] == ad, f"{command}: ad {command.engine_req['ad']:#x}"
+
+
+@cocotb.test()
+async def test_write_and_rule_counter_ids(dut):
+    # SLOT_WRITE takes beat 0 [107:96] as the counter id. ACL_INSERT takes
+    # its rule id and ignores [107:96].
+    bench = await new_bench(dut, 44)
+    rng = bench.rng
+    quick = dict(done_delay=(1, 1), bookkeeping=(0, 1))
+    ids = [1 << bit for bit in range(cm.CNT_ID_W)] + [0, (1 << cm.CNT_ID_W) - 1]
+    bench.mode(cm.A4, 1)
+    bench.move(0, cm.R4, 0)
+    bench.move(1, cm.A4, 0)
+    await bench.drain()
+    writes = []
+    inserts = []
+    for counter_id in ids:
+        data = rng.getrandbits(cm.AD_DATA_W)
+        writes.append((bench.write(cm.R4, 0, rng.randrange(bench.bank_rows), ad=data,
+                                   counter_id=counter_id), counter_id << cm.AD_DATA_W | data))
+        action = rng.getrandbits(cm.AD_DATA_W)
+        value, mask = cm.clean_ternary(cm.A4, rng)
+        beats = cm.acl_insert(bench.next_tag(), cm.A4, rng.randrange(cm.NUM_CLASSES), counter_id,
+                              action, value, mask, reserved_id=counter_id ^ 0xFFF)
+        command = bench.send(beats, f"ACL_INSERT rule {counter_id:#x}",
+                             script=EngineScript(status=cm.ST_TABLE_FULL, **quick))
+        inserts.append((command, counter_id << cm.AD_DATA_W | action))
+    await bench.drain()
+    for command, ad in writes:
+        assert command.op["ad"] == ad, f"{command}: ad {command.op['ad']:#x}"
+    for command, ad in inserts:
+        assert command.engine_req["ad"] == ad, f"{command}: ad {command.engine_req['ad']:#x}"
+
+
+@cocotb.test()
 async def test_route_dispatch(dut):
     # Route and ACL commands with long operation lists through a slow
     # writer. Each operation reaches the writer unchanged from the engine of
@@ -1322,7 +1377,8 @@ async def test_route_modes(dut):
     managed = [bench.write(cm.R4, 0, 2, name="SLOT_WRITE to a managed route table"),
                bench.route(cm.OP_ROUTE_INSERT, cm.R4, 32, 0xFFF, 0xFFFFFFFF, 0xFFFFF,
                            script=EngineScript(ops=[bench.random_op()],
-                                               used_after={cm.R4: True})),
+                                               used_after={cm.R4: True}),
+                           counter_id=0xFFF),
                bench.route_query(cm.R4, 32, 0xFFF, 0xFFFFFFFF, 1,
                                  script=EngineScript(ops=[bench.random_op()], hit_op=0)),
                bench.route_query(cm.R4, 33, 0, 0, 1, name="route query /33"),
@@ -1333,7 +1389,7 @@ async def test_route_modes(dut):
     await bench.drain()
     assert [c.cpl["detail"] for c in managed] == [10, 0, 0, 4, 5, 2, 0]
     assert managed[2].cpl["hit"] == managed[2].engine_resps[0]["hit"]
-    assert managed[1].engine_req["ad"] == 0xFFFFF
+    assert managed[1].engine_req["ad"] == 0xFFF << cm.AD_DATA_W | 0xFFFFF
 
 
 # RANDOM TEST
