@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 ROW_W = 80
 ROW_MASK = (1 << ROW_W) - 1
 MAX_GROUP = 4
-AD_W = 24
+AD_W = 36  # counter id above the action
 OWNER_W = 13
 RULE_ID_W = 12
 PREFIX_LEN_W = 8

@@ -4,6 +4,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 from writer_bench import PACE_OPS, PACE_WINDOW, PORTS, WriterBench
 from writer_model import (
+    AD_W,
     INJECT_BITS,
     MAX_GROUP,
     SOP_AD_WRITE,
@@ -46,7 +47,7 @@ def entry(bench, dst, width_log2, ad=None, owner=None, valid=None, retire_to=Non
         valid=(valid if valid is not None else [1] * rows) + [0] * (MAX_GROUP - rows),
         x=[value[lane] & care[lane] & mask for lane in range(MAX_GROUP)],
         y=[~value[lane] & care[lane] & mask for lane in range(MAX_GROUP)],
-        ad=rng.getrandbits(24) if ad is None else ad,
+        ad=rng.getrandbits(AD_W) if ad is None else ad,
         owner=rng.getrandbits(13) if owner is None else owner,
     )
     if retire_to is not None:
@@ -659,6 +660,13 @@ async def read_after_write_every_mix(dut):
     bench.send(*[Op(SOP_CHECK, src=at(cfg, 3, 4 * index)) for index in range(PACE_OPS)],
                Op(SOP_INVALIDATE, dst=quads[0], width_log2=2))
     raise_on_accept(bench, lambda accept: accept.op.kind == SOP_INVALIDATE and accept.op.dst == quads[0],
+                    lambda accept: [(0, "scrub_refresh", quads[0])])
+    await bench.drain()
+
+    # A due refresh right behind an AD_WRITE of the same quad
+    bench.send(*[Op(SOP_CHECK, src=at(cfg, 3, 4 * index)) for index in range(PACE_OPS)],
+               rewrite(bench, quads[0], 2))
+    raise_on_accept(bench, lambda accept: accept.op.kind == SOP_AD_WRITE and accept.op.dst == quads[0],
                     lambda accept: [(0, "scrub_refresh", quads[0])])
     await bench.drain()
 

@@ -23,7 +23,7 @@ HIT_CLEAR = 3
 TABLE_WIDTH_LOG2 = [0, 1, 1, 2]
 
 MAX_GROUP = 4
-AD_W = 24
+AD_W = 36  # counter id above the next hop or action
 OWNER_W = 13
 SEQ_W = 32
 INJECT_BITS = 2  # injected flips use the lowest code bits
