@@ -165,7 +165,7 @@ its acceptance.
      - work
    * - 1
      - keybld
-     - capture header, profile number, tag and sequence number
+     - capture header, profile number, tag, packet length and sequence number
    * - 2
      - keybld
      - profile read (16:1), L4 port extraction
@@ -195,7 +195,8 @@ its acceptance.
      - SECDED check and correction
    * - 11
      - result
-     - result assembly and counter events
+     - result assembly with the counted ids (TUSER), counter events and the
+       per-entry counter update to ``sol_stats``
    * - 12 to 16
      - result
      - delay to the fixed latency; stage 16 drives the result stream
