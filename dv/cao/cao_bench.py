@@ -467,7 +467,7 @@ class CaoBench:
     # STIMULUS
     def insert(self, route, ad=None):
         if ad is None:
-            ad = self.rng.getrandbits(cm.NEXT_HOP_W)
+            ad = self.rng.getrandbits(cm.CNT_ID_W) << cm.AD_DATA_W | self.rng.getrandbits(cm.NEXT_HOP_W)
         return cm.Command(cm.OP_ROUTE_INSERT, route, ad)
 
     def delete(self, route):

@@ -6,7 +6,9 @@ from placement.cao import Prefix
 ROW_W = 80
 ROW_MASK = (1 << ROW_W) - 1
 MAX_GROUP = 4
-AD_W = 24
+AD_DATA_W = 24
+CNT_ID_W = 12
+AD_W = CNT_ID_W + AD_DATA_W  # counter id above the next hop
 NEXT_HOP_W = 20
 OWNER_W = 13
 RULE_ID_W = 12

@@ -155,8 +155,9 @@ async def test_full_table(dut):
     expect(full, cm.ST_TABLE_FULL)
     assert not full.ops
 
+    # The rewrite carries the new next hop and counter id in its one AD_WRITE.
     victim = routes[capacity // 2]
-    rewrite = await bench.execute(bench.insert(victim, 0x5A5A5))
+    rewrite = await bench.execute(bench.insert(victim, 0xA5C << cm.AD_DATA_W | 0x5A5A5))
     expect(rewrite, cm.ST_OK)
     assert rewrite.ops == [cm.SOP_AD_WRITE] and rewrite.result["moves"] == 0
 
