@@ -69,6 +69,16 @@ module sol_csr
     output logic       csr_writer_inject_parity,
     input  logic [2:0] writer_csr_inject_used,
 
+    // Per-entry counters
+    output logic                              csr_stats_req_valid,
+    output stats_req_t                        csr_stats_req,
+    input  logic                              stats_csr_resp_valid,
+    input  stats_resp_t                       stats_csr_resp,
+    output stats_inject_t                     csr_stats_inject,
+    input  logic                              stats_csr_inject_used,
+    input  logic          [NUM_CNT_KINDS-1:0] stats_csr_uncorrectable,
+    input  cnt_id_t       [NUM_CNT_KINDS-1:0] stats_csr_err_index,
+
     output logic irq
 );
 
@@ -97,6 +107,16 @@ module sol_csr
   localparam logic [CSR_ADDR_W-1:0] ADDR_AD_ERR_SLOT = 16'h0150;
   localparam logic [CSR_ADDR_W-1:0] ADDR_SHADOW_ERR_SLOT = 16'h0154;
   localparam logic [CSR_ADDR_W-1:0] ADDR_REFRESH_DROP_CNT = 16'h0158;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_CNT_SEL = 16'h0160;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_CNT_CMD = 16'h0164;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_CNT_STATUS = 16'h0168;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_CNT_BOUNDARY = 16'h016C;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_CNT_PKT_LO = 16'h0170;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_CNT_PKT_HI = 16'h0174;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_CNT_BYTE_LO = 16'h0178;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_CNT_BYTE_HI = 16'h017C;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_CNT_ERR_CNT = 16'h0180;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_CNT_ERR_SLOT = 16'h0184;
   localparam logic [CSR_ADDR_W-1:0] ADDR_RANGE = 16'h0200;
   localparam logic [CSR_ADDR_W-1:0] ADDR_PROFILE = 16'h0400;
   localparam logic [CSR_ADDR_W-1:0] ADDR_HIT = 16'h1000;
@@ -107,7 +127,7 @@ module sol_csr
   localparam int HIT_WORDS = NUM_ROWS / 32;
   localparam int HIT_WORD_W = $clog2(HIT_WORDS);
   localparam int MAP_WORDS = (NUM_BANKS + 3) / 4;
-  localparam int NUM_EVENT_CNT = 7;
+  localparam int NUM_EVENT_CNT = 8;
   localparam int NUM_TABLE_CNT = 3;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -161,6 +181,7 @@ module sol_csr
   localparam int CNT_REFRESH_DROP = 4;
   localparam int CNT_SCRUB_PASS = 5;
   localparam int CNT_PARITY_ERR = 6;
+  localparam int CNT_STATS_ERR = 7;
 
   // ACCESS SEQUENCER
   // One access at a time, a write before a read when both wait.
@@ -293,7 +314,9 @@ module sol_csr
       ADDR_IRQ_TEST, ADDR_ERR_INJECT, ADDR_TABLE_MODES, ADDR_VERSION, ADDR_SCRUB_CTRL,
       ADDR_SCRUB_PASSES, ADDR_PARITY_ERR_CNT, ADDR_PARITY_ERR_SLOT, ADDR_AD_CORR_CNT,
       ADDR_AD_UNCORR_CNT, ADDR_CMD_ERR_CNT, ADDR_SHADOW_ERR_CNT, ADDR_AD_ERR_SLOT,
-      ADDR_SHADOW_ERR_SLOT, ADDR_REFRESH_DROP_CNT:
+      ADDR_SHADOW_ERR_SLOT, ADDR_REFRESH_DROP_CNT, ADDR_CNT_SEL, ADDR_CNT_CMD, ADDR_CNT_STATUS,
+      ADDR_CNT_BOUNDARY, ADDR_CNT_PKT_LO, ADDR_CNT_PKT_HI, ADDR_CNT_BYTE_LO, ADDR_CNT_BYTE_HI,
+      ADDR_CNT_ERR_CNT, ADDR_CNT_ERR_SLOT:
       addr_known = 1'b1;
       default:
       addr_known = addr_is_range || addr_is_profile || addr_is_hit || addr_is_map ||
@@ -376,6 +399,7 @@ module sol_csr
   assign irq_cause[IRQ_CMD_ERROR] = cmd_csr_error;
   assign irq_cause[IRQ_PARITY] = scrub_csr_parity_err;
   assign irq_cause[IRQ_SHADOW_CORRECTED] = writer_csr_shadow_fixed;
+  assign irq_cause[IRQ_CNT_UNCORRECTABLE] = |stats_csr_uncorrectable;
 
   assign irq_clear = (wr_strobe && axil_addr_q == ADDR_IRQ_STATUS) ? axil_wdata_q[NUM_IRQ-1:0] : '0;
   assign irq_test = (wr_strobe && axil_addr_q == ADDR_IRQ_TEST) ? axil_wdata_q[NUM_IRQ-1:0] : '0;
@@ -405,17 +429,18 @@ module sol_csr
   end
 
   // ERROR INJECTION
-  logic [4:0] inject_q;
+  logic [8:0] inject_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inject_q <= '0;
     end else if (wr_strobe && axil_addr_q == ADDR_ERR_INJECT) begin
-      inject_q <= axil_wdata_q[4:0];
+      inject_q <= axil_wdata_q[8:0];
     end else begin
       if (writer_csr_inject_used[0]) inject_q[1:0] <= 2'd0;
       if (writer_csr_inject_used[1]) inject_q[3:2] <= 2'd0;
       if (writer_csr_inject_used[2]) inject_q[4] <= 1'b0;
+      if (stats_csr_inject_used) inject_q[6:5] <= 2'd0;
     end
   end
 
@@ -450,6 +475,7 @@ module sol_csr
     event_inc[CNT_REFRESH_DROP] = |adram_csr_refresh_drop;
     event_inc[CNT_SCRUB_PASS] = scrub_csr_bank_pass;
     event_inc[CNT_PARITY_ERR] = scrub_csr_parity_err;
+    event_inc[CNT_STATS_ERR] = |stats_csr_uncorrectable;
     event_clr = '0;
     event_clr[CNT_AD_CORR] = wr_strobe && (axil_addr_q == ADDR_AD_CORR_CNT);
     event_clr[CNT_AD_UNCORR] = wr_strobe && (axil_addr_q == ADDR_AD_UNCORR_CNT);
@@ -458,13 +484,16 @@ module sol_csr
     event_clr[CNT_REFRESH_DROP] = wr_strobe && (axil_addr_q == ADDR_REFRESH_DROP_CNT);
     event_clr[CNT_SCRUB_PASS] = wr_strobe && (axil_addr_q == ADDR_SCRUB_PASSES);
     event_clr[CNT_PARITY_ERR] = wr_strobe && (axil_addr_q == ADDR_PARITY_ERR_CNT);
+    event_clr[CNT_STATS_ERR] = wr_strobe && (axil_addr_q == ADDR_CNT_ERR_CNT);
   end
 
   // Both route and ACL errors of one lookup count as two
   logic [1:0] ad_corr_count;
   logic [1:0] ad_uncorr_count;
+  logic [1:0] stats_err_count;
   assign ad_corr_count   = 2'(adram_csr_corrected_q10[0]) + 2'(adram_csr_corrected_q10[1]);
   assign ad_uncorr_count = 2'(adram_csr_uncorrectable_q10[0]) + 2'(adram_csr_uncorrectable_q10[1]);
+  assign stats_err_count = 2'(stats_csr_uncorrectable[0]) + 2'(stats_csr_uncorrectable[1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -487,7 +516,8 @@ module sol_csr
     for (int e = 0; e < NUM_EVENT_CNT; e++) begin
       event_step[e] = (e == CNT_AD_CORR) ? 32'(ad_corr_count) :
                       (e == CNT_AD_UNCORR) ? 32'(ad_uncorr_count) :
-                      (e == CNT_REFRESH_DROP) ? 32'(adram_csr_refresh_drop) : 32'(event_inc[e]);
+                      (e == CNT_REFRESH_DROP) ? 32'(adram_csr_refresh_drop) :
+                      (e == CNT_STATS_ERR) ? 32'(stats_err_count) : 32'(event_inc[e]);
     end
   end
 
@@ -553,6 +583,94 @@ module sol_csr
     end else if (writer_csr_shadow_err) begin
       shadow_err_valid_q <= 1'b1;
       shadow_err_slot_q  <= writer_csr_shadow_err_slot;
+    end
+  end
+
+  // PER-ENTRY COUNTER ACCESS
+  logic                    cnt_sel_kind_q;
+  cnt_id_t                 cnt_sel_id_q;
+  logic                    cnt_busy_q;
+  logic                    cnt_done_q;
+  logic                    cnt_error_q;
+  seq_t                    cnt_boundary_q;
+  logic   [ CNT_PKT_W-1:0] cnt_pkts_q;
+  logic   [CNT_BYTE_W-1:0] cnt_bytes_q;
+  logic                    cnt_cmd_take;
+  logic                    cnt_err_valid_q;
+  logic                    cnt_err_kind_q;
+  cnt_id_t                 cnt_err_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_sel_kind_q <= 1'b0;
+      cnt_sel_id_q   <= '0;
+    end else if (wr_strobe && axil_addr_q == ADDR_CNT_SEL) begin
+      cnt_sel_kind_q <= axil_wdata_q[16];
+      cnt_sel_id_q   <= axil_wdata_q[CNT_ID_W-1:0];
+    end
+  end
+
+  // The command is decoded from the access flops alone, without the map
+  // decode behind wr_strobe, because the request leaves the unit in this
+  // cycle.
+  assign cnt_cmd_take = write_do && axil_wfull_q && (axil_addr_q == ADDR_CNT_CMD) &&
+                        (|axil_wdata_q[2:0]) && !cnt_busy_q;
+
+  assign csr_stats_req_valid      = cnt_cmd_take;
+  assign csr_stats_req.kind       = cnt_sel_kind_q;
+  assign csr_stats_req.id         = cnt_sel_id_q;
+  assign csr_stats_req.clear      = axil_wdata_q[1] && !axil_wdata_q[2];
+  assign csr_stats_req.clear_kind = axil_wdata_q[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_busy_q  <= 1'b0;
+      cnt_done_q  <= 1'b0;
+      cnt_error_q <= 1'b0;
+    end else if (cnt_cmd_take) begin
+      cnt_busy_q  <= 1'b1;
+      cnt_done_q  <= 1'b0;
+      cnt_error_q <= 1'b0;
+    end else if (stats_csr_resp_valid) begin
+      cnt_busy_q  <= 1'b0;
+      cnt_done_q  <= 1'b1;
+      cnt_error_q <= stats_csr_resp.error;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_boundary_q <= '0;
+      cnt_pkts_q     <= '0;
+      cnt_bytes_q    <= '0;
+    end else if (stats_csr_resp_valid) begin
+      cnt_boundary_q <= stats_csr_resp.boundary;
+      cnt_pkts_q     <= stats_csr_resp.pkts;
+      cnt_bytes_q    <= stats_csr_resp.bytes;
+    end
+  end
+
+  // Injection into the selected counter
+  assign csr_stats_inject.flips  = {inject_q[6], inject_q[5] && !inject_q[6]};  // 3 acts as 2
+  assign csr_stats_inject.copies = inject_q[8:7];
+  assign csr_stats_inject.kind   = cnt_sel_kind_q;
+  assign csr_stats_inject.id     = cnt_sel_id_q;
+
+  // Uncorrectable counter words, the route kind kept when both pulse
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_err_valid_q <= 1'b0;
+      cnt_err_kind_q  <= 1'b0;
+      cnt_err_index_q <= '0;
+    end else if (|stats_csr_uncorrectable) begin
+      cnt_err_valid_q <= 1'b1;
+      if (stats_csr_uncorrectable[CNT_KIND_ROUTE]) begin
+        cnt_err_kind_q  <= 1'(CNT_KIND_ROUTE);
+        cnt_err_index_q <= stats_csr_err_index[CNT_KIND_ROUTE];
+      end else begin
+        cnt_err_kind_q  <= 1'(CNT_KIND_ACL);
+        cnt_err_index_q <= stats_csr_err_index[CNT_KIND_ACL];
+      end
     end
   end
 
@@ -687,6 +805,15 @@ module sol_csr
       ADDR_AD_ERR_SLOT:      misc_value = {ad_err_valid_q, 15'd0, slot_word(ad_err_slot_q)};
       ADDR_SHADOW_ERR_SLOT:  misc_value = {shadow_err_valid_q, 15'd0, slot_word(shadow_err_slot_q)};
       ADDR_REFRESH_DROP_CNT: misc_value = event_cnt_q[CNT_REFRESH_DROP];
+      ADDR_CNT_SEL:          misc_value = 32'({cnt_sel_kind_q, 4'd0, cnt_sel_id_q});
+      ADDR_CNT_STATUS:       misc_value = {29'd0, cnt_error_q, cnt_done_q, cnt_busy_q};
+      ADDR_CNT_BOUNDARY:     misc_value = 32'(cnt_boundary_q);
+      ADDR_CNT_PKT_LO:       misc_value = cnt_pkts_q[31:0];
+      ADDR_CNT_PKT_HI:       misc_value = 32'(cnt_pkts_q[CNT_PKT_W-1:32]);
+      ADDR_CNT_BYTE_LO:      misc_value = cnt_bytes_q[31:0];
+      ADDR_CNT_BYTE_HI:      misc_value = 32'(cnt_bytes_q[CNT_BYTE_W-1:32]);
+      ADDR_CNT_ERR_CNT:      misc_value = event_cnt_q[CNT_STATS_ERR];
+      ADDR_CNT_ERR_SLOT:     misc_value = {cnt_err_valid_q, 14'd0, cnt_err_kind_q, 4'd0, cnt_err_index_q};
       default:               misc_value = '0;
     endcase
   end

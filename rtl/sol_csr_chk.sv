@@ -1,4 +1,4 @@
-// Bound checks of the register port handshakes and hit-bit operations.
+// Bound checks of the register port handshakes, hit-bit operations and counter commands.
 module sol_csr_chk
   import sol_pkg::*;
 (
@@ -18,6 +18,11 @@ module sol_csr_chk
   input logic [31:0]           s_axil_rdata,
   input logic [1:0]            s_axil_rresp,
   input hit_op_t               writer_csr_hit_op,
+  input logic                  csr_stats_req_valid,
+  input stats_req_t            csr_stats_req,
+  input logic                  stats_csr_resp_valid,
+  input stats_inject_t         csr_stats_inject,
+  input logic                  cnt_busy_q,
   input logic                  irq
 );
 
@@ -44,6 +49,23 @@ module sol_csr_chk
 
   a_resp_known: assert property (@(posedge clk) disable iff (!rst_n)
     !$isunknown({s_axil_bvalid, s_axil_rvalid, irq}));
+
+  // COUNTER COMMANDS
+  a_cnt_req_idle: assert property (@(posedge clk) disable iff (!rst_n)
+    csr_stats_req_valid |-> !cnt_busy_q ##1 cnt_busy_q && !csr_stats_req_valid);
+
+  a_cnt_req_one_kind: assert property (@(posedge clk) disable iff (!rst_n)
+    csr_stats_req_valid |-> !(csr_stats_req.clear && csr_stats_req.clear_kind));
+
+  // The counter unit answers each request once
+  a_cnt_resp_busy: assert property (@(posedge clk) disable iff (!rst_n)
+    stats_csr_resp_valid |-> cnt_busy_q);
+
+  a_cnt_flips: assert property (@(posedge clk) disable iff (!rst_n)
+    csr_stats_inject.flips != 2'd3);
+
+  a_cnt_known: assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown({csr_stats_req_valid, stats_csr_resp_valid}));
 
   // HIT OPERATIONS
   a_merge_distinct: assert property (@(posedge clk) disable iff (!rst_n)
