@@ -48,6 +48,9 @@ EVENT_PORTS = {
     "parity_err": "scrub_csr_parity_err",
     "bank_pass": "scrub_csr_bank_pass",
     "inject_used": "writer_csr_inject_used",
+    "stats_resp_valid": "stats_csr_resp_valid",
+    "stats_inject_used": "stats_csr_inject_used",
+    "stats_uncorrectable": "stats_csr_uncorrectable",
 }
 SLOT_PORTS = {
     "ad_err_slot": "adram_csr_err_slot_q10",
@@ -68,12 +71,31 @@ EVENT_COUNTER = {
     "shadow_err": "SHADOW_ERR_CNT",
     "bank_pass": "SCRUB_PASSES",
     "parity_err": "PARITY_ERR_CNT",
+    "stats_uncorrectable": "CNT_ERR_CNT",
 }
 TABLE_EVENT = {"LOOKUP_CNT": "lookup", "HIT_CNT": "hit", "UPDATE_CNT": "update"}
 
 
 class BenchError(AssertionError):
     pass
+
+
+def pack_stats_resp(resp):
+    word = resp.error
+    word = (word << cm.SEQ_W) | resp.boundary
+    word = (word << cm.CNT_PKT_W) | resp.pkts
+    return (word << cm.CNT_BYTE_W) | resp.bytes
+
+
+def unpack_stats_req(word):
+    return cm.StatsReq(kind=word >> (cm.CNT_ID_W + 2) & 1, id=word >> 2 & 0xFFF, clear=word >> 1 & 1,
+                       clear_kind=word & 1)
+
+
+def unpack_stats_inject(word):
+    """(flips, copies, kind, id)"""
+    return (word >> (cm.CNT_ID_W + 3) & 3, word >> (cm.CNT_ID_W + 1) & 3, word >> cm.CNT_ID_W & 1,
+            word & 0xFFF)
 
 
 def detect_size(dut):
@@ -136,6 +158,8 @@ class CsrBench:
         self.background = None
         self.hit_words_busy = Counter()
         self.coincide = Counter()
+        self.stats_latency = lambda: self.rng.choice((1, 2, 3, 7, 24, 40))
+        self.stats_answer = self.random_answer
         self.clear_state()
 
     def clear_state(self):
@@ -151,6 +175,7 @@ class CsrBench:
         self.tables_expected = None
         self.query_results = {}
         self.next_status = None
+        self.requests = []
 
     # SIGNALS
     def value(self, handle):
@@ -180,6 +205,9 @@ class CsrBench:
         for name, port in WINNER_PORTS.items():
             values[port] = self.winner_value(getattr(inputs, name))
         values["writer_csr_hit_op"] = self.hit_op_value(inputs.hit_op)
+        values["stats_csr_resp"] = pack_stats_resp(inputs.stats_resp)
+        route_index, acl_index = inputs.stats_err_index
+        values["stats_csr_err_index"] = (acl_index << cm.CNT_ID_W) | route_index
         for port, value in values.items():
             if self.port_values.get(port) != value:
                 getattr(self.dut, port).value = value
@@ -288,7 +316,7 @@ class CsrBench:
         if self.irq_lag not in (0, 1):
             raise BenchError(f"irq rose {self.irq_lag} cycles after its cause")
         for addr in (cm.IRQ_ENABLE, cm.IRQ_STATUS, cm.RANGE + 4 * 31):
-            await self.axil.write(addr, (0 if addr != cm.IRQ_STATUS else 0x3F).to_bytes(4, "little"))
+            await self.axil.write(addr, (0 if addr != cm.IRQ_STATUS else cm.IRQ_MASK).to_bytes(4, "little"))
         for _ in range(4):
             await RisingEdge(dut.clk)
         task.cancel()
@@ -319,7 +347,37 @@ class CsrBench:
                 self.query_results[self.cycle] = seen
             if write is not None:
                 self.note_table_write(write[0])
+            self.check_request()
             self.drive_next()
+
+    def check_request(self):
+        dut = self.dut
+        expected = self.model.request
+        seen = self.value(dut.csr_stats_req_valid)
+        if seen != (expected is not None):
+            raise BenchError(f"cycle {self.cycle}: csr_stats_req_valid {seen}, expected {int(expected is not None)} "
+                             f"(CNT_STATUS busy {self.model.cnt_busy})")
+        if expected is None:
+            return
+        request = unpack_stats_req(self.value(dut.csr_stats_req))
+        if request != expected:
+            raise BenchError(f"cycle {self.cycle}: counter request {request}, expected {expected}")
+        self.requests.append((self.cycle, request))
+        # The answer may come at the very next edge, before at() would accept it.
+        # A test that answers by itself returns None.
+        answer = self.stats_answer(request)
+        if answer is not None:
+            due = self.cycle + self.stats_latency()
+            self.scheduled[due].update(stats_resp_valid=1, stats_resp=answer)
+
+    def random_answer(self, request):
+        rng = self.rng
+        if rng.random() < 0.2:
+            return cm.StatsResp(error=1, boundary=rng.getrandbits(cm.SEQ_W))
+        if request.clear_kind:
+            return cm.StatsResp(boundary=rng.getrandbits(cm.SEQ_W))
+        return cm.StatsResp(boundary=rng.getrandbits(cm.SEQ_W), pkts=rng.getrandbits(cm.CNT_PKT_W),
+                            bytes=rng.getrandbits(cm.CNT_BYTE_W))
 
     def drive_next(self):
         upcoming = self.cycle + 1
@@ -353,6 +411,11 @@ class CsrBench:
             if got != want:
                 raise BenchError(f"cycle {self.cycle}: {name} injection output {got}, expected {want} "
                                  f"(ERR_INJECT 0x{model.inject:02x})")
+
+        seen = unpack_stats_inject(self.value(dut.csr_stats_inject))
+        if seen != model.stats_inject:
+            raise BenchError(f"cycle {self.cycle}: counter injection output {seen}, expected {model.stats_inject} "
+                             f"(ERR_INJECT 0x{model.inject:03x}, CNT_SEL 0x{model.cnt_sel:05x})")
 
         seen = (self.value(dut.csr_scrub_bank_en), self.value(dut.csr_scrub_shadow_en))
         expected = (model.scrub_bank_en, model.scrub_shadow_en)
@@ -498,6 +561,10 @@ class CsrBench:
                     self.coincide["hit set and register clear"] += 1
         elif name == "ERR_INJECT" and inputs.inject_used:
             self.coincide["inject write and use"] += 1
+        elif name == "CNT_CMD" and inputs.stats_resp_valid:
+            self.coincide["counter command and response"] += 1
+        elif name == "ERR_INJECT" and inputs.stats_inject_used:
+            self.coincide["counter inject write and use"] += 1
 
     # STIMULUS
     def at(self, cycle, **values):

@@ -2,10 +2,10 @@ from dataclasses import dataclass, field
 
 WORD_MASK = 0xFFFF_FFFF
 ID_VALUE = 0x534F4C54
-VERSION_VALUE = 0x00000100  # release 1.0
+VERSION_VALUE = 0x00000101  # release 1.1
 ROW_WIDTH = 80
 NUM_TABLES = 4
-NUM_IRQ = 6
+NUM_IRQ = 7
 IRQ_MASK = (1 << NUM_IRQ) - 1
 NUM_PROFILES = 16
 PROFILE_WORDS = 16
@@ -42,6 +42,16 @@ SHADOW_ERR_CNT = 0x014C
 AD_ERR_SLOT = 0x0150
 SHADOW_ERR_SLOT = 0x0154
 REFRESH_DROP_CNT = 0x0158
+CNT_SEL = 0x0160
+CNT_CMD = 0x0164
+CNT_STATUS = 0x0168
+CNT_BOUNDARY = 0x016C
+CNT_PKT_LO = 0x0170
+CNT_PKT_HI = 0x0174
+CNT_BYTE_LO = 0x0178
+CNT_BYTE_HI = 0x017C
+CNT_ERR_CNT = 0x0180
+CNT_ERR_SLOT = 0x0184
 RANGE = 0x0200
 PROFILE = 0x0400
 HIT = 0x1000
@@ -68,10 +78,20 @@ SINGLE_REGISTERS = {
     AD_ERR_SLOT: "AD_ERR_SLOT",
     SHADOW_ERR_SLOT: "SHADOW_ERR_SLOT",
     REFRESH_DROP_CNT: "REFRESH_DROP_CNT",
+    CNT_SEL: "CNT_SEL",
+    CNT_CMD: "CNT_CMD",
+    CNT_STATUS: "CNT_STATUS",
+    CNT_BOUNDARY: "CNT_BOUNDARY",
+    CNT_PKT_LO: "CNT_PKT_LO",
+    CNT_PKT_HI: "CNT_PKT_HI",
+    CNT_BYTE_LO: "CNT_BYTE_LO",
+    CNT_BYTE_HI: "CNT_BYTE_HI",
+    CNT_ERR_CNT: "CNT_ERR_CNT",
+    CNT_ERR_SLOT: "CNT_ERR_SLOT",
 }
 TABLE_COUNTERS = {0: "LOOKUP_CNT", 4: "HIT_CNT", 8: "UPDATE_CNT"}
 EVENT_COUNTERS = ["AD_CORR_CNT", "AD_UNCORR_CNT", "CMD_ERR_CNT", "SHADOW_ERR_CNT", "REFRESH_DROP_CNT",
-                  "SCRUB_PASSES", "PARITY_ERR_CNT"]
+                  "SCRUB_PASSES", "PARITY_ERR_CNT", "CNT_ERR_CNT"]
 
 # INTERRUPT CAUSES
 CAUSE_AD_CORRECTED = 0
@@ -80,6 +100,7 @@ CAUSE_SHADOW_ERROR = 2
 CAUSE_CMD_ERROR = 3
 CAUSE_PARITY = 4
 CAUSE_SHADOW_FIXED = 5
+CAUSE_CNT_UNCORRECTABLE = 6
 
 # HIT OPERATIONS
 HIT_NONE = 0
@@ -92,7 +113,20 @@ INJECT_AD = (0, 2)
 INJECT_SHADOW = (2, 2)
 INJECT_PARITY = (4, 1)
 INJECT_FIELDS = [INJECT_AD, INJECT_SHADOW, INJECT_PARITY]
-INJECT_MASK = 0x1F
+INJECT_CNT = (5, 2)  # cleared by the counter unit's use
+INJECT_CNT_COPIES = (7, 2)
+INJECT_MASK = 0x1FF
+
+# PER-ENTRY COUNTERS
+CNT_ID_W = 12
+CNT_SEL_MASK = 0x1_0FFF
+CNT_SEL_KIND = 16
+CNT_CMD_READ = 0
+CNT_CMD_READ_CLEAR = 1
+CNT_CMD_CLEAR_KIND = 2
+CNT_PKT_W = 40
+CNT_BYTE_W = 56
+SEQ_W = 32
 
 # SCRUB_CTRL
 SCRUB_BANK_EN = 0
@@ -192,6 +226,22 @@ class HitOp:
     src: Slot = Slot()
 
 
+@dataclass(frozen=True)
+class StatsResp:
+    error: int = 0
+    boundary: int = 0
+    pkts: int = 0
+    bytes: int = 0
+
+
+@dataclass(frozen=True)
+class StatsReq:
+    kind: int = 0
+    id: int = 0
+    clear: int = 0
+    clear_kind: int = 0
+
+
 @dataclass
 class Inputs:
     lookup: int = 0             # one bit per table
@@ -212,6 +262,11 @@ class Inputs:
     acl_win: Winner = Winner()
     hit_op: HitOp = HitOp()
     inject_used: int = 0        # [0] AD, [1] shadow, [2] parity
+    stats_resp_valid: int = 0
+    stats_resp: StatsResp = StatsResp()
+    stats_inject_used: int = 0
+    stats_uncorrectable: int = 0  # [0] route, [1] ACL
+    stats_err_index: tuple = (0, 0)
 
 
 @dataclass
@@ -233,6 +288,7 @@ def cause_bits(inputs):
     causes |= inputs.cmd_error << CAUSE_CMD_ERROR
     causes |= inputs.parity_err << CAUSE_PARITY
     causes |= inputs.shadow_fixed << CAUSE_SHADOW_FIXED
+    causes |= bool(inputs.stats_uncorrectable & 3) << CAUSE_CNT_UNCORRECTABLE
     return causes
 
 
@@ -266,6 +322,13 @@ class CsrModel:
         self.ranges = [0] * NUM_RANGES
         self.profiles = [[0] * PROFILE_WORDS for _ in range(NUM_PROFILES)]
         self.hit_bits = 0
+        self.cnt_sel = 0
+        self.cnt_busy = 0
+        self.cnt_done = 0
+        self.cnt_error = 0
+        self.cnt_result = StatsResp()
+        self.cnt_err_slot = None  # (kind, index)
+        self.request = None
 
     # ADDRESS MAP
     def place(self, addr):
@@ -362,6 +425,28 @@ class CsrModel:
             return self.profiles[profile][word]
         if name == "HIT":
             return (self.hit_bits >> (32 * index)) & WORD_MASK
+        if name == "CNT_SEL":
+            return self.cnt_sel
+        if name == "CNT_CMD":
+            return 0
+        if name == "CNT_STATUS":
+            return self.cnt_busy | (self.cnt_done << 1) | (self.cnt_error << 2)
+        result = self.cnt_result
+        if name == "CNT_BOUNDARY":
+            return result.boundary
+        if name == "CNT_PKT_LO":
+            return result.pkts & WORD_MASK
+        if name == "CNT_PKT_HI":
+            return result.pkts >> 32
+        if name == "CNT_BYTE_LO":
+            return result.bytes & WORD_MASK
+        if name == "CNT_BYTE_HI":
+            return result.bytes >> 32
+        if name == "CNT_ERR_SLOT":
+            if self.cnt_err_slot is None:
+                return 0
+            kind, index = self.cnt_err_slot
+            return (1 << 31) | (kind << 16) | index
         raise AssertionError(f"no read rule for {name}")
 
     @staticmethod
@@ -398,6 +483,19 @@ class CsrModel:
             self.profiles[profile][word] = data & PROFILE_WORD_MASKS[word]
         elif name == "HIT":
             self.hit_bits &= ~(data << (32 * index))
+        elif name == "CNT_SEL":
+            self.cnt_sel = data & CNT_SEL_MASK
+        elif name == "CNT_CMD":
+            self.command(data)
+
+    def command(self, data):
+        # Taken against the busy flag before this edge
+        if self.cnt_busy or not data & 0x7:
+            return
+        highest = (data & 0x7).bit_length() - 1
+        self.request = StatsReq(kind=self.cnt_sel >> CNT_SEL_KIND & 1, id=self.cnt_sel & 0xFFF,
+                                clear=int(highest == CNT_CMD_READ_CLEAR),
+                                clear_kind=int(highest == CNT_CMD_CLEAR_KIND))
 
     # ONE CLOCK
     def flat(self, slot):
@@ -432,8 +530,20 @@ class CsrModel:
         for bit, (low, width) in enumerate(INJECT_FIELDS):
             if inputs.inject_used >> bit & 1:
                 self.inject &= ~(((1 << width) - 1) << low)
+        if inputs.stats_inject_used:
+            low, width = INJECT_CNT
+            self.inject &= ~(((1 << width) - 1) << low)
+        self.request = None
         if write is not None:
             self.write(*write)
+
+        # Counter command status, a command taken before a response
+        if self.request is not None:
+            self.cnt_busy, self.cnt_done, self.cnt_error = 1, 0, 0
+        elif inputs.stats_resp_valid:
+            self.cnt_busy, self.cnt_done, self.cnt_error = 0, 1, inputs.stats_resp.error
+        if inputs.stats_resp_valid:
+            self.cnt_result = inputs.stats_resp
 
         # Events after the clearing write
         for table in range(NUM_TABLES):
@@ -449,12 +559,16 @@ class CsrModel:
         self.count("REFRESH_DROP_CNT", inputs.refresh_drop)
         self.count("SCRUB_PASSES", inputs.bank_pass)
         self.count("PARITY_ERR_CNT", inputs.parity_err)
+        self.count("CNT_ERR_CNT", bin(inputs.stats_uncorrectable & 3).count("1"))
         if corrected or uncorrectable:
             self.ad_err_slot = inputs.ad_err_slot
         if inputs.shadow_err:
             self.shadow_err_slot = inputs.shadow_err_slot
         if inputs.parity_err:
             self.parity_err_slot = inputs.parity_slot
+        if inputs.stats_uncorrectable & 3:
+            kind = 0 if inputs.stats_uncorrectable & 1 else 1
+            self.cnt_err_slot = (kind, inputs.stats_err_index[kind])
 
         self.irq_status |= cause_bits(inputs)
 
@@ -483,6 +597,13 @@ class CsrModel:
     def inject_field(self, field_place):
         low, width = field_place
         return (self.inject >> low) & ((1 << width) - 1)
+
+    @property
+    def stats_inject(self):
+        """(flips, copies, kind, id) of the counter injection output"""
+        flips = min(self.inject_field(INJECT_CNT), 2)
+        return (flips, self.inject_field(INJECT_CNT_COPIES), self.cnt_sel >> CNT_SEL_KIND & 1,
+                self.cnt_sel & 0xFFF)
 
     def profile_fields(self, profile):
         words = self.profiles[profile]

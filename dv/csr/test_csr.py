@@ -3,12 +3,13 @@ import itertools
 import cocotb
 
 import csr_model as cm
-from csr_bench import BenchError, CsrBench, PROFILE_BITS, RANGE_BITS, unpack_profile
+from csr_bench import BenchError, CsrBench, PROFILE_BITS, RANGE_BITS, unpack_profile, unpack_stats_inject
 from csr_model import HIT_CLEAR, HIT_MERGE, HIT_NONE, HIT_QUERY, HitOp, Slot, Winner
 
 # Values restated for direct checks
 PROFILE_NAMED_BITS = [0x1F1F1F0F, 0x1F, 0xFFFFF, 0xFFFFFF] + [0x3F3F3F3F] * 10 + [0, 0]
-ALWAYS_UNMAPPED = [0x0028, 0x002C, 0x0050, 0x007C, 0x00C0, 0x00FC, 0x010C, 0x011C, 0x013C, 0x015C, 0x01FC,
+ALWAYS_UNMAPPED = [0x0028, 0x002C, 0x0050, 0x007C, 0x00C0, 0x00FC, 0x010C, 0x011C, 0x013C, 0x015C, 0x0188,
+                   0x01FC,
                    0x0280, 0x03FC, 0x0800, 0x0FFC, 0x1200, 0x2000, 0x8000, 0xFFFC]
 SWEEP = range(9)
 
@@ -28,6 +29,7 @@ def counter_events():
         (cm.REFRESH_DROP_CNT, "refresh_drop", 1, 1),
         (cm.SCRUB_PASSES, "bank_pass", 1, 1),
         (cm.PARITY_ERR_CNT, "parity_err", 1, 1),
+        (cm.CNT_ERR_CNT, "stats_uncorrectable", 3, 2),
     ]
     return events
 
@@ -43,6 +45,8 @@ def cause_events():
         (cm.CAUSE_CMD_ERROR, "cmd_error", 1),
         (cm.CAUSE_PARITY, "parity_err", 1),
         (cm.CAUSE_SHADOW_FIXED, "shadow_fixed", 1),
+        (cm.CAUSE_CNT_UNCORRECTABLE, "stats_uncorrectable", 1),
+        (cm.CAUSE_CNT_UNCORRECTABLE, "stats_uncorrectable", 2),
     ]
 
 
@@ -216,6 +220,7 @@ async def counters(dut):
             "refresh_drop": rng.choice((1, 2)) if rng.random() < 0.2 else 0,
             "bank_pass": int(rng.random() < 0.2),
             "parity_err": int(rng.random() < 0.2),
+            "stats_uncorrectable": rng.getrandbits(2) if rng.random() < 0.3 else 0,
         }
         bench.at(cycle, parity_slot=bench.random_slot(), **vectors)
         for table in range(cm.NUM_TABLES):
@@ -229,13 +234,15 @@ async def counters(dut):
         totals[cm.REFRESH_DROP_CNT] += vectors["refresh_drop"]
         totals[cm.SCRUB_PASSES] += vectors["bank_pass"]
         totals[cm.PARITY_ERR_CNT] += vectors["parity_err"]
+        totals[cm.CNT_ERR_CNT] += bin(vectors["stats_uncorrectable"]).count("1")
     await bench.edges(90)
     for addr, total in totals.items():
         await expect_read(bench, addr, total)
         await expect_read(bench, addr, total, f"second read of 0x{addr:04x}")
 
-    # BOTH AD ERRORS OF ONE LOOKUP
-    for field, addr in (("ad_corrected", cm.AD_CORR_CNT), ("ad_uncorrectable", cm.AD_UNCORR_CNT)):
+    # BOTH AD ERRORS OF ONE LOOKUP, BOTH COUNTER KINDS IN ONE CYCLE
+    for field, addr in (("ad_corrected", cm.AD_CORR_CNT), ("ad_uncorrectable", cm.AD_UNCORR_CNT),
+                        ("stats_uncorrectable", cm.CNT_ERR_CNT)):
         await bench.apply({field: 3})
         totals[addr] += 2
         await expect_read(bench, addr, totals[addr], f"0x{addr:04x} after both errors in one cycle")
@@ -246,7 +253,8 @@ async def counters(dut):
     await expect_read(bench, cm.REFRESH_DROP_CNT, totals[cm.REFRESH_DROP_CNT], "REFRESH_DROP_CNT after two drops")
 
     # WRITES TO OTHER REGISTERS
-    for addr in (cm.SCRUB_CTRL, cm.PARITY_ERR_SLOT, cm.AD_ERR_SLOT, cm.SHADOW_ERR_SLOT, cm.IRQ_STATUS, cm.ID):
+    for addr in (cm.SCRUB_CTRL, cm.PARITY_ERR_SLOT, cm.AD_ERR_SLOT, cm.SHADOW_ERR_SLOT, cm.IRQ_STATUS, cm.ID,
+                 cm.CNT_ERR_SLOT, cm.CNT_SEL, cm.CNT_STATUS):
         await bench.write(addr, rng.getrandbits(32))
     await bench.write(cm.SCRUB_CTRL, 0x3)
     for addr, total in totals.items():
@@ -400,38 +408,53 @@ async def err_inject(dut):
         return (int(dut.csr_writer_inject_ad.value), int(dut.csr_writer_inject_shadow.value),
                 int(dut.csr_writer_inject_parity.value))
 
+    def counter_output():
+        return unpack_stats_inject(int(dut.csr_stats_inject.value))
+
     # FIELDS AND OUTPUTS
-    for value in range(32):
-        await bench.write(cm.ERR_INJECT, value | (bench.rng.getrandbits(27) << 5))
+    await bench.write(cm.CNT_SEL, 0x1_0ABC)
+    for value in range(512):
+        await bench.write(cm.ERR_INJECT, value | (bench.rng.getrandbits(23) << 9))
         await expect_read(bench, cm.ERR_INJECT, value, "ERR_INJECT read back")
-        expect(f"outputs for ERR_INJECT 0x{value:02x}", outputs(), (value & 3, value >> 2 & 3, value >> 4))
+        expect(f"outputs for ERR_INJECT 0x{value:03x}", outputs(), (value & 3, value >> 2 & 3, value >> 4 & 1))
+        expect(f"counter output for ERR_INJECT 0x{value:03x}", counter_output(),
+               (min(value >> 5 & 3, 2), value >> 7, 1, 0xABC))
 
     # SELF-CLEAR
-    for used, left in ((0b001, 0x1C), (0b010, 0x13), (0b100, 0x0F), (0b011, 0x10), (0b101, 0x0C), (0b111, 0)):
-        await bench.write(cm.ERR_INJECT, 0x1F)
+    for used, left in ((0b001, 0x1FC), (0b010, 0x1F3), (0b100, 0x1EF), (0b011, 0x1F0), (0b101, 0x1EC),
+                       (0b111, 0x1E0)):
+        await bench.write(cm.ERR_INJECT, 0x1FF)
         await bench.apply({"inject_used": used})
         await expect_read(bench, cm.ERR_INJECT, left, f"ERR_INJECT after use 0b{used:03b}")
+    for used, left in ((0, 0x19F), (0b111, 0x180)):
+        await bench.write(cm.ERR_INJECT, 0x1FF)
+        await bench.apply({"inject_used": used, "stats_inject_used": 1})
+        await expect_read(bench, cm.ERR_INJECT, left, f"ERR_INJECT after a counter use with use 0b{used:03b}")
+        expect("counter output after its use", counter_output(), (0, 3, 1, 0xABC))
     await bench.write(cm.ERR_INJECT, 0x10)
-    await bench.apply({"inject_used": 0b011})
+    await bench.apply({"inject_used": 0b011, "stats_inject_used": 1})
     await expect_read(bench, cm.ERR_INJECT, 0x10, "use of fields already clear")
 
     # AN ARMING WRITE IN THE CYCLE OF A USE
-    for used in (0b001, 0b010, 0b100, 0b111):
+    # The fourth bit of a use pattern stands for the counter unit's use.
+    for used in (0b0001, 0b0010, 0b0100, 0b0111, 0b1000, 0b1111):
         for delta in SWEEP:
-            await bench.write(cm.ERR_INJECT, 0x15)
+            await bench.write(cm.ERR_INJECT, 0x0B5)
             use_at = bench.cycle + 2 + delta
-            bench.at(use_at, inject_used=used)
-            entry = await bench.write(cm.ERR_INJECT, 0x1E)
+            bench.at(use_at, inject_used=used & 0b111, stats_inject_used=used >> 3)
+            entry = await bench.write(cm.ERR_INJECT, 0x15E)
             await bench.until(use_at)
-            expected = 0x1E
+            expected = 0x15E
             if use_at > bench.landing(entry):
-                for bit, (low, width) in enumerate(cm.INJECT_FIELDS):
+                for bit, (low, width) in enumerate(cm.INJECT_FIELDS + [cm.INJECT_CNT]):
                     if used >> bit & 1:
                         expected &= ~(((1 << width) - 1) << low)
             await expect_read(bench, cm.ERR_INJECT, expected,
-                              f"use 0b{used:03b} at edge {use_at}, write lands at {bench.landing(entry)}")
+                              f"use 0b{used:04b} at edge {use_at}, write lands at {bench.landing(entry)}")
     if not bench.coincide["inject write and use"]:
         raise BenchError("no ERR_INJECT write met a use in the same cycle")
+    if not bench.coincide["counter inject write and use"]:
+        raise BenchError("no ERR_INJECT write met a counter unit use in the same cycle")
     await bench.quiet()
     await bench.check_all()
 
@@ -552,21 +575,28 @@ async def access_rules(dut):
                      valid_count=[(bank * 37) % (size.rows + 1) for bank in range(size.banks)])
     await bench.write(cm.IRQ_TEST, 0b010101)
     await bench.write(cm.IRQ_ENABLE, 0b101010)
-    await bench.write(cm.ERR_INJECT, 0x0B)
+    await bench.write(cm.ERR_INJECT, 0x1AB)
     await bench.write(cm.SCRUB_CTRL, 0x2)
+    await bench.write(cm.CNT_SEL, 0x1_0A5C)
+    bench.stats_answer = lambda request: cm.StatsResp(boundary=0x1357_9BDF, pkts=0xAB_1234_5678,
+                                                      bytes=0xCD_EF01_2345_6789)
+    await bench.write(cm.CNT_CMD, 0b010)
+    await bench.edges(48)
     await bench.write(cm.RANGE + 4 * 5, 0x1234_5678)
     for word in range(14):
         await bench.write(cm.PROFILE + 64 * 3 + 4 * word, rng.getrandbits(32))
     hit_slot = Slot(size.banks - 1, 7)
     await bench.apply(route(hit_slot), {"cmd_error": 1, "lookup": 0b0100, "ad_err_slot": hit_slot,
                                         "ad_corrected": 1, "parity_err": 1, "parity_slot": hit_slot,
-                                        "bank_pass": 1})
+                                        "bank_pass": 1, "stats_uncorrectable": 2,
+                                        "stats_err_index": (0x5, 0x9C3)})
     hit_word = cm.HIT + 4 * (flat_row(bench, hit_slot) // 32)
     await bench.edges(4)
 
     targets = [cm.IRQ_STATUS, cm.IRQ_ENABLE, cm.IRQ_TEST, cm.ERR_INJECT, cm.SCRUB_CTRL, cm.RANGE + 4 * 5,
                cm.PROFILE + 64 * 3, cm.PROFILE + 64 * 3 + 12, hit_word, cm.CMD_ERR_CNT, cm.LOOKUP_CNT + 32,
-               cm.SCRUB_PASSES, cm.PARITY_ERR_CNT]
+               cm.SCRUB_PASSES, cm.PARITY_ERR_CNT, cm.CNT_SEL, cm.CNT_CMD, cm.CNT_STATUS, cm.CNT_PKT_HI,
+               cm.CNT_ERR_CNT, cm.CNT_ERR_SLOT]
     before = {}
     for addr in targets:
         before[addr], _ = await bench.read(addr)
@@ -606,12 +636,13 @@ async def access_rules(dut):
     config = size.banks | (size.rows << 8) | (80 << 24)
     await expect_read(bench, cm.ID, 0x534F4C54, "ID")
     await expect_read(bench, cm.CONFIG, config, "CONFIG")
-    await expect_read(bench, cm.VERSION, 0x0000_0100, "VERSION")
+    await expect_read(bench, cm.VERSION, 0x0000_0101, "VERSION")
     await expect_read(bench, cm.STATUS, 0b11, "STATUS")
     await expect_read(bench, cm.SEQ, 0x89AB_CDEF, "SEQ")
     await expect_read(bench, cm.TABLE_MODES, 0b0110_1010, "TABLE_MODES")
     read_only = [cm.ID, cm.CONFIG, cm.VERSION, cm.STATUS, cm.SEQ, cm.TABLE_MODES, cm.AD_ERR_SLOT,
-                 cm.SHADOW_ERR_SLOT, cm.PARITY_ERR_SLOT]
+                 cm.SHADOW_ERR_SLOT, cm.PARITY_ERR_SLOT, cm.CNT_STATUS, cm.CNT_BOUNDARY, cm.CNT_PKT_LO,
+                 cm.CNT_PKT_HI, cm.CNT_BYTE_LO, cm.CNT_BYTE_HI, cm.CNT_ERR_SLOT]
     read_only += [cm.BANK_MAP + 4 * k for k in range(size.bank_map_words)]
     read_only += [cm.VALID_COUNT + 4 * bank for bank in range(size.banks)]
     for addr in read_only:
@@ -622,6 +653,7 @@ async def access_rules(dut):
         await expect_read(bench, addr, value, f"read-only 0x{addr:04x} after writes")
     await bench.write(cm.IRQ_TEST, 0)
     await expect_read(bench, cm.IRQ_TEST, 0, "IRQ_TEST")
+    await expect_read(bench, cm.CNT_CMD, 0, "CNT_CMD")
 
     # UNNAMED BITS
     for profile in (0, 9):
@@ -631,7 +663,9 @@ async def access_rules(dut):
             expect(f"write to profile {profile} word {word}", entry["resp"], cm.OKAY)
             await expect_read(bench, addr, PROFILE_NAMED_BITS[word], f"profile {profile} word {word}")
     await bench.write(cm.ERR_INJECT, cm.WORD_MASK)
-    await expect_read(bench, cm.ERR_INJECT, 0x1F, "ERR_INJECT named bits")
+    await expect_read(bench, cm.ERR_INJECT, 0x1FF, "ERR_INJECT named bits")
+    await bench.write(cm.CNT_SEL, cm.WORD_MASK)
+    await expect_read(bench, cm.CNT_SEL, 0x1_0FFF, "CNT_SEL named bits")
     await bench.write(cm.SCRUB_CTRL, cm.WORD_MASK)
     await expect_read(bench, cm.SCRUB_CTRL, 0x3, "SCRUB_CTRL named bits")
     await bench.write(cm.RANGE + 4 * 31, cm.WORD_MASK)
@@ -823,6 +857,9 @@ async def random_traffic(dut):
             route_win=Winner(int(draw() < 0.3), rng.choice(pool)),
             acl_win=Winner(int(draw() < 0.3), rng.choice(pool)),
             inject_used=rng.getrandbits(3) if draw() < 0.05 else 0,
+            stats_inject_used=int(draw() < 0.05),
+            stats_uncorrectable=rng.getrandbits(2) if draw() < 0.03 else 0,
+            stats_err_index=(rng.getrandbits(12), rng.getrandbits(12)),
         )
         if draw() < 0.3:
             op = rng.choice([HIT_QUERY, HIT_MERGE, HIT_CLEAR, HIT_NONE])
@@ -839,7 +876,8 @@ async def random_traffic(dut):
                       for _ in range(size.banks)],
             valid_count=[rng.randrange(size.rows + 1) for _ in range(size.banks)])
 
-    writable = [cm.IRQ_STATUS, cm.IRQ_ENABLE, cm.IRQ_TEST, cm.ERR_INJECT, cm.SCRUB_CTRL]
+    writable = [cm.IRQ_STATUS, cm.IRQ_ENABLE, cm.IRQ_TEST, cm.ERR_INJECT, cm.SCRUB_CTRL, cm.CNT_SEL, cm.CNT_CMD,
+                cm.CNT_CMD]
     writable += [addr for addr, *_ in counter_events()]
     mapped = bench.mapped_addresses()
     hit_words = [cm.HIT + 4 * (flat_row(bench, slot) // 32) for slot in pool]
@@ -876,7 +914,7 @@ async def random_traffic(dut):
         await bench.check_all()
 
     await session(1500)
-    counts = [len(bench.write_log), len(bench.read_log), len(bench.query_results)]
+    counts = [len(bench.write_log), len(bench.read_log), len(bench.query_results), len(bench.requests)]
     bench.axil.write_if.b_channel.clear_pause_generator()
     bench.axil.read_if.r_channel.clear_pause_generator()
     bench.axil.write_if.b_channel.pause = False
@@ -885,6 +923,194 @@ async def random_traffic(dut):
     await bench.check_all()
     await session(1500)
     counts = [total + len(log) for total, log in
-              zip(counts, (bench.write_log, bench.read_log, bench.query_results))]
+              zip(counts, (bench.write_log, bench.read_log, bench.query_results, bench.requests))]
     meetings = ", ".join(f"{name} {count}" for name, count in sorted(bench.coincide.items()))
-    dut._log.info("%d writes, %d reads and %d hit queries, same-cycle meetings: %s", *counts, meetings)
+    dut._log.info("%d writes, %d reads, %d hit queries and %d counter requests, same-cycle meetings: %s", *counts,
+                  meetings)
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def counter_access(dut):
+    """CNT_SEL, CNT_CMD and CNT_STATUS, the results of a counter read, CNT_ERR_CNT and CNT_ERR_SLOT."""
+    bench = CsrBench(dut, seed=19)
+    await bench.start()
+    rng = bench.rng
+    registers = [cm.CNT_SEL, cm.CNT_CMD, cm.CNT_STATUS, cm.CNT_BOUNDARY, cm.CNT_PKT_LO, cm.CNT_PKT_HI,
+                 cm.CNT_BYTE_LO, cm.CNT_BYTE_HI, cm.CNT_ERR_CNT, cm.CNT_ERR_SLOT]
+    results = [cm.CNT_BOUNDARY, cm.CNT_PKT_LO, cm.CNT_PKT_HI, cm.CNT_BYTE_LO, cm.CNT_BYTE_HI]
+    held = []
+
+    def hold(request):
+        held.append(request)
+
+    def answer_with(resp, latency=4):
+        bench.stats_answer = lambda request: resp
+        bench.stats_latency = lambda: latency
+
+    async def command(data, expect_request=True):
+        count = len(bench.requests)
+        await bench.write(cm.CNT_CMD, data)
+        await bench.edges(2)
+        expect(f"requests after CNT_CMD 0x{data:08x}", len(bench.requests) - count, int(expect_request))
+        return bench.requests[-1][1] if expect_request else None
+
+    async def finish():
+        while bench.model.cnt_busy:
+            await bench.edges()
+        await bench.edges(2)
+
+    def result_words(resp):
+        return [resp.boundary, resp.pkts & cm.WORD_MASK, resp.pkts >> 32, resp.bytes & cm.WORD_MASK,
+                resp.bytes >> 32]
+
+    # RESET VALUES
+    answer_with(cm.StatsResp(error=1, boundary=0xFFFF_FFFF, pkts=(1 << 40) - 1, bytes=(1 << 56) - 1))
+    await bench.write(cm.CNT_SEL, cm.WORD_MASK)
+    await bench.write(cm.ERR_INJECT, cm.WORD_MASK)
+    await command(0b100)
+    await finish()
+    await bench.apply({"stats_uncorrectable": 3, "stats_err_index": (0xFFF, 0xFFF)})
+    await expect_read(bench, cm.CNT_STATUS, 0b110, "CNT_STATUS before reset")
+    await bench.reset()
+    for addr in registers:
+        await expect_read(bench, addr, 0, f"0x{addr:04x} after reset")
+    await expect_read(bench, cm.VERSION, 0x0000_0101, "VERSION")
+    await expect_read(bench, cm.ERR_INJECT, 0, "ERR_INJECT after reset")
+    await expect_read(bench, cm.IRQ_STATUS, 0, "IRQ_STATUS after reset")
+
+    # A COMMAND AS THE FIRST ACCESS AFTER RESET
+    for data in (0b001, 0b010, 0b100):
+        answer_with(cm.StatsResp(boundary=0x20 + data, pkts=data, bytes=64 * data), latency=1)
+        await bench.reset()
+        released = bench.cycle
+        entry = await bench.write(cm.CNT_CMD, data)
+        await bench.edges(2)
+        expect("requests after the first command", len(bench.requests), 1)
+        cycle, request = bench.requests[0]
+        if cycle - released > 4:
+            raise BenchError(f"first command after reset issued {cycle - released} edges after the release")
+        expect("first request", request, cm.StatsReq(clear=int(data == 0b010), clear_kind=int(data == 0b100)))
+        expect("request edge", cycle, bench.landing(entry))
+        await finish()
+        await expect_read(bench, cm.CNT_STATUS, 0b010, "CNT_STATUS after the first command")
+        await expect_read(bench, cm.CNT_BOUNDARY, 0x20 + data, "CNT_BOUNDARY after the first command")
+
+    # CNT_SEL
+    for bit in range(32):
+        await bench.write(cm.CNT_SEL, 1 << bit)
+        await expect_read(bench, cm.CNT_SEL, (1 << bit) & cm.CNT_SEL_MASK, f"CNT_SEL with bit {bit}")
+    answer_with(cm.StatsResp())
+    for kind in (0, 1):
+        for ident in (0, 1, 0x555, 0xAAA, 0x800, 0xFFF):
+            await bench.write(cm.CNT_SEL, (rng.getrandbits(15) << 17) | (kind << 16) | (rng.getrandbits(4) << 12)
+                              | ident)
+            request = await command(0b001)
+            expect("request kind and id", (request.kind, request.id), (kind, ident))
+            await finish()
+
+    # HIGHEST SET BIT
+    await bench.write(cm.CNT_SEL, 0x1_0123)
+    for low in range(8):
+        data = (rng.getrandbits(29) << 3) | low
+        request = await command(data, expect_request=bool(low))
+        if low:
+            highest = low.bit_length() - 1
+            expect(f"request for CNT_CMD bits 0b{low:03b}", request,
+                   cm.StatsReq(kind=1, id=0x123, clear=int(highest == 1), clear_kind=int(highest == 2)))
+            await finish()
+        await expect_read(bench, cm.CNT_STATUS, 0b010, f"CNT_STATUS after CNT_CMD bits 0b{low:03b}")
+        await expect_read(bench, cm.CNT_CMD, 0, "CNT_CMD read")
+    for data in (0xFFFF_FFF8, 0x8, 0x8000_0000):
+        await command(data, expect_request=False)
+
+    # BUSY, DONE AND ERROR
+    bench.stats_answer = hold
+    await command(0b001)
+    await expect_read(bench, cm.CNT_STATUS, 0b001, "CNT_STATUS while busy")
+    for data in (0b001, 0b010, 0b100, 0b111, cm.WORD_MASK):
+        await command(data, expect_request=False)
+    await bench.write(cm.CNT_SEL, 0x0_0FFF)
+    await expect_read(bench, cm.CNT_STATUS, 0b001, "CNT_STATUS after commands while busy")
+    failed = cm.StatsResp(error=1, boundary=0x0BAD_0001)
+    await bench.apply({"stats_resp_valid": 1, "stats_resp": failed})
+    await expect_read(bench, cm.CNT_STATUS, 0b110, "CNT_STATUS after an error response")
+    await expect_read(bench, cm.CNT_BOUNDARY, 0x0BAD_0001, "CNT_BOUNDARY after an error response")
+    await command(0b010)
+    await expect_read(bench, cm.CNT_STATUS, 0b001, "CNT_STATUS after a new command")
+    good = cm.StatsResp(boundary=0x0600_0D00, pkts=0x12_3456_789A, bytes=0xBC_DEF0_1234_5678)
+    await bench.apply({"stats_resp_valid": 1, "stats_resp": good})
+    await expect_read(bench, cm.CNT_STATUS, 0b010, "CNT_STATUS after a good response")
+    for addr, value in zip(results, result_words(good)):
+        await expect_read(bench, addr, value, f"0x{addr:04x} after a good response")
+    expect("held requests", [(request.kind, request.id) for request in held], [(1, 0x123), (0, 0xFFF)])
+
+    # A COMMAND MEETING THE RESPONSE THAT ENDS BUSY
+    for delta in SWEEP:
+        await command(0b001)
+        answer_at = bench.cycle + 2 + delta
+        bench.at(answer_at, stats_resp_valid=1, stats_resp=good)
+        count = len(bench.requests)
+        entry = await bench.write(cm.CNT_CMD, 0b100)
+        await bench.until(answer_at)
+        await bench.edges(2)
+        taken = len(bench.requests) - count
+        expect(f"command landing at {bench.landing(entry)}, response at {answer_at}", taken,
+               int(bench.landing(entry) > answer_at))
+        if taken:
+            await bench.apply({"stats_resp_valid": 1, "stats_resp": good})
+    if not bench.coincide["counter command and response"]:
+        raise BenchError("no CNT_CMD write met a response in the same cycle")
+
+    # RESULT REGISTERS
+    patterns = [cm.StatsResp(boundary=0xFFFF_FFFF, pkts=(1 << 40) - 1, bytes=(1 << 56) - 1),
+                cm.StatsResp(boundary=0x5555_5555, pkts=0x55_5555_5555, bytes=0x55_5555_5555_5555),
+                cm.StatsResp(boundary=0xAAAA_AAAA, pkts=0xAA_AAAA_AAAA, bytes=0xAA_AAAA_AAAA_AAAA)]
+    patterns += [cm.StatsResp(boundary=1 << bit % 32, pkts=1 << bit % 40, bytes=1 << bit) for bit in range(56)]
+    for resp in patterns:
+        answer_with(resp, latency=rng.choice((1, 2, 5, 40)))
+        await command(rng.choice((0b001, 0b010, 0b100)))
+        await finish()
+        for addr, value in zip(results, result_words(resp)):
+            await expect_read(bench, addr, value, f"0x{addr:04x} for {resp}")
+    for addr in results + [cm.CNT_STATUS, cm.CNT_ERR_SLOT]:
+        value, _ = await bench.read(addr)
+        for data in (cm.WORD_MASK, 0, rng.getrandbits(32)):
+            entry = await bench.write(addr, data)
+            expect(f"write to read-only 0x{addr:04x}", entry["resp"], cm.OKAY)
+        await expect_read(bench, addr, value, f"read-only 0x{addr:04x} after writes")
+
+    # STROBES
+    answer_with(cm.StatsResp())
+    await bench.write(cm.CNT_SEL, 0x1_0456)
+    for strb in range(15):
+        entry = await bench.write(cm.CNT_CMD, 0b111, strb=strb)
+        expect(f"CNT_CMD write with strobe 0x{strb:x}", entry["resp"], cm.SLVERR)
+        entry = await bench.write(cm.CNT_SEL, 0x0_0789, strb=strb)
+        expect(f"CNT_SEL write with strobe 0x{strb:x}", entry["resp"], cm.SLVERR)
+    await expect_read(bench, cm.CNT_SEL, 0x1_0456, "CNT_SEL after partial writes")
+
+    # UNCORRECTABLE COUNTER WORDS
+    await bench.write(cm.CNT_ERR_CNT, 0)
+    await bench.write(cm.IRQ_STATUS, cm.IRQ_MASK)
+    total = 0
+    slot = None
+    cases = [(1, (0x123, 0x456)), (2, (0x123, 0x456)), (3, (0x321, 0x654)), (0, (0x777, 0x888))]
+    cases += [(1, (1 << bit, 0)) for bit in range(cm.CNT_ID_W)]
+    cases += [(2, (0, 1 << bit)) for bit in range(cm.CNT_ID_W)]
+    cases += [(3, (0xFFF, 0)), (3, (0, 0xFFF)), (2, (0xFFF, 0xABC))]
+    for pulses, indices in cases:
+        await bench.apply({"stats_uncorrectable": pulses, "stats_err_index": indices},
+                          {"stats_err_index": (indices[0] ^ 0xFFF, indices[1] ^ 0xFFF)})
+        total += bin(pulses).count("1")
+        if pulses:
+            kind = 0 if pulses & 1 else 1
+            slot = (1 << 31) | (kind << 16) | indices[kind]
+        await expect_read(bench, cm.CNT_ERR_CNT, total, f"CNT_ERR_CNT after pulses 0b{pulses:02b}")
+        await expect_read(bench, cm.CNT_ERR_SLOT, slot, f"CNT_ERR_SLOT after pulses 0b{pulses:02b} at {indices}")
+    await expect_read(bench, cm.IRQ_STATUS, 1 << cm.CAUSE_CNT_UNCORRECTABLE, "IRQ_STATUS after counter errors")
+    await expect_read(bench, cm.CNT_ERR_CNT, total, "second read of CNT_ERR_CNT")
+    await bench.write(cm.CNT_ERR_CNT, rng.getrandbits(32))
+    await expect_read(bench, cm.CNT_ERR_CNT, 0, "CNT_ERR_CNT after its clear")
+    await expect_read(bench, cm.CNT_ERR_SLOT, slot, "CNT_ERR_SLOT after the count clear")
+    await bench.quiet()
+    await bench.check_all()
