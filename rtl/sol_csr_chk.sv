@@ -21,6 +21,7 @@ module sol_csr_chk
   input logic                  csr_stats_req_valid,
   input stats_req_t            csr_stats_req,
   input logic                  stats_csr_resp_valid,
+  input stats_resp_t           stats_csr_resp,
   input stats_inject_t         csr_stats_inject,
   input logic                  cnt_busy_q,
   input logic                  irq
@@ -60,6 +61,21 @@ module sol_csr_chk
   // The counter unit answers each request once
   a_cnt_resp_busy: assert property (@(posedge clk) disable iff (!rst_n)
     stats_csr_resp_valid |-> cnt_busy_q);
+
+  // A clear of the kind and a failed read return no counts
+  logic kind_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind_clear_q <= 1'b0;
+    end else if (csr_stats_req_valid) begin
+      kind_clear_q <= csr_stats_req.clear_kind;
+    end
+  end
+
+  a_cnt_no_counts: assert property (@(posedge clk) disable iff (!rst_n)
+    stats_csr_resp_valid && (stats_csr_resp.error || kind_clear_q) |->
+    stats_csr_resp.pkts == '0 && stats_csr_resp.bytes == '0);
 
   a_cnt_flips: assert property (@(posedge clk) disable iff (!rst_n)
     csr_stats_inject.flips != 2'd3);

@@ -964,23 +964,35 @@ async def counter_access(dut):
                 resp.bytes >> 32]
 
     # RESET VALUES
-    answer_with(cm.StatsResp(error=1, boundary=0xFFFF_FFFF, pkts=(1 << 40) - 1, bytes=(1 << 56) - 1))
-    await bench.write(cm.CNT_SEL, cm.WORD_MASK)
-    await bench.write(cm.ERR_INJECT, cm.WORD_MASK)
-    await command(0b100)
-    await finish()
-    await bench.apply({"stats_uncorrectable": 3, "stats_err_index": (0xFFF, 0xFFF)})
-    await expect_read(bench, cm.CNT_STATUS, 0b110, "CNT_STATUS before reset")
-    await bench.reset()
-    for addr in registers:
-        await expect_read(bench, addr, 0, f"0x{addr:04x} after reset")
-    await expect_read(bench, cm.VERSION, 0x0000_0101, "VERSION")
-    await expect_read(bench, cm.ERR_INJECT, 0, "ERR_INJECT after reset")
-    await expect_read(bench, cm.IRQ_STATUS, 0, "IRQ_STATUS after reset")
+    # Once from done with error, once from busy with every result bit set
+    full = cm.StatsResp(boundary=0xFFFF_FFFF, pkts=(1 << 40) - 1, bytes=(1 << 56) - 1)
+    for status in (0b110, 0b001):
+        await bench.write(cm.CNT_SEL, cm.WORD_MASK)
+        await bench.write(cm.ERR_INJECT, cm.WORD_MASK)
+        answer_with(full)
+        await command(0b010)
+        await finish()
+        if status == 0b110:
+            answer_with(cm.StatsResp(error=1, boundary=0xFFFF_FFFF))
+            await command(0b001)
+            await finish()
+        else:
+            bench.stats_answer = hold
+            await command(0b001)
+        await bench.apply({"stats_uncorrectable": 3, "stats_err_index": (0xFFF, 0xFFF)})
+        await expect_read(bench, cm.CNT_STATUS, status, "CNT_STATUS before reset")
+        await bench.reset()
+        for addr in registers:
+            await expect_read(bench, addr, 0, f"0x{addr:04x} after reset from CNT_STATUS 0b{status:03b}")
+        await expect_read(bench, cm.VERSION, 0x0000_0101, "VERSION")
+        await expect_read(bench, cm.ERR_INJECT, 0, "ERR_INJECT after reset")
+        await expect_read(bench, cm.IRQ_STATUS, 0, "IRQ_STATUS after reset")
+    held.clear()
 
     # A COMMAND AS THE FIRST ACCESS AFTER RESET
     for data in (0b001, 0b010, 0b100):
-        answer_with(cm.StatsResp(boundary=0x20 + data, pkts=data, bytes=64 * data), latency=1)
+        counted = 0 if data == 0b100 else data
+        answer_with(cm.StatsResp(boundary=0x20 + data, pkts=counted, bytes=64 * counted), latency=1)
         await bench.reset()
         released = bench.cycle
         entry = await bench.write(cm.CNT_CMD, data)
@@ -1057,7 +1069,7 @@ async def counter_access(dut):
         expect(f"command landing at {bench.landing(entry)}, response at {answer_at}", taken,
                int(bench.landing(entry) > answer_at))
         if taken:
-            await bench.apply({"stats_resp_valid": 1, "stats_resp": good})
+            await bench.apply({"stats_resp_valid": 1, "stats_resp": failed})
     if not bench.coincide["counter command and response"]:
         raise BenchError("no CNT_CMD write met a response in the same cycle")
 
@@ -1066,9 +1078,10 @@ async def counter_access(dut):
                 cm.StatsResp(boundary=0x5555_5555, pkts=0x55_5555_5555, bytes=0x55_5555_5555_5555),
                 cm.StatsResp(boundary=0xAAAA_AAAA, pkts=0xAA_AAAA_AAAA, bytes=0xAA_AAAA_AAAA_AAAA)]
     patterns += [cm.StatsResp(boundary=1 << bit % 32, pkts=1 << bit % 40, bytes=1 << bit) for bit in range(56)]
+    patterns += [cm.StatsResp(boundary=rng.getrandbits(32)) for _ in range(4)]
     for resp in patterns:
         answer_with(resp, latency=rng.choice((1, 2, 5, 40)))
-        await command(rng.choice((0b001, 0b010, 0b100)))
+        await command(rng.choice((0b001, 0b010) if resp.pkts or resp.bytes else (0b100, 0b110, 0b101)))
         await finish()
         for addr, value in zip(results, result_words(resp)):
             await expect_read(bench, addr, value, f"0x{addr:04x} for {resp}")
