@@ -181,6 +181,17 @@ module sol_tcam_top
   logic                                           cmd_csr_error;
   logic                                           cmd_csr_busy;
 
+  logic                                           cmd_stats_cpl_valid;
+  seq_t                                           cmd_stats_cpl_seq;
+  logic                                           csr_stats_req_valid;
+  stats_req_t                                     csr_stats_req;
+  logic                                           stats_csr_resp_valid;
+  stats_resp_t                                    stats_csr_resp;
+  stats_inject_t                                  csr_stats_inject;
+  logic                                           stats_csr_inject_used;
+  logic           [NUM_CNT_KINDS-1:0]             stats_csr_uncorrectable;
+  cnt_id_t        [NUM_CNT_KINDS-1:0]             stats_csr_err_index;
+
   // KEY BUILDER
   sol_keybld u_keybld (
       .clk                    (clk),
@@ -267,6 +278,33 @@ module sol_tcam_top
       .result_csr_lookup_q11      (result_csr_lookup_q11),
       .result_csr_hit_q11         (result_csr_hit_q11),
       .result_stats_upd_q11       (result_stats_upd_q11)
+  );
+
+  // PER-ENTRY COUNTERS
+  // A completion has left at its handshake. The counter unit answers a later
+  // read at a boundary no lower than the completion's commit sequence.
+  // verilator lint_off UNUSEDSIGNAL
+  completion_t cpl_fields;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign cpl_fields = m_axis_cpl_tdata;
+  assign cmd_stats_cpl_valid = m_axis_cpl_tvalid && m_axis_cpl_tready;
+  assign cmd_stats_cpl_seq = cpl_fields.commit_seq;
+
+  sol_stats u_stats (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .result_stats_upd_q11   (result_stats_upd_q11),
+      .cmd_stats_cpl_valid    (cmd_stats_cpl_valid),
+      .cmd_stats_cpl_seq      (cmd_stats_cpl_seq),
+      .csr_stats_req_valid    (csr_stats_req_valid),
+      .csr_stats_req          (csr_stats_req),
+      .stats_csr_resp_valid   (stats_csr_resp_valid),
+      .stats_csr_resp         (stats_csr_resp),
+      .csr_stats_inject       (csr_stats_inject),
+      .stats_csr_inject_used  (stats_csr_inject_used),
+      .stats_csr_uncorrectable(stats_csr_uncorrectable),
+      .stats_csr_err_index    (stats_csr_err_index)
   );
 
   // COMMANDS
@@ -524,6 +562,14 @@ module sol_tcam_top
       .csr_writer_inject_shadow   (csr_writer_inject_shadow),
       .csr_writer_inject_parity   (csr_writer_inject_parity),
       .writer_csr_inject_used     (writer_csr_inject_used),
+      .csr_stats_req_valid        (csr_stats_req_valid),
+      .csr_stats_req              (csr_stats_req),
+      .stats_csr_resp_valid       (stats_csr_resp_valid),
+      .stats_csr_resp             (stats_csr_resp),
+      .csr_stats_inject           (csr_stats_inject),
+      .stats_csr_inject_used      (stats_csr_inject_used),
+      .stats_csr_uncorrectable    (stats_csr_uncorrectable),
+      .stats_csr_err_index        (stats_csr_err_index),
       .irq                        (irq)
   );
 
