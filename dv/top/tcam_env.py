@@ -219,12 +219,7 @@ class TcamEnv:
         self.seed = stimulus_seed(seed)
         self.rng = random.Random(self.seed)
         self.log.info("stimulus seed %d (test seed %d, run seed %d)", self.seed, seed, run_seed())
-        # Release 1.0 RTL has no result TUSER and no counter registers
-        try:
-            self.res_tuser = dut.m_axis_res_tuser
-        except AttributeError:
-            self.res_tuser = None
-        self.model = TcamModel(self.config, seq_start=seq_start, counters=self.res_tuser is not None)
+        self.model = TcamModel(self.config, seq_start=seq_start)
         self.cycle = 0
         self.errors = []
         self.error_event = Event()
@@ -403,10 +398,9 @@ class TcamEnv:
                 self.error(f"result 0x{data:016x} with no request in flight")
             else:
                 record = self.inflight.popleft()
-                if self.res_tuser is not None:
-                    record.result_tuser = self.level(self.res_tuser)
-                    if record.result_tuser is None:
-                        self.error("m_axis_res_tuser has X or Z bits while valid")
+                record.result_tuser = self.level(self.dut.m_axis_res_tuser)
+                if record.result_tuser is None:
+                    self.error("m_axis_res_tuser has X or Z bits while valid")
                 if self.cycle != record.cycle + LOOKUP_LATENCY:
                     self.error(
                         f"result of lookup {record.seq} (accepted in cycle {record.cycle}) "
@@ -631,7 +625,7 @@ class TcamEnv:
         action = next((bit for bit in (CounterAction.CLEAR_KIND, CounterAction.READ_CLEAR, CounterAction.READ)
                        if data & bit), None)
         busy = bool(self.model.cnt_status & 1)
-        if action is None or busy or self.res_tuser is None:
+        if action is None or busy:
             return
         select = self.model.cnt_sel
         op = CounterOp(

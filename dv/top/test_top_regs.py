@@ -4,6 +4,7 @@ from tcam_env import TcamEnv
 from solgen import HeaderBuilder, prefix_mask, prefix_value, standard_profile
 from solmodel import Reg, Table, bank_move, slot_write, table_mode
 from solmodel.keys import PROFILE_WORD_MASKS
+from solmodel.spec import VERSION_VALUE
 
 COUNTERS = [Reg.AD_CORR_CNT, Reg.AD_UNCORR_CNT, Reg.CMD_ERR_CNT, Reg.SHADOW_ERR_CNT, Reg.REFRESH_DROP_CNT,
             Reg.SCRUB_PASSES, Reg.PARITY_ERR_CNT]
@@ -64,7 +65,7 @@ async def registers(dut):
     for data in (0xFFFFFFFF, 0, 0x00000201):
         await env.write(Reg.VERSION, data)
         value, resp = await env.read(Reg.VERSION)
-        if (value, resp) != (0x00000100, 0):
+        if (value, resp) != (VERSION_VALUE, 0):
             env.error(f"VERSION after a write of 0x{data:08x} read 0x{value:08x} response {resp}")
 
     # PARTIAL STROBES CHANGE NOTHING
