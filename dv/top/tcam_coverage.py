@@ -178,7 +178,7 @@ def register(name, access):
 COUNTER_KINDS = ["ROUTE", "ACL"]
 COUNTER_ACTIONS = ["READ", "READ_CLEAR", "CLEAR_KIND"]
 LENGTH_BINS = ["zero", "short", "long", "largest"]
-LATENCY_BINS = ["to_16", "to_32", "to_40"]
+LATENCY_BINS = ["to_8", "to_16", "to_40"]
 # Where a counted entry was while lookups won it every cycle
 MOVING_CASES = ["route_move", "acl_move", "bank_slide", "scrub_repair", "rewrite", "acl_shift_tie"]
 AFTER_COMPLETION = ["ROUTE_DELETE", "ACL_DELETE", "ROUTE_INSERT"]
@@ -193,9 +193,9 @@ def length_bin(length):
 
 
 def latency_bin(cycles):
-    if cycles <= 16:
-        return "to_16"
-    return "to_32" if cycles <= 32 else "to_40"
+    if cycles <= 8:
+        return "to_8"
+    return "to_16" if cycles <= 16 else "to_40"
 
 
 @CoverPoint("top.counter.kind", xf=lambda kind, length, aliased: kind, bins=COUNTER_KINDS)

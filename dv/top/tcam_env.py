@@ -273,6 +273,7 @@ class TcamEnv:
         self.reads = []
         self.writes = []
         self.counter_ops = deque()
+        self.counter_checked = 0
         self.last_cpl_commit = None
         self.cpl_commit_before = None  # last completion commit before the current cycle
         if self.routes is not None:
@@ -679,6 +680,7 @@ class TcamEnv:
                     coverage.counter_boundary_hot(CounterAction(op.action).name)
         if op.done_cycle is not None:
             coverage.counter_latency(op.done_cycle - op.w_cycle)
+        self.counter_checked += 1
 
     def _counter_horizon(self):
         lowest = self.results_known
@@ -1106,10 +1108,11 @@ class TcamEnv:
             name = Status(completion.status).name
             statuses[name] = statuses.get(name, 0) + 1
         self.log.info(
-            "%d lookups since reset, hits by table %s, completions %s",
+            "%d lookups since reset, hits by table %s, completions %s, %d counter commands checked",
             self.req_count,
             dict(zip([t.name for t in Table], hits)),
             statuses,
+            self.counter_checked,
         )
 
 
