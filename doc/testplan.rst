@@ -716,13 +716,16 @@ forms of ``make regress`` (CI and regress runs).
      - managed R4 and A4, raw R6 and A6, ids drawn from a small pool with two
        ids that alias in the compact build, 3,000 lookups at one per cycle
        with drawn lengths (0, common frame sizes, any, 16,383), route and
-       ACL updates and SLOT_WRITEs with new ids, reads, reads with clear and
-       clears of a kind at random times, then every id read
+       ACL updates and SLOT_WRITEs with new ids under 30% completion
+       backpressure, reads, reads with clear and clears of a kind at random
+       times, then every id read
    * - ``counters_hot_flow``
      - ``top_counters``
      - one flow that wins a raw R4 and a raw A4 entry in every cycle for
        1,500 lookups, then two such flows in turn, with reads and reads with
-       clear at random gaps of 0 to 60 cycles
+       clear at random gaps of 0 to 60 cycles, then 750 lookups with 60%
+       request gaps, which leave the refresh walk free cycles, and clears of
+       a kind among the commands
    * - ``counters_clear_sweep``
      - ``top_counters``
      - bursts of 48 lookups of one flow after the pipe has drained, with a
@@ -734,7 +737,10 @@ forms of ``make regress`` (CI and regress runs).
      - a route or rule won every cycle while a present-key ROUTE_INSERT
        changes its id, or a ROUTE_DELETE or ACL_DELETE removes it. The
        completion is held until a read with clear of the old id can have
-       its W transfer in the next cycle, then both ids are read
+       its W transfer in the next cycle, then both ids are read. Then
+       HIT_QUERY commands and commands of an unknown opcode, whose
+       completions leave a few cycles after their commit, each followed in
+       the next cycle by a read of the route won every cycle
    * - ``counters_moves``
      - ``top_counters``
      - managed R4 and A4 at 60% under lookups aimed at every entry, inserts
@@ -752,9 +758,10 @@ forms of ``make regress`` (CI and regress runs).
    * - ``counters_reset``
      - ``top_counters``
      - counting on route id 0, a reset asserted at a random point with a
-       command in flight, a read of the selected counter whose write waits
-       for the first cycle the register port accepts after reset, zero
-       counts everywhere, then counting from zero again
+       command in flight and a read with clear still busy, a read of the
+       selected counter whose write waits for the first cycle the register
+       port accepts after reset, zero counts everywhere, then counting from
+       zero again
    * - ``counters_alias``
      - ``top_counters``
      - route, raw ACL and managed A6 entries in pairs of ids 512 apart,
@@ -762,11 +769,12 @@ forms of ``make regress`` (CI and regress runs).
        form, with random reads and reads with clear through either id
    * - ``counters_random_long``, ``counters_random_long_second``,
        ``counters_hot_flow_long``, ``counters_moves_long``,
-       ``counters_acl_tie_long``
+       ``counters_acl_tie_long``, ``counters_byte_carry_long``
      - ``top_counters_long``
      - the random test with 30,000 lookups on two seeds, the hot flows with
-       20,000, 96 shifting updates and 120 tie updates, in ``make regress``
-       only
+       20,000, 96 shifting updates, 120 tie updates, and 270,000 lookups of
+       16,383 bytes on one flow, so that both byte counts pass
+       2\ :sup:`32`, in ``make regress`` only
    * - ``router_sizes_r4``, ``router_sizes_r6``, ``router_sizes_acl``
      - ``top_router_sizes``
      - tables of router size in the release build at 95%: R4 over eight

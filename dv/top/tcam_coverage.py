@@ -178,10 +178,9 @@ def register(name, access):
 COUNTER_KINDS = ["ROUTE", "ACL"]
 COUNTER_ACTIONS = ["READ", "READ_CLEAR", "CLEAR_KIND"]
 LENGTH_BINS = ["zero", "short", "long", "largest"]
-LATENCY_BINS = ["to_8", "to_16", "to_40"]
 # Where a counted entry was while lookups won it every cycle
 MOVING_CASES = ["route_move", "acl_move", "bank_slide", "scrub_repair", "rewrite", "acl_shift_tie"]
-AFTER_COMPLETION = ["ROUTE_DELETE", "ACL_DELETE", "ROUTE_INSERT"]
+AFTER_COMPLETION = ["ROUTE_DELETE", "ACL_DELETE", "ROUTE_INSERT", "HIT_QUERY", "UNKNOWN"]
 
 
 def length_bin(length):
@@ -190,12 +189,6 @@ def length_bin(length):
     if length == 16383:
         return "largest"
     return "short" if length < 2048 else "long"
-
-
-def latency_bin(cycles):
-    if cycles <= 8:
-        return "to_8"
-    return "to_16" if cycles <= 16 else "to_40"
 
 
 @CoverPoint("top.counter.kind", xf=lambda kind, length, aliased: kind, bins=COUNTER_KINDS)
@@ -243,11 +236,6 @@ def counter_command(kind):
 
 @CoverPoint("top.counter.boundary_hot", vname="action", bins=COUNTER_ACTIONS[:2])
 def counter_boundary_hot(action):
-    pass
-
-
-@CoverPoint("top.counter.latency", xf=lambda cycles: latency_bin(cycles), bins=LATENCY_BINS)
-def counter_latency(cycles):
     pass
 
 

@@ -678,8 +678,6 @@ class TcamEnv:
                 ids = route_ids if op.kind == CounterKind.ROUTE else acl_ids
                 if op.counter_id in ids:
                     coverage.counter_boundary_hot(CounterAction(op.action).name)
-        if op.done_cycle is not None:
-            coverage.counter_latency(op.done_cycle - op.w_cycle)
         self.counter_checked += 1
 
     def _counter_horizon(self):

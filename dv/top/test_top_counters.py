@@ -2,9 +2,9 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 import tcam_coverage as coverage
-from tcam_env import TcamEnv, TestbenchError, build_config
-from solgen import AclRules, HeaderBuilder, RawTables, RouteTable, prefix_mask, prefix_value, standard_profiles
-from solgen import standard_ranges
+from tcam_env import TcamEnv, TestbenchError, build_config, random_pause
+from solgen import AclRules, HeaderBuilder, RawTables, RouteTable, prefix_mask, prefix_value, route_query
+from solgen import standard_profiles, standard_ranges
 from solmodel import (
     COMPACT,
     CounterAction,
@@ -297,7 +297,8 @@ class CounterBench:
         await env.wait_command(record)
         gap = op.w_cycle - record.cpl_cycle
         if gap == 1:
-            coverage.counter_after_completion(Opcode(Command(beats).opcode).name)
+            opcode = Command(beats).opcode
+            coverage.counter_after_completion(Opcode(opcode).name if opcode in set(Opcode) else "UNKNOWN")
         else:
             # Timing drifts only if a port was busy; the next attempt corrects for it
             self.release_lead += gap - 1
@@ -364,6 +365,7 @@ async def run_random(dut, seed, lookups):
             return bench.with_length(rules.lookup(Table.A4))
         return bench.with_length(bench.raw.lookup(bench.ranges))
 
+    env.cpl_sink.set_pause_generator(random_pause(rng, 0.3))
     remaining = bench.run(next_request, lookups)
     reader = cocotb.start_soon(bench.random_commands(targets, remaining))
     while remaining[0] > 0:
@@ -377,6 +379,8 @@ async def run_random(dut, seed, lookups):
                 env.send_command(raw_command())
         await env.cycles(1)
     await reader
+    env.cpl_sink.clear_pause_generator()
+    env.cpl_sink.pause = False
     await env.quiet()
     await bench.read_all(targets)
     await env.finish()
@@ -417,6 +421,34 @@ async def run_hot_flow(dut, seed, lookups):
     await bench.random_commands(targets, remaining, gap=(0, 60), clear_share=0.5, kind_share=0)
     await bench.finish_traffic(remaining)
     await bench.read_all(targets)
+
+    # Sparse lookups leave the refresh walk free cycles between the updates and the host commands
+    env.req_source.set_pause_generator(random_pause(bench.rng, 0.6))
+    remaining = bench.run_flows(flows, lookups // 2)
+    await bench.random_commands(targets, remaining, gap=(0, 60), clear_share=0.5, kind_share=0.1)
+    await bench.finish_traffic(remaining)
+    env.req_source.clear_pause_generator()
+    env.req_source.pause = False
+    await bench.read_all(targets)
+    await env.finish()
+
+
+async def run_byte_carry(dut, seed, lookups):
+    """The largest packet length on one flow until the byte counts pass 2^32, read now and then."""
+    bench = await CounterBench.start(dut, seed)
+    env = bench.env
+    route_id, acl_id = bench.draw_id(), bench.draw_id()
+    flows = await hot_tables(bench, [route_id], [acl_id])
+    remaining = bench.run(lambda: (flows[0].header, request_tuser(BOTH_PROFILE, 0, LARGEST_LENGTH)), lookups)
+    while remaining[0] > 0:
+        await env.cycles(min(remaining[0], 20000) + 1)
+        await env.read_counter(ROUTE, route_id)
+        await env.read_counter(ACL, acl_id)
+    await bench.finish_traffic(remaining)
+    for kind, counter_id in ((ROUTE, route_id), (ACL, acl_id)):
+        seen = await env.read_counter(kind, counter_id, clear=True)
+        if seen.bytes >> 32 == 0:
+            env.error(f"{kind.name} byte count 0x{seen.bytes:x} never passed 2^32")
     await env.finish()
 
 
@@ -519,7 +551,23 @@ async def run_after_completion(dut, seed):
         remaining[0] = 0
         await bench.finish_traffic(remaining)
         await env.read_counter(ACL, rule_id)
-    missed = {"rewrite", "route delete", "rule delete"} - exact
+
+    # Commands that complete within a few cycles of their commit, so that the read has to wait for it
+    key = keys[0]
+    remaining = bench.run_flows([route_flow(key)], 1 << 20)
+    for attempt in range(6):
+        await env.cycles(rng.randint(20, 50))
+        if attempt % 2:
+            beats = route_query(bench.tag(), Table.R4, key, clear=True)
+        else:
+            beats = [0xFF | bench.tag() << 16]
+        _, _, gap = await bench.read_after_completion(beats, ROUTE, ids[key], rng.choice((READ, READ_CLEAR)))
+        if gap == 1:
+            exact.add("query" if attempt % 2 else "malformed")
+    remaining[0] = 0
+    await bench.finish_traffic(remaining)
+    await env.read_counter(ROUTE, ids[key])
+    missed = {"rewrite", "route delete", "rule delete", "query", "malformed"} - exact
     if missed:
         env.error(f"no counter command had its W transfer in the cycle after the completion of a {sorted(missed)}")
     await env.finish()
@@ -726,8 +774,12 @@ async def run_reset(dut, seed):
     for _ in range(3):
         await env.cycles(rng.randint(50, 150))
         await env.read_counter(ROUTE, route_ids[0])
+
+    # The reset meets a command in flight and a read with clear that is still busy
     env.send_command(bench.raw.write(Table.R4, 0, 5, 0, 0, 0))
     await env.cycles(rng.randint(1, 12))
+    await env.write(Reg.CNT_CMD, READ_CLEAR)
+    await env.cycles(rng.randint(0, 4))
     await env.reset(assert_delay_ns=rng.randrange(1, 2500) / 1000)
     coverage.counter_reset("mid_traffic")
 
