@@ -767,6 +767,13 @@ forms of ``make regress`` (CI and regress runs).
      - route, raw ACL and managed A6 entries in pairs of ids 512 apart,
        which share a counter in the compact build and not in its release
        form, with random reads and reads with clear through either id
+   * - ``counters_hot_flow_layout``, ``counters_clear_sweep_layout``,
+       ``counters_reset_layout``, ``counters_alias_layout``
+     - ``top_counters_layout``
+     - the hot flows, the swept clear, the reset and the aliasing of
+       ``top_counters`` on the 2 x 64 build, whose 128 counters make ids
+       128 apart share one. There are no managed rules in the aliasing test
+       there, because the build has two banks only
    * - ``counters_random_long``, ``counters_random_long_second``,
        ``counters_hot_flow_long``, ``counters_moves_long``,
        ``counters_acl_tie_long``, ``counters_byte_carry_long``

@@ -477,7 +477,13 @@ top_counters_F = dv/top/tb_compact.f
 top_counters_MOD = test_top_counters
 top_counters_PYDIR = dv/top
 
-# Long random, hot-flow, move and tie runs of the counters, in make regress only
+TESTS += top_counters_layout
+top_counters_layout_TOP = sol_tcam_top
+top_counters_layout_F = dv/top/tb_layout.f
+top_counters_layout_MOD = test_top_counters_layout
+top_counters_layout_PYDIR = dv/top
+
+# Long random, hot-flow, move, tie and byte-carry runs of the counters, in make regress only
 top_counters_long_TOP = sol_tcam_top
 top_counters_long_F = dv/top/tb_compact.f
 top_counters_long_MOD = test_top_counters_long

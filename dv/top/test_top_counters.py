@@ -6,7 +6,6 @@ from tcam_env import TcamEnv, TestbenchError, build_config, random_pause
 from solgen import AclRules, HeaderBuilder, RawTables, RouteTable, prefix_mask, prefix_value, route_query
 from solgen import standard_profiles, standard_ranges
 from solmodel import (
-    COMPACT,
     CounterAction,
     CounterKind,
     Opcode,
@@ -820,15 +819,18 @@ async def run_alias(dut, seed, lookups):
     acl_ids = [base + 1, base + 1 + step]
     rule_ids = [base + 2, base + 2 + step]
     flows = await hot_tables(bench, route_ids, acl_ids)
-    await bench.managed_rules(Table.A6, [4])
-    protocol_shift = 4 * ROW_BITS - 16
-    for index, rule_id in enumerate(rule_ids):
-        value, mask = (index + 1) << protocol_shift, 0xFF << protocol_shift
-        await bench.ok(acl_insert(bench.tag(), Table.A6, 5, rule_id, rng.getrandbits(24), value, mask))
-        flows.append(bench.flow(acl=(Table.A6, value, mask), profile=A6_ONLY_PROFILE))
-    targets = ({(ROUTE, counter_id) for counter_id in route_ids} | {(ACL, counter_id) for counter_id in acl_ids}
-               | {(ACL, rule_id) for rule_id in rule_ids})
-    if env.config == COMPACT:
+    targets = {(ROUTE, counter_id) for counter_id in route_ids} | {(ACL, counter_id) for counter_id in acl_ids}
+
+    # Managed rules need a third bank, which the layout build does not have
+    if env.config.num_banks > 2:
+        await bench.managed_rules(Table.A6, [2])
+        protocol_shift = 4 * ROW_BITS - 16
+        for index, rule_id in enumerate(rule_ids):
+            value, mask = (index + 1) << protocol_shift, 0xFF << protocol_shift
+            await bench.ok(acl_insert(bench.tag(), Table.A6, 5, rule_id, rng.getrandbits(24), value, mask))
+            flows.append(bench.flow(acl=(Table.A6, value, mask), profile=A6_ONLY_PROFILE))
+            targets.add((ACL, rule_id))
+    if step == env.config.num_counters:
         env.log.info("ids %s share a counter in pairs", sorted(targets))
     remaining = bench.run_flows(flows, lookups)
     await bench.random_commands(targets, remaining, gap=(10, 60), clear_share=0.4, kind_share=0)
