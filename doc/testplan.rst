@@ -947,6 +947,127 @@ and ``dv/gen/test_gen.py``). They run with pytest, together with the
 placement model's tests, as the ``pymodel`` job of ``make test`` and
 ``make ci``.
 
+Counter registers and counter errors
+------------------------------------
+
+The sets ``top_counter_regs`` and ``top_counter_errors`` check the counter
+registers and the handling of code errors in the counter words. They share
+one bench of eight entries. Entry ``i`` is an R4 /32 in bank 0 and an exact
+A4 rule in bank 1, both hit by one header under profile 1, and each has a
+route and an ACL counter id of its own. Two route ids and six ACL ids lie
+above 511, and the compact build folds them onto lower counter indices. The
+tests keep their own count of every lookup they send and compare each host
+read with the lookups numbered below its ``CNT_BOUNDARY`` since the counter
+was last zeroed.
+
+Errors are planted with ``ERR_INJECT[8:5]``, one or two code bits in the
+first copy, the second copy or both, and are found in three ways:
+
+- by updates. While a lookup every cycle hits entry 0, both kinds have an
+  update in every cycle, so neither refresh walk runs and the next write of
+  another counter is the update of a lookup aimed at it. Aimed lookups are
+  20 cycles apart.
+- by the refresh walk, with no traffic. The walk writes the armed error
+  (``ERR_INJECT[6:5]`` reads 0 again) and finds it on its next visit.
+- by host reads, under the same stream as for updates, after one aimed
+  update has written the bad word and before the next one rewrites it.
+
+Only a double error in both copies restarts a counter. It counts one in
+``CNT_ERR_CNT``, captures the kind and counter index in ``CNT_ERR_SLOT`` and
+raises cause 6, and the counter then holds the lookups from the restarting
+update on (none for the walk). Every other case must leave the counts exact
+and count nothing.
+
+We read the specification as follows where it leaves a choice.
+
+- A host read takes the second copy, since an update reads the second copy
+  only when no host read uses it.
+- The walk visits no counter of a kind in a cycle with an update of that
+  kind. Its rate is not stated, and we allow four cycles per counter plus
+  64 for one walk (2,112 cycles in the compact build).
+- If the stream leaves a gap before the first aimed lookup, the walk may
+  take the armed field first. The restart then follows the first aimed
+  lookup instead of the second, and both outcomes are accepted.
+- Whether an update in the cycle after another update of the same counter
+  reads the written word, with its planted error, or a forwarded sum is not
+  stated. No test aims two lookups at one counter closer than 20 cycles.
+- The result registers (``CNT_STATUS``, ``CNT_BOUNDARY``, the count words
+  and ``CNT_ERR_SLOT``) have no stated reset value, and we expect 0.
+- A CNT_CMD write while busy can only be placed by timing. The test first
+  measures how long a lone read stays busy with status reads back to back,
+  and it fails as not reached when the second of two back-to-back writes
+  falls outside that window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - test
+     - set
+     - content
+   * - ``counter_reset_values``
+     - ``top_counter_regs``
+     - every counter register, ``ERR_INJECT`` and ``IRQ_STATUS`` read at
+       E3, three counter reads before the initialization ends (zero counts,
+       boundary 0), ``VERSION`` 0x00000101 and a write to it
+   * - ``counter_select_and_map``
+     - ``top_counter_regs``
+     - ``CNT_SEL`` read-back with unnamed bits, ``CNT_CMD`` reading 0,
+       ``CNT_CMD`` writes with no command bit (status, boundary and counts
+       kept), writes to the read-only counter registers, every partial
+       strobe on the counter registers, ``ERR_INJECT`` and ``VERSION``,
+       unaligned addresses and the gap from 0x0188
+   * - ``counter_command_bits``
+     - ``top_counter_regs``
+     - read, read with clear (alone and with ``[0]``), clear of a kind
+       with every combination whose highest bit is ``[2]``, the other kind
+       left as it is, reads of ids that differ above the build's counter
+       index
+   * - ``counter_command_while_busy``
+     - ``top_counter_regs``
+     - a read followed at once by a clear of the kind or a read with clear,
+       and a read with clear followed by a clear of the kind; the second
+       write is ignored
+   * - ``counter_error_registers``
+     - ``top_counter_regs``
+     - ``ERR_INJECT`` read-back with unnamed bits, ``[6:5]`` used by the
+       walk while ``[8:7]`` and the slot-operation fields stay, one walk
+       restart on an ACL and on a route counter, ``CNT_ERR_CNT`` read twice,
+       refused partial clears and the full clear, ``CNT_ERR_SLOT`` kept and
+       read-only, counting from zero after the restart
+   * - ``counter_interrupt``
+     - ``top_counter_regs``
+     - cause 6 through ``IRQ_TEST``, ``IRQ_ENABLE`` read-back of seven
+       causes, the ``irq`` level with cause 6 enabled and not, clears of
+       other causes and of cause 6, partial strobes refused
+   * - ``counter_errors_under_traffic``
+     - ``top_counter_errors``
+     - the six error cases, found by updates, alternately on route and ACL
+       counters, each followed by five aimed lookups and a read of every
+       counter
+   * - ``counter_errors_of_idle_counters``
+     - ``top_counter_errors``
+     - the six error cases, found by the walk: a restart for a double error
+       in both copies, otherwise counts kept and a read of the second copy
+       exact one walk later
+   * - ``counter_errors_seen_by_host_reads``
+     - ``top_counter_errors``
+     - a double error in the second copy or in both, a single error in the
+       second copy or in both and a double error in the first copy. A read,
+       a read with clear and a read again report ``CNT_STATUS.error`` with
+       zero counts exactly when the second copy is uncorrectable, the next
+       command clears the bit, and after the next aimed update the read is
+       exact, with one restart for both copies bad. The background counter
+       is read and cleared under the stream
+
+Not covered yet:
+
+- Counts above 32 bits (``CNT_PKT_HI``, ``CNT_BYTE_HI``) and the wrap of
+  the counts and of ``CNT_ERR_CNT``. The byte count needs about 262,000
+  lookups of the longest packet to pass 2\ :sup:`32`.
+- An update and a host read of the same counter in one cycle, and two
+  updates of one counter in consecutive cycles with a planted error.
+
 CI and regress runs
 -------------------
 
@@ -1035,7 +1156,8 @@ run seeds 2 to 5 (``NAME_seedN`` in ``dv/tests.mk``), without coverage.
        ``top_refresh``, ``top_lost``, ``top_acl``, ``top_acl_repair``, ``top_route``,
        ``top_route_latency``, ``top_bankmove``, ``top_bankmove_errors``,
        ``top_frozen_order``, ``top_limits``, ``top_frozen_recovery``,
-       ``top_frozen_recovery_nodes``, ``top_seq_wrap``
+       ``top_frozen_recovery_nodes``, ``top_seq_wrap``, ``top_counter_regs``,
+       ``top_counter_errors``
      - compact build
      - the same tests on the release build
    * - ``cao``

@@ -484,10 +484,23 @@ top_router_sizes_MOD = test_top_router_sizes
 top_router_sizes_PYDIR = dv/top
 REGRESS_TESTS += top_router_sizes
 
+# PER-ENTRY COUNTERS
+TESTS += top_counter_regs
+top_counter_regs_TOP = sol_tcam_top
+top_counter_regs_F = dv/top/tb_compact.f
+top_counter_regs_MOD = test_top_counter_regs
+top_counter_regs_PYDIR = dv/top
+
+TESTS += top_counter_errors
+top_counter_errors_TOP = sol_tcam_top
+top_counter_errors_F = dv/top/tb_compact.f
+top_counter_errors_MOD = test_top_counter_errors
+top_counter_errors_PYDIR = dv/top
+
 # RELEASE FORMS
 # The release build itself keeps top_smoke, top_latency, top_tables,
 # top_acl_fill and top_wide_last_quad_release in make ci.
-COMPACT_TESTS := top_errors top_regs top_reg_edges top_reset top_random top_random_init top_scrub top_scrub_shadow top_refresh top_lost top_acl top_acl_repair top_route top_route_latency top_bankmove top_bankmove_errors top_frozen_order top_limits top_frozen_recovery top_frozen_recovery_nodes top_seq_wrap cao plo
+COMPACT_TESTS := top_errors top_regs top_reg_edges top_reset top_random top_random_init top_scrub top_scrub_shadow top_refresh top_lost top_acl top_acl_repair top_route top_route_latency top_bankmove top_bankmove_errors top_frozen_order top_limits top_frozen_recovery top_frozen_recovery_nodes top_seq_wrap top_counter_regs top_counter_errors cao plo
 $(foreach name,$(COMPACT_TESTS),$(eval $(call release_form,$(name))))
 
 # SEED FORMS

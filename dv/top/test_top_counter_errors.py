@@ -1,0 +1,273 @@
+from collections import deque
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from solmodel import Reg
+from test_top_counter_regs import (
+    ACL,
+    ACL_IDS,
+    CAUSE_COUNTER,
+    CNT_ERR_CNT,
+    CNT_ERR_SLOT,
+    INJECT_COPY1,
+    INJECT_COPY2,
+    INJECT_COUNTER_FLIPS,
+    KIND_NAMES,
+    READ,
+    READ_CLEAR,
+    ROUTE,
+    ROUTE_IDS,
+    started,
+)
+
+COPIES = {"copy1": INJECT_COPY1, "copy2": INJECT_COPY2, "both": INJECT_COPY1 | INJECT_COPY2}
+CASES = [(flips, copies) for flips in (1, 2) for copies in COPIES]
+
+# Entry 0 is hit in every cycle of a stream, so that neither kind has a free
+# cycle for its refresh walk. The targets are the other entries.
+BACKGROUND = 0
+TARGETS = [1, 2, 3, 4, 5, 6, 7]
+SETTLE = 32  # cycles for a lookup to reach its counter update
+SPACING = 20  # cycles between two lookups of one target, beyond any update pipeline
+
+
+def inject_value(flips, copies):
+    return flips << INJECT_COUNTER_FLIPS | COPIES[copies]
+
+
+def restarts(flips, copies):
+    return flips == 2 and copies == "both"
+
+
+class Stream:
+    """A lookup in every cycle on the background entry, with aimed lookups slipped in."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.rng = bench.env.rng
+        self.aimed = deque()
+        self.running = False
+        self.first = None
+
+    def next_request(self):
+        if not self.running:
+            return None
+        entry = self.aimed.popleft() if self.aimed else BACKGROUND
+        return self.bench.header(entry), self.bench.tuser(self.rng.randint(0, 16383))
+
+    async def start(self):
+        env = self.bench.env
+        self.running = True
+        self.first = env.req_count
+        env.start_traffic(self.next_request)
+        await ClockCycles(env.dut.clk, SETTLE)
+
+    async def aim(self, entry):
+        """One lookup of the entry, then enough cycles for its update to be written."""
+        self.aimed.append(entry)
+        await ClockCycles(self.bench.env.dut.clk, SPACING)
+
+    async def stop(self):
+        self.running = False
+        await self.bench.env.quiet()
+
+    def gaps(self, first, last):
+        """Cycles without a lookup between two lookup indices of the stream."""
+        cycles = [record.cycle for record in self.bench.env.lookups[first:last + 1]]
+        return sum(later - earlier - 1 for earlier, later in zip(cycles, cycles[1:]))
+
+
+class ErrorLog:
+    """CNT_ERR_CNT, CNT_ERR_SLOT and cause 6 as the restarts so far leave them."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.count = 0
+        self.slot = 0
+
+    def restarted(self, kind, counter_id):
+        self.count += 1
+        self.slot = 1 << 31 | kind << 16 | self.bench.index(counter_id)
+
+    async def check(self, what):
+        bench = self.bench
+        await bench.expect(CNT_ERR_CNT, self.count, f"CNT_ERR_CNT {what}")
+        await bench.expect(CNT_ERR_SLOT, self.slot, f"CNT_ERR_SLOT {what}")
+        cause = 1 << CAUSE_COUNTER if self.count else 0
+        await bench.expect(Reg.IRQ_STATUS, cause, f"IRQ_STATUS {what}")
+
+
+async def prime(bench, entry, count=3):
+    """Give the entry's counters some counts, so that a restart shows."""
+    bench.burst([entry] * count, bench.env.rng)
+    await bench.env.quiet()
+
+
+async def arm(bench, kind, counter_id, flips, copies):
+    await bench.select(kind, counter_id)
+    await bench.expect_write(Reg.ERR_INJECT, inject_value(flips, copies), 0)
+
+
+async def expect_used(bench, flips, copies):
+    """[6:5] has cleared itself and [8:7] stay, then disarm."""
+    await bench.expect(Reg.ERR_INJECT, COPIES[copies], "ERR_INJECT after its counter write")
+    await bench.expect_write(Reg.ERR_INJECT, 0, 0)
+
+
+def label(kind, counter_id, flips, copies):
+    return f"{KIND_NAMES[kind]} counter 0x{counter_id:03x}, {flips} code bits in {copies}"
+
+
+# TESTS
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def counter_errors_under_traffic(dut):
+    """One and two code-bit errors in either copy and both, planted and found by updates."""
+    env, bench = await started(dut, 101)
+    errors = ErrorLog(bench)
+    stream = Stream(bench)
+
+    for number, (flips, copies) in enumerate(CASES):
+        kind = number % 2
+        entry = TARGETS[number]
+        counter_id = bench.ids(entry)[kind]
+        what = label(kind, counter_id, flips, copies)
+        await prime(bench, entry)
+
+        await stream.start()
+        await arm(bench, kind, counter_id, flips, copies)
+        await ClockCycles(dut.clk, SETTLE)
+        mark = env.req_count
+        for _ in range(5):
+            await stream.aim(entry)
+        await ClockCycles(dut.clk, SETTLE)
+        await stream.stop()
+        await expect_used(bench, flips, copies)
+
+        hits = bench.lookups_of(kind, counter_id, mark)
+        if len(hits) != 5:
+            env.error(f"{what}: {len(hits)} aimed lookups counted, expected 5")
+            env.raise_errors()
+        if restarts(flips, copies):
+            # The first aimed update writes the bad word and the second reads
+            # it, which restarts the counter from the second lookup. A lookup
+            # gap in the stream gives the walk a cycle, and if it takes the
+            # field, the first aimed lookup restarts the counter instead.
+            starts = hits[:2] if stream.gaps(stream.first, hits[0]) else hits[1:2]
+            read = await bench.command(kind, counter_id, READ)
+            for start in starts:
+                bench.restart(kind, counter_id, start)
+                if (read.packets, read.bytes) == bench.expected(kind, counter_id, read.boundary):
+                    break
+            bench.check(read, kind, counter_id, what=what)
+            errors.restarted(kind, counter_id)
+        await bench.read_counter(kind, counter_id)
+        await errors.check(f"after {what}")
+        await bench.read_all()
+    await env.finish()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def counter_errors_of_idle_counters(dut):
+    """Errors planted and found by the refresh walk: corrected silently, or counted and restarted."""
+    env, bench = await started(dut, 102)
+    errors = ErrorLog(bench)
+    walk_bound = 4 * bench.counters + 64
+
+    for number, (flips, copies) in enumerate(CASES):
+        kind = (number + 1) % 2
+        entry = TARGETS[number]
+        counter_id = bench.ids(entry)[kind]
+        what = label(kind, counter_id, flips, copies)
+        await prime(bench, entry)
+        await bench.read_counter(kind, counter_id)
+
+        await arm(bench, kind, counter_id, flips, copies)
+        armed = env.cycle
+        while True:
+            seen, _ = await env.read(Reg.ERR_INJECT)
+            if seen == COPIES[copies]:
+                break
+            if env.cycle - armed > walk_bound:
+                env.error(f"{what}: ERR_INJECT 0x{seen:03x} {env.cycle - armed} cycles after arming, "
+                          "the walk has not written the counter")
+                env.raise_errors()
+        used = env.cycle - armed
+
+        if restarts(flips, copies):
+            while True:
+                count, _ = await env.read(CNT_ERR_CNT)
+                if count != errors.count:
+                    break
+                if env.cycle - armed > used + walk_bound:
+                    env.error(f"{what}: no restart {env.cycle - armed} cycles after arming")
+                    env.raise_errors()
+            bench.restart(kind, counter_id, env.req_count)
+            errors.restarted(kind, counter_id)
+        else:
+            # Let the walk come round at least once more, so that a host read
+            # of the second copy shows whether the word was written back
+            await ClockCycles(dut.clk, walk_bound)
+        env.log.info("%s: written by the walk %d cycles after arming", what, used)
+        await expect_used(bench, flips, copies)
+        await errors.check(f"after {what}")
+        await bench.read_counter(kind, counter_id)
+
+        await prime(bench, entry, 2)
+        await bench.read_counter(kind, counter_id)
+        await bench.read_all()
+    await env.finish()
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def counter_errors_seen_by_host_reads(dut):
+    """A host read of a bad second copy reports an error and clears nothing, until an update rewrites the word."""
+    env, bench = await started(dut, 103)
+    errors = ErrorLog(bench)
+    stream = Stream(bench)
+    background = bench.ids(BACKGROUND)
+    cases = [(2, "copy2"), (2, "both"), (1, "copy2"), (2, "copy1"), (1, "both")]
+
+    for number, (flips, copies) in enumerate(cases):
+        kind = number % 2
+        entry = TARGETS[number]
+        counter_id = bench.ids(entry)[kind]
+        what = label(kind, counter_id, flips, copies)
+        second_bad = flips == 2 and copies != "copy1"
+        await prime(bench, entry)
+
+        # The walk has no free cycle, so only the aimed update writes the counter
+        await stream.start()
+        await arm(bench, kind, counter_id, flips, copies)
+        await ClockCycles(dut.clk, SETTLE)
+        mark = env.req_count
+        await stream.aim(entry)
+        await ClockCycles(dut.clk, SETTLE)
+        await bench.expect(Reg.ERR_INJECT, COPIES[copies], f"ERR_INJECT after the update of {what}")
+
+        for bits in (READ, READ_CLEAR, READ):
+            await bench.read_counter(kind, counter_id, bits, error=second_bad)
+
+        # The next command clears the error bit
+        await bench.read_counter(1 - kind, background[1 - kind])
+
+        await stream.aim(entry)
+        await ClockCycles(dut.clk, SETTLE)
+        if restarts(flips, copies):
+            hits = bench.lookups_of(kind, counter_id, mark)
+            if len(hits) != 2:
+                env.error(f"{what}: {len(hits)} aimed lookups counted, expected 2")
+                env.raise_errors()
+            bench.restart(kind, counter_id, hits[1])
+            errors.restarted(kind, counter_id)
+        await bench.read_counter(kind, counter_id)
+        await bench.read_counter(kind, background[kind])
+        await bench.read_counter(kind, counter_id, READ_CLEAR)
+        await stream.stop()
+
+        await expect_used(bench, flips, copies)
+        await errors.check(f"after {what}")
+        await bench.read_all()
+    await env.finish()
