@@ -3,7 +3,6 @@ from collections import deque
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from solmodel import Reg
 from test_top_counter_regs import (
     ACL,
     ACL_IDS,
@@ -20,6 +19,7 @@ from test_top_counter_regs import (
     ROUTE_IDS,
     started,
 )
+from solmodel import Reg
 
 COPIES = {"copy1": INJECT_COPY1, "copy2": INJECT_COPY2, "both": INJECT_COPY1 | INJECT_COPY2}
 CASES = [(flips, copies) for flips in (1, 2) for copies in COPIES]
