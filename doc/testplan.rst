@@ -981,10 +981,9 @@ and count nothing.
 We read the specification as follows where it leaves a choice.
 
 - A host read takes the second copy, since an update reads the second copy
-  only when no host read uses it.
-- The walk visits no counter of a kind in a cycle with an update of that
-  kind. Its rate is not stated, and we allow four cycles per counter plus
-  64 for one walk (2,112 cycles in the compact build).
+  only when no host read of its kind uses it.
+- A walk over a kind with no traffic is allowed its ``NUM_COUNTERS`` free
+  cycles plus 64 for the pipeline (576 cycles in the compact build).
 - If the stream leaves a gap before the first aimed lookup, the walk may
   take the armed field first. The restart then follows the first aimed
   lookup instead of the second, and both outcomes are accepted.

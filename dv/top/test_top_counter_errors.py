@@ -174,7 +174,7 @@ async def counter_errors_of_idle_counters(dut):
     """Errors planted and found by the refresh walk: corrected silently, or counted and restarted."""
     env, bench = await started(dut, 102)
     errors = ErrorLog(bench)
-    walk_bound = 4 * bench.counters + 64
+    walk_bound = bench.walk_cycles
 
     for number, (flips, copies) in enumerate(CASES):
         kind = (number + 1) % 2

@@ -34,6 +34,7 @@ BUSY = 0x1
 DONE = 0x2
 ERROR = 0x4
 DONE_BOUND = 40
+WALK_MARGIN = 64  # pipeline cycles on top of one counter per free cycle
 
 ROUTE = 0
 ACL = 1
@@ -90,6 +91,7 @@ class CounterBench:
     def __init__(self, env):
         self.env = env
         self.counters = env.config.total_rows
+        self.walk_cycles = self.counters + WALK_MARGIN
         self.entry_of = {self.header(entry): entry for entry in range(len(ROUTE_IDS))}
         self.counter_start = {}
         self.kind_start = [0, 0]
@@ -471,7 +473,7 @@ async def counter_error_registers(dut):
             await bench.expect(Reg.ERR_INJECT, value & 0x1FF, f"ERR_INJECT after writing 0x{value:08x}")
 
     # Every slot-operation field stays armed while the walk uses [6:5]
-    walk_bound = 4 * bench.counters + 64
+    walk_bound = bench.walk_cycles
     cases = [(ACL, ACL_IDS[6], 0x15 | 3 << INJECT_COUNTER_FLIPS | INJECT_COPY1 | INJECT_COPY2),
              (ROUTE, ROUTE_IDS[7], 2 << INJECT_COUNTER_FLIPS | INJECT_COPY1 | INJECT_COPY2)]
     for number, (kind, counter_id, inject) in enumerate(cases):
