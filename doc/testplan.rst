@@ -966,7 +966,8 @@ first copy, the second copy or both, and are found in three ways:
 - by updates. While a lookup every cycle hits entry 0, both kinds have an
   update in every cycle, so neither refresh walk runs and the next write of
   another counter is the update of a lookup aimed at it. Aimed lookups are
-  20 cycles apart.
+  20 cycles apart, and a cycle without a lookup before the first of them
+  fails the test, because the walk could then take the armed field.
 - by the refresh walk, with no traffic. The walk writes the armed error
   (``ERR_INJECT[6:5]`` reads 0 again) and finds it on its next visit.
 - by host reads, under the same stream as for updates, after one aimed
@@ -978,15 +979,18 @@ raises cause 6, and the counter then holds the lookups from the restarting
 update on (none for the walk). Every other case must leave the counts exact
 and count nothing.
 
+The model does not time the use of ``ERR_INJECT[8:5]``. Once the registers
+show a restart, the test rebuilds the model's word of that counter from the
+lookups counted since the restart and sets ``CNT_ERR_CNT``,
+``CNT_ERR_SLOT`` and cause 6 in the model, so the environment's check of
+every later counter command stays exact.
+
 We read the specification as follows where it leaves a choice.
 
 - A host read takes the second copy, since an update reads the second copy
   only when no host read of its kind uses it.
 - A walk over a kind with no traffic is allowed its ``NUM_COUNTERS`` free
   cycles plus 64 for the pipeline (576 cycles in the compact build).
-- If the stream leaves a gap before the first aimed lookup, the walk may
-  take the armed field first. The restart then follows the first aimed
-  lookup instead of the second, and both outcomes are accepted.
 - Whether an update in the cycle after another update of the same counter
   reads the written word, with its planted error, or a forwarded sum is not
   stated. No test aims two lookups at one counter closer than 20 cycles.

@@ -9,6 +9,9 @@ from test_top_counter_regs import (
     CAUSE_COUNTER,
     CNT_ERR_CNT,
     CNT_ERR_SLOT,
+    CNT_STATUS,
+    DONE,
+    ERROR,
     INJECT_COPY1,
     INJECT_COPY2,
     INJECT_COUNTER_FLIPS,
@@ -86,9 +89,14 @@ class ErrorLog:
         self.count = 0
         self.slot = 0
 
-    def restarted(self, kind, counter_id):
+    def restarted(self, kind, counter_id, lookup_index):
+        """The counter counts again from this lookup, and the model is told so."""
+        bench = self.bench
         self.count += 1
-        self.slot = 1 << 31 | kind << 16 | self.bench.index(counter_id)
+        self.slot = 1 << 31 | kind << 16 | bench.index(counter_id)
+        bench.restart(kind, counter_id, lookup_index)
+        bench.model_restart(kind, counter_id, lookup_index)
+        bench.model_error(kind, counter_id)
 
     async def check(self, what):
         bench = self.bench
@@ -150,19 +158,15 @@ async def counter_errors_under_traffic(dut):
         if len(hits) != 5:
             env.error(f"{what}: {len(hits)} aimed lookups counted, expected 5")
             env.raise_errors()
+        gaps = stream.gaps(stream.first, hits[0])
+        if gaps:
+            env.error(f"{what}: the stream left {gaps} cycles without a lookup before the first aimed one, "
+                      "where the walk could take the armed field")
         if restarts(flips, copies):
-            # The first aimed update writes the bad word and the second reads
-            # it, which restarts the counter from the second lookup. A lookup
-            # gap in the stream gives the walk a cycle, and if it takes the
-            # field, the first aimed lookup restarts the counter instead.
-            starts = hits[:2] if stream.gaps(stream.first, hits[0]) else hits[1:2]
-            read = await bench.command(kind, counter_id, READ)
-            for start in starts:
-                bench.restart(kind, counter_id, start)
-                if (read.packets, read.bytes) == bench.expected(kind, counter_id, read.boundary):
-                    break
-            bench.check(read, kind, counter_id, what=what)
-            errors.restarted(kind, counter_id)
+            # The first aimed update writes the bad word and the second one
+            # finds it, so the counter holds the lookups from the second on
+            errors.restarted(kind, counter_id, hits[1])
+        env.model.counter_inject_open = False
         await bench.read_counter(kind, counter_id)
         await errors.check(f"after {what}")
         await bench.read_all()
@@ -204,13 +208,13 @@ async def counter_errors_of_idle_counters(dut):
                 if env.cycle - armed > used + walk_bound:
                     env.error(f"{what}: no restart {env.cycle - armed} cycles after arming")
                     env.raise_errors()
-            bench.restart(kind, counter_id, env.req_count)
-            errors.restarted(kind, counter_id)
+            errors.restarted(kind, counter_id, env.req_count)
         else:
             # Let the walk come round at least once more, so that a host read
             # of the second copy shows whether the word was written back
             await ClockCycles(dut.clk, walk_bound)
         env.log.info("%s: written by the walk %d cycles after arming", what, used)
+        env.model.counter_inject_open = False
         await expect_used(bench, flips, copies)
         await errors.check(f"after {what}")
         await bench.read_counter(kind, counter_id)
@@ -249,9 +253,11 @@ async def counter_errors_seen_by_host_reads(dut):
 
         for bits in (READ, READ_CLEAR, READ):
             await bench.read_counter(kind, counter_id, bits, error=second_bad)
+            await bench.expect(CNT_STATUS, DONE | (ERROR if second_bad else 0), f"CNT_STATUS after a read of {what}")
 
         # The next command clears the error bit
         await bench.read_counter(1 - kind, background[1 - kind])
+        await bench.expect(CNT_STATUS, DONE, "CNT_STATUS after the next command")
 
         await stream.aim(entry)
         await ClockCycles(dut.clk, SETTLE)
@@ -260,8 +266,8 @@ async def counter_errors_seen_by_host_reads(dut):
             if len(hits) != 2:
                 env.error(f"{what}: {len(hits)} aimed lookups counted, expected 2")
                 env.raise_errors()
-            bench.restart(kind, counter_id, hits[1])
-            errors.restarted(kind, counter_id)
+            errors.restarted(kind, counter_id, hits[1])
+        env.model.counter_inject_open = False
         await bench.read_counter(kind, counter_id)
         await bench.read_counter(kind, background[kind])
         await bench.read_counter(kind, counter_id, READ_CLEAR)

@@ -6,25 +6,21 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from tcam_env import TcamEnv
 from solgen import prefix_mask, prefix_value
 from solgen.headers import set_field
-from solmodel import Profile, Reg, Table, bank_move, slot_write
+from solmodel import Cause, Profile, Reg, Table, bank_move, slot_write
 from solmodel.keys import header_field
 from solmodel.spec import ones, seq_diff
 from test_top_reg_edges import raw_write
 
-# COUNTER REGISTERS
-CNT_SEL = 0x0160
-CNT_CMD = 0x0164
-CNT_STATUS = 0x0168
-CNT_BOUNDARY = 0x016C
-CNT_PKT_LO = 0x0170
-CNT_PKT_HI = 0x0174
-CNT_BYTE_LO = 0x0178
-CNT_BYTE_HI = 0x017C
-CNT_ERR_CNT = 0x0180
-CNT_ERR_SLOT = 0x0184
-COUNTER_REGISTERS = [CNT_SEL, CNT_CMD, CNT_STATUS, CNT_BOUNDARY, CNT_PKT_LO, CNT_PKT_HI, CNT_BYTE_LO,
-                     CNT_BYTE_HI, CNT_ERR_CNT, CNT_ERR_SLOT]
-READ_ONLY = [CNT_STATUS, CNT_BOUNDARY, CNT_PKT_LO, CNT_PKT_HI, CNT_BYTE_LO, CNT_BYTE_HI, CNT_ERR_SLOT]
+CNT_SEL = Reg.CNT_SEL
+CNT_CMD = Reg.CNT_CMD
+CNT_STATUS = Reg.CNT_STATUS
+CNT_BOUNDARY = Reg.CNT_BOUNDARY
+CNT_ERR_CNT = Reg.CNT_ERR_CNT
+CNT_ERR_SLOT = Reg.CNT_ERR_SLOT
+COUNTER_REGISTERS = [Reg.CNT_SEL, Reg.CNT_CMD, Reg.CNT_STATUS, Reg.CNT_BOUNDARY, Reg.CNT_PKT_LO, Reg.CNT_PKT_HI,
+                     Reg.CNT_BYTE_LO, Reg.CNT_BYTE_HI, Reg.CNT_ERR_CNT, Reg.CNT_ERR_SLOT]
+READ_ONLY = [Reg.CNT_STATUS, Reg.CNT_BOUNDARY, Reg.CNT_PKT_LO, Reg.CNT_PKT_HI, Reg.CNT_BYTE_LO, Reg.CNT_BYTE_HI,
+             Reg.CNT_ERR_SLOT]
 
 SEL_MASK = 0x00010FFF
 READ = 0x1
@@ -43,7 +39,7 @@ PACKET_BITS = 40
 BYTE_BITS = 56
 
 VERSION_1_1 = 0x00000101
-CAUSE_COUNTER = 6
+CAUSE_COUNTER = Cause.COUNTER_UNCORRECTABLE
 IRQ_CAUSES = 0x7F
 INJECT_COUNTER_FLIPS = 5
 INJECT_COPY1 = 1 << 7
@@ -69,10 +65,6 @@ def counting_profile():
     selectors = list(range(ACL_KEY_BYTES)) + [ZERO_SELECTOR] * (40 - ACL_KEY_BYTES)
     return Profile(route_en=True, acl_en=True, vrf_offset=0, addr_offset=2, default_next_hop=0xD0C01,
                    default_action=0xDAC001, acl_byte_sel=selectors)
-
-
-def with_counter_id(beats, counter_id):
-    return [beats[0] | (counter_id & ones(12)) << 96] + beats[1:]
 
 
 @dataclass
@@ -123,13 +115,11 @@ class CounterBench:
         for entry, (route_id, acl_id) in enumerate(zip(ROUTE_IDS, ACL_IDS)):
             header = self.header(entry)
             value = prefix_value(Table.R4, VRF, BASE_ADDRESS + entry, 32)
-            beats = slot_write(0x10 + entry, Table.R4, ROUTE_BANK, entry, value, prefix_mask(Table.R4, 32),
-                               0x0C000 + entry)
-            await env.command(with_counter_id(beats, route_id))
+            await env.command(slot_write(0x10 + entry, Table.R4, ROUTE_BANK, entry, value, prefix_mask(Table.R4, 32),
+                                         0x0C000 + entry, counter_id=route_id))
             rule = header_field(header, 0, ACL_KEY_BYTES)
-            beats = slot_write(0x20 + entry, Table.A4, ACL_BANK, 2 * entry, rule, ones(8 * ACL_KEY_BYTES),
-                               0xAC0000 + entry)
-            await env.command(with_counter_id(beats, acl_id))
+            await env.command(slot_write(0x20 + entry, Table.A4, ACL_BANK, 2 * entry, rule, ones(8 * ACL_KEY_BYTES),
+                                         0xAC0000 + entry, counter_id=acl_id))
 
     def lookup(self, entry, length):
         header = self.miss_header() if entry is None else self.header(entry)
@@ -145,7 +135,7 @@ class CounterBench:
         return max(self.kind_start[kind], self.counter_start.get((kind, self.index(counter_id)), 0))
 
     def restart(self, kind, counter_id, lookup_index):
-        """The counter counts again from this lookup (an error restart or a clear)."""
+        """The counter counts again from this lookup (a clear, or an error restart the model is told of)."""
         self.counter_start[(kind, self.index(counter_id))] = lookup_index
 
     def counted(self, record, kind):
@@ -199,44 +189,48 @@ class CounterBench:
         await self.env.write(CNT_SEL, kind << 16 | counter_id)
 
     async def issue(self, bits):
-        """Write CNT_CMD and return the cycle of its W transfer."""
+        """Write CNT_CMD with any bits; returns the command the env follows, None when it is ignored."""
         env = self.env
-        writes = len(env.writes)
+        before = {id(op) for op in env.counter_ops}
         await env.write(CNT_CMD, bits)
-        return env.writes[writes].w_cycle
+        started = [op for op in env.counter_ops if id(op) not in before]
+        return started[0] if started else None
 
-    async def wait_done(self, w_cycle):
-        """Poll CNT_STATUS until busy is clear; done must come within the bound."""
-        env = self.env
-        while True:
-            status, _ = await env.read(CNT_STATUS)
-            read = env.reads[-1]
-            if not status & BUSY:
-                if not status & DONE:
-                    env.error(f"CNT_STATUS 0x{status:x} after the command of cycle {w_cycle}: busy clear, done clear")
-                return status
-            if read.ar_cycle > w_cycle + DONE_BOUND:
-                env.error(f"CNT_STATUS still busy in a read from cycle {read.ar_cycle}, "
-                          f"{read.ar_cycle - w_cycle} cycles after the CNT_CMD write")
-                env.raise_errors()
-
-    async def result(self, command, w_cycle, status):
-        env = self.env
-        boundary, _ = await env.read(CNT_BOUNDARY)
-        words = []
-        for addr in (CNT_PKT_LO, CNT_PKT_HI, CNT_BYTE_LO, CNT_BYTE_HI):
-            value, _ = await env.read(addr)
-            words.append(value)
-        if words[1] >> 8 or words[3] >> 24:
-            env.error(f"CNT_PKT_HI 0x{words[1]:08x} or CNT_BYTE_HI 0x{words[3]:08x} has bits set above the count")
-        return CounterRead(command, status, boundary, words[0] | words[1] << 32, words[2] | words[3] << 32, w_cycle)
+    async def collect(self, op, bits):
+        """Wait for the command and take its response as the env checked it against the model."""
+        await self.env.collect_counter(op)
+        seen = op.seen
+        status = DONE | (ERROR if seen.error else 0)
+        return CounterRead(bits, status, seen.boundary, seen.packets, seen.bytes, op.w_cycle)
 
     async def command(self, kind, counter_id, bits, select=True):
         if select:
             await self.select(kind, counter_id)
-        w_cycle = await self.issue(bits)
-        status = await self.wait_done(w_cycle)
-        return await self.result(bits, w_cycle, status)
+        op = await self.issue(bits)
+        if op is None:
+            self.env.error(f"CNT_CMD 0x{bits:x} of {KIND_NAMES[kind]} counter 0x{counter_id:03x} started nothing")
+            self.env.raise_errors()
+        return await self.collect(op, bits)
+
+    # MODEL UPDATES
+    # The model does not time the use of ERR_INJECT[8:5], so the tests tell it
+    # what a planted fault did once the registers have shown it.
+
+    def model_restart(self, kind, counter_id, lookup_index):
+        """Rebuild the model's word of a restarted counter from the lookups it counted since."""
+        env = self.env
+        stats = env.model.stats
+        index = self.index(counter_id)
+        stats.apply(kind, counter_id, READ_CLEAR, env.scored)
+        for record in env.lookups[lookup_index:env.scored]:
+            if self.counted(record, kind) == index:
+                stats.add(kind, counter_id, record.index, record.tuser >> 20 & ones(14))
+
+    def model_error(self, kind, counter_id):
+        model = self.env.model
+        model.cnt_err_cnt = (model.cnt_err_cnt + 1) & ones(32)
+        model.cnt_err_slot = 1 << 31 | kind << 16 | self.index(counter_id)
+        model.irq_status |= 1 << CAUSE_COUNTER
 
     def check(self, read, kind, counter_id, error=False, what=""):
         """Compare a finished command with the lookups below its boundary, and apply its clear."""
@@ -310,7 +304,7 @@ async def counter_reset_values(dut):
             env.error(f"boundary {read.boundary} of a read before any lookup")
     await env.wait_init()
 
-    for addr in (CNT_PKT_LO, CNT_PKT_HI, CNT_BYTE_LO, CNT_BYTE_HI, CNT_ERR_CNT, CNT_ERR_SLOT, CNT_CMD):
+    for addr in (Reg.CNT_PKT_LO, Reg.CNT_PKT_HI, Reg.CNT_BYTE_LO, Reg.CNT_BYTE_HI, CNT_ERR_CNT, CNT_ERR_SLOT, CNT_CMD):
         await bench.expect(addr, 0)
     await bench.expect(CNT_STATUS, DONE, "CNT_STATUS after a read")
     await bench.expect(CNT_SEL, 0, "CNT_SEL of the last read")
@@ -342,7 +336,7 @@ async def counter_select_and_map(dut):
         await bench.expect(CNT_CMD, 0, "CNT_CMD")
         await bench.expect(CNT_STATUS, DONE, f"CNT_STATUS after CNT_CMD 0x{value:08x}")
         await bench.expect(CNT_BOUNDARY, read.boundary, f"CNT_BOUNDARY after CNT_CMD 0x{value:08x}")
-        await bench.expect(CNT_PKT_LO, read.packets, f"CNT_PKT_LO after CNT_CMD 0x{value:08x}")
+        await bench.expect(Reg.CNT_PKT_LO, read.packets, f"CNT_PKT_LO after CNT_CMD 0x{value:08x}")
 
     # Read-only registers
     for addr in READ_ONLY:
@@ -420,24 +414,24 @@ async def counter_command_while_busy(dut):
 
     # Busy window of a lone read, polled back to back
     await bench.select(ROUTE, ROUTE_IDS[4])
-    w_cycle = await bench.issue(READ)
+    op = await bench.issue(READ)
     busy_until = None
     while True:
         status, _ = await env.read(CNT_STATUS)
         if not status & BUSY:
             break
-        busy_until = env.reads[-1].ar_cycle - w_cycle
+        busy_until = env.reads[-1].ar_cycle - op.w_cycle
         if busy_until > DONE_BOUND:
-            env.error(f"CNT_STATUS busy {busy_until} cycles after the CNT_CMD write")
             break
-    read = await bench.result(READ, w_cycle, status)
+    read = await bench.collect(op, READ)
     bench.check(read, ROUTE, ROUTE_IDS[4])
     env.log.info("a lone read was still busy in a status read %s cycles after its W transfer", busy_until)
 
-    # A clear of the kind written right behind a read
+    # A second command written right behind the first
     for first, second in ((READ, CLEAR_KIND), (READ, READ_CLEAR), (READ_CLEAR, CLEAR_KIND)):
         await bench.select(ROUTE, ROUTE_IDS[4])
         writes = len(env.writes)
+        before = {id(op) for op in env.counter_ops}
         tasks = [cocotb.start_soon(env.write(CNT_CMD, bits)) for bits in (first, second)]
         for task in tasks:
             await task
@@ -445,8 +439,8 @@ async def counter_command_while_busy(dut):
         if busy_until is None or busy_until < gap:
             env.error(f"the second CNT_CMD write came {gap} cycles after the first, outside the busy window "
                       f"seen ({busy_until} cycles), so the case was not reached")
-        status = await bench.wait_done(env.writes[writes].w_cycle)
-        read = await bench.result(first, env.writes[writes].w_cycle, status)
+        started = [op for op in env.counter_ops if id(op) not in before]
+        read = await bench.collect(started[0], first)
         bench.check(read, ROUTE, ROUTE_IDS[4], what=f"CNT_CMD 0x{first:x} followed by 0x{second:x}")
         await bench.read_all()
     await env.finish()
@@ -505,8 +499,12 @@ async def counter_error_registers(dut):
         if not status >> CAUSE_COUNTER & 1:
             env.error(f"IRQ_STATUS 0x{status:02x} without cause 6 after a counter restart")
         bench.restart(kind, counter_id, env.req_count)
+        bench.model_restart(kind, counter_id, env.req_count)
+        bench.model_error(kind, counter_id)
+        env.model.counter_inject_open = False
         read = await bench.read_counter(kind, counter_id)
-        env.log.info("counter held %d packets before the restart", before.packets)
+        if not before.packets:
+            env.error(f"{KIND_NAMES[kind]} counter 0x{counter_id:03x} held no counts, so its restart shows nothing")
 
         # CNT_ERR_CNT is cleared by full writes only, and reads never clear it
         await bench.expect(CNT_ERR_CNT, 1, "CNT_ERR_CNT read again")
