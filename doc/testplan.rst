@@ -1055,13 +1055,17 @@ We read the specification as follows where it leaves a choice.
        exact one walk later
    * - ``counter_errors_seen_by_host_reads``
      - ``top_counter_errors``
-     - a double error in the second copy or in both, a single error in the
-       second copy or in both and a double error in the first copy. A read,
+     - the six error cases, found by host reads. A read,
        a read with clear and a read again report ``CNT_STATUS.error`` with
        zero counts exactly when the second copy is uncorrectable, the next
        command clears the bit, and after the next aimed update the read is
        exact, with one restart for both copies bad. The background counter
        is read and cleared under the stream
+
+The cover point ``top.counter.fault_case`` crosses the finder (update,
+walk, host read) with the copies and the number of code bits, and
+``top.counter.ignored`` takes a CNT_CMD write with no command bit, one while
+busy and one with a partial strobe.
 
 Not covered yet:
 

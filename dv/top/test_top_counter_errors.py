@@ -23,6 +23,7 @@ from test_top_counter_regs import (
     started,
 )
 from solmodel import Reg
+import tcam_coverage as coverage
 
 COPIES = {"copy1": INJECT_COPY1, "copy2": INJECT_COPY2, "both": INJECT_COPY1 | INJECT_COPY2}
 CASES = [(flips, copies) for flips in (1, 2) for copies in COPIES]
@@ -170,6 +171,7 @@ async def counter_errors_under_traffic(dut):
         await bench.read_counter(kind, counter_id)
         await errors.check(f"after {what}")
         await bench.read_all()
+        coverage.counter_fault("update", copies, flips)
     await env.finish()
 
 
@@ -222,6 +224,7 @@ async def counter_errors_of_idle_counters(dut):
         await prime(bench, entry, 2)
         await bench.read_counter(kind, counter_id)
         await bench.read_all()
+        coverage.counter_fault("walk", copies, flips)
     await env.finish()
 
 
@@ -232,7 +235,7 @@ async def counter_errors_seen_by_host_reads(dut):
     errors = ErrorLog(bench)
     stream = Stream(bench)
     background = bench.ids(BACKGROUND)
-    cases = [(2, "copy2"), (2, "both"), (1, "copy2"), (2, "copy1"), (1, "both")]
+    cases = [(2, "copy2"), (2, "both"), (1, "copy2"), (2, "copy1"), (1, "both"), (1, "copy1")]
 
     for number, (flips, copies) in enumerate(cases):
         kind = number % 2
@@ -276,4 +279,5 @@ async def counter_errors_seen_by_host_reads(dut):
         await expect_used(bench, flips, copies)
         await errors.check(f"after {what}")
         await bench.read_all()
+        coverage.counter_fault("host_read", copies, flips)
     await env.finish()

@@ -10,6 +10,7 @@ from solmodel import Cause, Profile, Reg, Table, bank_move, slot_write
 from solmodel.keys import header_field
 from solmodel.spec import ones, seq_diff
 from test_top_reg_edges import raw_write
+import tcam_coverage as coverage
 
 CNT_SEL = Reg.CNT_SEL
 CNT_CMD = Reg.CNT_CMD
@@ -337,6 +338,7 @@ async def counter_select_and_map(dut):
         await bench.expect(CNT_STATUS, DONE, f"CNT_STATUS after CNT_CMD 0x{value:08x}")
         await bench.expect(CNT_BOUNDARY, read.boundary, f"CNT_BOUNDARY after CNT_CMD 0x{value:08x}")
         await bench.expect(Reg.CNT_PKT_LO, read.packets, f"CNT_PKT_LO after CNT_CMD 0x{value:08x}")
+    coverage.counter_ignored("no_bit")
 
     # Read-only registers
     for addr in READ_ONLY:
@@ -354,6 +356,7 @@ async def counter_select_and_map(dut):
     await bench.expect(CNT_SEL, ACL << 16 | ACL_IDS[3], "CNT_SEL after partial writes")
     await bench.expect(CNT_STATUS, DONE, "CNT_STATUS after partial CNT_CMD writes")
     await bench.expect(CNT_BOUNDARY, read.boundary, "CNT_BOUNDARY after partial CNT_CMD writes")
+    coverage.counter_ignored("strobe")
     await bench.expect(Reg.ERR_INJECT, 0, "ERR_INJECT after partial writes")
     await bench.read_all()
 
@@ -443,6 +446,7 @@ async def counter_command_while_busy(dut):
         read = await bench.collect(started[0], first)
         bench.check(read, ROUTE, ROUTE_IDS[4], what=f"CNT_CMD 0x{first:x} followed by 0x{second:x}")
         await bench.read_all()
+        coverage.counter_ignored("busy")
     await env.finish()
 
 
