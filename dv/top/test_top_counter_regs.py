@@ -176,7 +176,7 @@ class CounterBench:
     async def expect_write(self, addr, data, resp, strb=0xF):
         env = self.env
         writes = len(env.writes)
-        if strb == 0xF:
+        if strb == 0xF and not addr % 4:
             await env.write(addr, data)
         else:
             await raw_write(env, addr, data, strb)
