@@ -24,10 +24,13 @@ SCRUB_EVENTS = ["parity", "shadow_fixed", "shadow_bad"]
 REGISTERS = ["ID", "CONFIG", "STATUS", "SEQ", "IRQ_STATUS", "IRQ_ENABLE", "IRQ_TEST", "ERR_INJECT",
              "TABLE_MODES", "SCRUB_CTRL", "SCRUB_PASSES", "PARITY_ERR_CNT", "PARITY_ERR_SLOT", "BANK_MAP", "VALID_COUNT", "LOOKUP_CNT", "HIT_CNT", "UPDATE_CNT",
              "AD_CORR_CNT", "AD_UNCORR_CNT", "CMD_ERR_CNT", "SHADOW_ERR_CNT", "AD_ERR_SLOT",
-             "SHADOW_ERR_SLOT", "REFRESH_DROP_CNT", "RANGE", "PROFILE", "HIT", "UNMAPPED"]
+             "SHADOW_ERR_SLOT", "REFRESH_DROP_CNT", "CNT_SEL", "CNT_CMD", "CNT_STATUS", "CNT_BOUNDARY", "CNT_PKT_LO",
+             "CNT_PKT_HI", "CNT_BYTE_LO", "CNT_BYTE_HI", "CNT_ERR_CNT", "CNT_ERR_SLOT", "RANGE", "PROFILE", "HIT",
+             "UNMAPPED"]
 ACCESSES = ["read", "write", "partial"]
 READ_ONLY = ["ID", "CONFIG", "STATUS", "SEQ", "TABLE_MODES", "BANK_MAP", "VALID_COUNT", "AD_ERR_SLOT",
-             "SHADOW_ERR_SLOT", "PARITY_ERR_SLOT"]
+             "SHADOW_ERR_SLOT", "PARITY_ERR_SLOT", "CNT_STATUS", "CNT_BOUNDARY", "CNT_PKT_LO", "CNT_PKT_HI",
+             "CNT_BYTE_LO", "CNT_BYTE_HI", "CNT_ERR_SLOT"]
 # Only the writes that tests make are bins; read-only registers ignore writes.
 UNTESTED_ACCESS = [(name, "write") for name in READ_ONLY] + [("IRQ_TEST", "read")]
 UNTESTED_ACCESS += [
@@ -175,7 +178,7 @@ def register(name, access):
 COUNTER_KINDS = ["ROUTE", "ACL"]
 COUNTER_ACTIONS = ["READ", "READ_CLEAR", "CLEAR_KIND"]
 LENGTH_BINS = ["zero", "short", "long", "largest"]
-LATENCY_BINS = ["to_16", "to_32", "to_40"]
+LATENCY_BINS = ["to_8", "to_16", "to_40"]
 # Where a counted entry was while lookups won it every cycle
 MOVING_CASES = ["route_move", "acl_move", "bank_slide", "scrub_repair", "rewrite", "acl_shift_tie"]
 AFTER_COMPLETION = ["ROUTE_DELETE", "ACL_DELETE", "ROUTE_INSERT"]
@@ -190,9 +193,9 @@ def length_bin(length):
 
 
 def latency_bin(cycles):
-    if cycles <= 16:
-        return "to_16"
-    return "to_32" if cycles <= 32 else "to_40"
+    if cycles <= 8:
+        return "to_8"
+    return "to_16" if cycles <= 16 else "to_40"
 
 
 @CoverPoint("top.counter.kind", xf=lambda kind, length, aliased: kind, bins=COUNTER_KINDS)
@@ -211,12 +214,30 @@ def counted_tie(tie):
 @CoverPoint("top.counter.action", xf=lambda action, kind: action, bins=COUNTER_ACTIONS)
 @CoverPoint("top.counter.command_kind", xf=lambda action, kind: kind, bins=COUNTER_KINDS)
 @CoverCross("top.counter.action_x_kind", items=["top.counter.action", "top.counter.command_kind"])
-def counter_command(action, kind):
+def counter_op(action, kind):
     pass
 
 
-@CoverPoint("top.counter.error", vname="action", bins=COUNTER_ACTIONS[:2])
-def counter_error(action):
+@CoverPoint("top.counter.error_response", vname="action", bins=COUNTER_ACTIONS[:2])
+def counter_error_response(action):
+    pass
+
+
+# Counter errors and register accesses that the error and register tests make
+ERROR_FINDERS = ["update", "walk", "host_read"]
+ERROR_COPIES = ["copy1", "copy2", "both"]
+COMMAND_CASES = ["read", "read_clear", "clear_kind", "ignored_none", "ignored_busy", "refused_strobe"]
+
+
+@CoverPoint("top.counter.error.finder", xf=lambda finder, copies, flips: finder, bins=ERROR_FINDERS)
+@CoverPoint("top.counter.error.copies", xf=lambda finder, copies, flips: copies, bins=ERROR_COPIES)
+@CoverPoint("top.counter.error.flips", xf=lambda finder, copies, flips: flips, bins=[1, 2])
+def counter_error(finder, copies, flips):
+    pass
+
+
+@CoverPoint("top.counter.command", vname="kind", bins=COMMAND_CASES)
+def counter_command(kind):
     pass
 
 

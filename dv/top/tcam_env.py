@@ -43,7 +43,7 @@ from solmodel.counters import CounterResult  # noqa: E402
 from solmodel.routes import ChainForest, decode_route  # noqa: E402
 from solmodel.spec import ACL_TABLES, DEST_NONE, NUM_CLASSES, ROUTE_TABLES, ROWS_PER_ENTRY, ROW_BITS, ones  # noqa: E402
 from solgen import RawTables, run_seed, standard_profiles, standard_ranges, stimulus_seed  # noqa: E402
-from solmodel.model import OKAY  # noqa: E402
+from solmodel.model import ERR_INJECT_MASK, OKAY  # noqa: E402
 from solmodel.spec import (  # noqa: E402
     BUILDS,
     COUNTER_DONE_BOUND,
@@ -171,6 +171,7 @@ class CounterOp:
     results_before: int  # lookups whose results had left at the W transfer
     commit_floor: int  # commit of the last completion that left before the W transfer
     done_cycle: int = None
+    status: int = None  # CNT_STATUS as read when done
     seen: CounterResult = None
     expected: CounterResult = None
     resolved: Event = field(default_factory=Event)
@@ -218,12 +219,7 @@ class TcamEnv:
         self.seed = stimulus_seed(seed)
         self.rng = random.Random(self.seed)
         self.log.info("stimulus seed %d (test seed %d, run seed %d)", self.seed, seed, run_seed())
-        # Release 1.0 RTL has no result TUSER and no counter registers
-        try:
-            self.res_tuser = dut.m_axis_res_tuser
-        except AttributeError:
-            self.res_tuser = None
-        self.model = TcamModel(self.config, seq_start=seq_start, counters=self.res_tuser is not None)
+        self.model = TcamModel(self.config, seq_start=seq_start)
         self.cycle = 0
         self.errors = []
         self.error_event = Event()
@@ -277,6 +273,7 @@ class TcamEnv:
         self.reads = []
         self.writes = []
         self.counter_ops = deque()
+        self.counter_checked = 0
         self.last_cpl_commit = None
         self.cpl_commit_before = None  # last completion commit before the current cycle
         if self.routes is not None:
@@ -402,10 +399,9 @@ class TcamEnv:
                 self.error(f"result 0x{data:016x} with no request in flight")
             else:
                 record = self.inflight.popleft()
-                if self.res_tuser is not None:
-                    record.result_tuser = self.level(self.res_tuser)
-                    if record.result_tuser is None:
-                        self.error("m_axis_res_tuser has X or Z bits while valid")
+                record.result_tuser = self.level(self.dut.m_axis_res_tuser)
+                if record.result_tuser is None:
+                    self.error("m_axis_res_tuser has X or Z bits while valid")
                 if self.cycle != record.cycle + LOOKUP_LATENCY:
                     self.error(
                         f"result of lookup {record.seq} (accepted in cycle {record.cycle}) "
@@ -513,7 +509,10 @@ class TcamEnv:
         kind = "write" if strb == 0xF else "partial"
         coverage.register(name, kind)
         reg, _ = self.model.register_at(addr)
-        if reg in COMMAND_SAFE_WRITES:
+        if reg == Reg.ERR_INJECT and not (data | self.model.err_inject) & ERR_INJECT_MASK:
+            # Only the counter fields, which no command uses
+            safe = True
+        elif reg in COMMAND_SAFE_WRITES:
             safe = self.commands_idle()
         else:
             safe = reg in TRAFFIC_SAFE_WRITES or self.idle()
@@ -627,7 +626,7 @@ class TcamEnv:
         action = next((bit for bit in (CounterAction.CLEAR_KIND, CounterAction.READ_CLEAR, CounterAction.READ)
                        if data & bit), None)
         busy = bool(self.model.cnt_status & 1)
-        if action is None or busy or self.res_tuser is None:
+        if action is None or busy:
             return
         select = self.model.cnt_sel
         op = CounterOp(
@@ -667,9 +666,9 @@ class TcamEnv:
                 f"(W transfer in cycle {op.w_cycle})")
 
     def _cover_counter(self, op):
-        coverage.counter_command(CounterAction(op.action).name, CounterKind(op.kind).name)
+        coverage.counter_op(CounterAction(op.action).name, CounterKind(op.kind).name)
         if op.seen.error:
-            coverage.counter_error(CounterAction(op.action).name)
+            coverage.counter_error_response(CounterAction(op.action).name)
         index = self.index_of(op.seen.boundary)
         if 0 < index < self.req_count and self.lookups[index].cycle == self.lookups[index - 1].cycle + 1:
             # Lookups ran every cycle across the boundary, and the counted ones below it were in flight
@@ -681,6 +680,7 @@ class TcamEnv:
                     coverage.counter_boundary_hot(CounterAction(op.action).name)
         if op.done_cycle is not None:
             coverage.counter_latency(op.done_cycle - op.w_cycle)
+        self.counter_checked += 1
 
     def _counter_horizon(self):
         lowest = self.results_known
@@ -704,6 +704,7 @@ class TcamEnv:
                 if read.ar_cycle > op.w_cycle + bound:
                     raise TestbenchError(f"counter command {self.describe_counter(op)} never done")
         op.done_cycle = read.r_cycle
+        op.status = status
         self.model.cnt_status &= ~1
         words = {}
         for reg in (Reg.CNT_BOUNDARY, Reg.CNT_PKT_LO, Reg.CNT_PKT_HI, Reg.CNT_BYTE_LO, Reg.CNT_BYTE_HI):
@@ -1107,10 +1108,11 @@ class TcamEnv:
             name = Status(completion.status).name
             statuses[name] = statuses.get(name, 0) + 1
         self.log.info(
-            "%d lookups since reset, hits by table %s, completions %s",
+            "%d lookups since reset, hits by table %s, completions %s, %d counter commands checked",
             self.req_count,
             dict(zip([t.name for t in Table], hits)),
             statuses,
+            self.counter_checked,
         )
 
 
