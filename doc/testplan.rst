@@ -1153,10 +1153,11 @@ We read the specification as follows where it leaves a choice.
        exact, with one restart for both copies bad. The background counter
        is read and cleared under the stream
 
-The cover point ``top.counter.fault_case`` crosses the finder (update,
-walk, host read) with the copies and the number of code bits, and
-``top.counter.ignored`` takes a CNT_CMD write with no command bit, one while
-busy and one with a partial strobe.
+The cover points ``top.counter.error.*`` take the finder (update, walk,
+host read), the copies and the number of code bits of every case, and
+``top.counter.command`` takes each command kind of ``counter_command_bits``
+and the CNT_CMD writes with no command bit, while busy and with a partial
+strobe.
 
 Not covered yet:
 

@@ -271,24 +271,6 @@ def counter_reset(case):
     pass
 
 
-COUNTER_FINDERS = ["update", "walk", "host_read"]
-COUNTER_COPIES = ["copy1", "copy2", "both"]
-COUNTER_IGNORED = ["no_bit", "busy", "strobe"]
-
-
-@CoverPoint("top.counter.fault_finder", xf=lambda finder, copies, flips: finder, bins=COUNTER_FINDERS)
-@CoverPoint("top.counter.fault_copies", xf=lambda finder, copies, flips: copies, bins=COUNTER_COPIES)
-@CoverPoint("top.counter.fault_flips", xf=lambda finder, copies, flips: flips, bins=[1, 2])
-@CoverCross("top.counter.fault_case",
-            items=["top.counter.fault_finder", "top.counter.fault_copies", "top.counter.fault_flips"])
-def counter_fault(finder, copies, flips):
-    pass
-
-
-@CoverPoint("top.counter.ignored", vname="case", bins=COUNTER_IGNORED)
-def counter_ignored(case):
-    pass
-
 def export(log, path):
     for name in sorted(coverage_db):
         item = coverage_db[name]

@@ -171,7 +171,7 @@ async def counter_errors_under_traffic(dut):
         await bench.read_counter(kind, counter_id)
         await errors.check(f"after {what}")
         await bench.read_all()
-        coverage.counter_fault("update", copies, flips)
+        coverage.counter_error("update", copies, flips)
     await env.finish()
 
 
@@ -224,7 +224,7 @@ async def counter_errors_of_idle_counters(dut):
         await prime(bench, entry, 2)
         await bench.read_counter(kind, counter_id)
         await bench.read_all()
-        coverage.counter_fault("walk", copies, flips)
+        coverage.counter_error("walk", copies, flips)
     await env.finish()
 
 
@@ -279,5 +279,5 @@ async def counter_errors_seen_by_host_reads(dut):
         await expect_used(bench, flips, copies)
         await errors.check(f"after {what}")
         await bench.read_all()
-        coverage.counter_fault("host_read", copies, flips)
+        coverage.counter_error("host_read", copies, flips)
     await env.finish()

@@ -338,7 +338,7 @@ async def counter_select_and_map(dut):
         await bench.expect(CNT_STATUS, DONE, f"CNT_STATUS after CNT_CMD 0x{value:08x}")
         await bench.expect(CNT_BOUNDARY, read.boundary, f"CNT_BOUNDARY after CNT_CMD 0x{value:08x}")
         await bench.expect(Reg.CNT_PKT_LO, read.packets, f"CNT_PKT_LO after CNT_CMD 0x{value:08x}")
-    coverage.counter_ignored("no_bit")
+    coverage.counter_command("ignored_none")
 
     # Read-only registers
     for addr in READ_ONLY:
@@ -356,7 +356,7 @@ async def counter_select_and_map(dut):
     await bench.expect(CNT_SEL, ACL << 16 | ACL_IDS[3], "CNT_SEL after partial writes")
     await bench.expect(CNT_STATUS, DONE, "CNT_STATUS after partial CNT_CMD writes")
     await bench.expect(CNT_BOUNDARY, read.boundary, "CNT_BOUNDARY after partial CNT_CMD writes")
-    coverage.counter_ignored("strobe")
+    coverage.counter_command("refused_strobe")
     await bench.expect(Reg.ERR_INJECT, 0, "ERR_INJECT after partial writes")
     await bench.read_all()
 
@@ -380,6 +380,7 @@ async def counter_command_bits(dut):
     bench.burst([rng.randrange(len(ROUTE_IDS)) for _ in range(60)] + [None] * 4, rng)
     await env.quiet()
     await bench.read_all()
+    coverage.counter_command("read")
 
     # Read with clear, and the lookups after it
     for bits in (READ_CLEAR, READ_CLEAR | READ):
@@ -389,6 +390,7 @@ async def counter_command_bits(dut):
         bench.burst([0, 0, 3], rng)
         await env.quiet()
         await bench.read_counter(ROUTE, ROUTE_IDS[0])
+    coverage.counter_command("read_clear")
 
     # Ids that differ above the build's counter index share a counter
     for kind, counter_id in ((ROUTE, ROUTE_IDS[3]), (ACL, ACL_IDS[5]), (ROUTE, ROUTE_IDS[6])):
@@ -404,6 +406,7 @@ async def counter_command_bits(dut):
         await bench.read_all((1 - kind,))
         await bench.read_counter(kind, bench.ids(rng.randrange(len(ROUTE_IDS)))[kind], bits)
         await bench.read_all()
+    coverage.counter_command("clear_kind")
     await env.finish()
 
 
@@ -446,7 +449,7 @@ async def counter_command_while_busy(dut):
         read = await bench.collect(started[0], first)
         bench.check(read, ROUTE, ROUTE_IDS[4], what=f"CNT_CMD 0x{first:x} followed by 0x{second:x}")
         await bench.read_all()
-        coverage.counter_ignored("busy")
+        coverage.counter_command("ignored_busy")
     await env.finish()
 
 
