@@ -361,8 +361,11 @@ async def counter_select_and_map(dut):
     await bench.read_all()
 
     # Unaligned addresses and the gap behind the counter registers
-    for addr in (CNT_SEL + 1, CNT_SEL + 2, CNT_CMD + 3, CNT_ERR_CNT + 2, CNT_ERR_SLOT + 1):
+    for addr in (CNT_SEL + 1, CNT_SEL + 2, CNT_SEL + 3, CNT_CMD + 3, CNT_ERR_CNT + 2, CNT_ERR_SLOT + 1):
         await bench.expect_write(addr, 0xFFFFFFFF, 2)
+        await bench.expect(CNT_SEL, ACL << 16 | ACL_IDS[3], f"CNT_SEL after a write to 0x{addr:04x}")
+        await bench.expect(CNT_STATUS, DONE, f"CNT_STATUS after a write to 0x{addr:04x}")
+        await bench.select(ACL, ACL_IDS[3])
     for addr in (0x0188, 0x018C, 0x01C0, 0x01FC):
         await bench.expect_write(addr, 0xFFFFFFFF, 2)
         seen, resp = await env.read(addr)
@@ -445,8 +448,8 @@ async def counter_command_while_busy(dut):
         if busy_until is None or busy_until < gap:
             env.error(f"the second CNT_CMD write came {gap} cycles after the first, outside the busy window "
                       f"seen ({busy_until} cycles), so the case was not reached")
-        started = [op for op in env.counter_ops if id(op) not in before]
-        read = await bench.collect(started[0], first)
+        opened = [op for op in env.counter_ops if id(op) not in before]
+        read = await bench.collect(opened[0], first)
         bench.check(read, ROUTE, ROUTE_IDS[4], what=f"CNT_CMD 0x{first:x} followed by 0x{second:x}")
         await bench.read_all()
         coverage.counter_command("ignored_busy")
