@@ -1083,8 +1083,11 @@ We read the specification as follows where it leaves a choice.
 - A walk over a kind with no traffic is allowed its ``NUM_COUNTERS`` free
   cycles plus 64 for the pipeline (576 cycles in the compact build).
 - Whether an update in the cycle after another update of the same counter
-  reads the written word, with its planted error, or a forwarded sum is not
-  stated. No test aims two lookups at one counter closer than 20 cycles.
+  reads the written word, with its planted error, or the sum in flight is
+  not stated. Only ``counter_errors_back_to_back`` aims lookups at one
+  counter in consecutive cycles, and it accepts both readings: a restart at
+  any later aimed lookup, or a planted error overwritten unseen with exact
+  counts. The other tests keep aimed lookups 20 cycles apart.
 - The result registers (``CNT_STATUS``, ``CNT_BOUNDARY``, the count words
   and ``CNT_ERR_SLOT``) have no stated reset value, and we expect 0.
 - A CNT_CMD write while busy can only be placed by timing. The test first
@@ -1152,6 +1155,13 @@ We read the specification as follows where it leaves a choice.
        command clears the bit, and after the next aimed update the read is
        exact, with one restart for both copies bad. The background counter
        is read and cleared under the stream
+   * - ``counter_errors_back_to_back``
+     - ``top_counter_errors``
+     - four aimed lookups in consecutive cycles and two more 20 cycles
+       apart, after a double error in both copies (route and ACL), a single
+       error in the first copy and a double error in the second copy. A
+       double error in both copies may restart the counter at any aimed
+       lookup after the first or go unseen, and every other case stays exact
 
 The cover points ``top.counter.error.*`` take the finder (update, walk,
 host read), the copies and the number of code bits of every case, and
@@ -1164,8 +1174,8 @@ Not covered yet:
 - Counts above 32 bits (``CNT_PKT_HI``, ``CNT_BYTE_HI``) and the wrap of
   the counts and of ``CNT_ERR_CNT``. The byte count needs about 262,000
   lookups of the longest packet to pass 2\ :sup:`32`.
-- An update and a host read of the same counter in one cycle, and two
-  updates of one counter in consecutive cycles with a planted error.
+- An update and a host read of the same counter in one cycle with a
+  planted error.
 
 CI and regress runs
 -------------------

@@ -281,3 +281,78 @@ async def counter_errors_seen_by_host_reads(dut):
         await bench.read_all()
         coverage.counter_error("host_read", copies, flips)
     await env.finish()
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def counter_errors_back_to_back(dut):
+    """A planted error under updates of one counter in consecutive cycles."""
+    env, bench = await started(dut, 104)
+    errors = ErrorLog(bench)
+    stream = Stream(bench)
+    cases = [(ROUTE, 2, "both"), (ACL, 2, "both"), (ROUTE, 1, "copy1"), (ACL, 2, "copy2")]
+
+    for number, (kind, flips, copies) in enumerate(cases):
+        entry = TARGETS[number]
+        counter_id = bench.ids(entry)[kind]
+        what = label(kind, counter_id, flips, copies)
+        await prime(bench, entry)
+
+        await stream.start()
+        await arm(bench, kind, counter_id, flips, copies)
+        await ClockCycles(dut.clk, SETTLE)
+        mark = env.req_count
+        stream.aimed.extend([entry] * 4)
+        await ClockCycles(dut.clk, SPACING)
+        for _ in range(2):
+            await stream.aim(entry)
+        await ClockCycles(dut.clk, SETTLE)
+        await stream.stop()
+        await expect_used(bench, flips, copies)
+
+        hits = bench.lookups_of(kind, counter_id, mark)
+        cycles = [env.lookups[index].cycle for index in hits]
+        if len(hits) != 6 or cycles[:4] != list(range(cycles[0], cycles[0] + 4)):
+            env.error(f"{what}: aimed lookups in cycles {cycles}, expected four consecutive ones and two more")
+            env.raise_errors()
+
+        # The specification does not say whether an update right behind
+        # another one of its counter reads the word just written, with the
+        # planted error, or the sum in flight. So a double error in both
+        # copies may restart the counter at any later aimed lookup, or be
+        # overwritten unseen. Other cases must stay exact either way.
+        count, _ = await env.read(CNT_ERR_CNT)
+        found = (count - errors.count) & 0xFFFFFFFF
+        if found not in ((0, 1) if restarts(flips, copies) else (0,)):
+            env.error(f"{what}: CNT_ERR_CNT went up by {found}")
+            env.raise_errors()
+        await bench.select(kind, counter_id)
+        op = await bench.issue(READ)
+        while True:
+            status, _ = await env.read(CNT_STATUS)
+            if not status & 1:
+                break
+        boundary, _ = await env.read(Reg.CNT_BOUNDARY)
+        words = []
+        for addr in (Reg.CNT_PKT_LO, Reg.CNT_PKT_HI, Reg.CNT_BYTE_LO, Reg.CNT_BYTE_HI):
+            value, _ = await env.read(addr)
+            words.append(value)
+        seen = (words[0] | (words[1] & 0xFF) << 32, words[2] | (words[3] & 0xFFFFFF) << 32)
+        if found:
+            options = {}
+            for start in hits[1:]:
+                bench.restart(kind, counter_id, start)
+                options[bench.expected(kind, counter_id, boundary)] = start
+            if seen not in options:
+                env.error(f"{what}: read {seen[0]} packets and {seen[1]} bytes, expected a restart at one of "
+                          f"the aimed lookups after the first: {sorted(options)}")
+                env.raise_errors()
+            errors.restarted(kind, counter_id, options[seen])
+            env.log.info("%s: restarted at aimed lookup %d of 6", what, hits.index(options[seen]) + 1)
+        else:
+            env.log.info("%s: no restart", what)
+        read = await bench.collect(op, READ)
+        bench.check(read, kind, counter_id, what=what)
+        env.model.counter_inject_open = False
+        await errors.check(f"after {what}")
+        await bench.read_all()
+    await env.finish()
