@@ -58,7 +58,7 @@ class Stream:
         if not self.running:
             return None
         entry = self.aimed.popleft() if self.aimed else BACKGROUND
-        return self.bench.header(entry), self.bench.tuser(self.rng.randint(0, 16383))
+        return self.bench.header(entry), self.bench.tuser(self.bench.length(self.rng))
 
     async def start(self):
         env = self.bench.env

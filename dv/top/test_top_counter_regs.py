@@ -37,6 +37,7 @@ ROUTE = 0
 ACL = 1
 KIND_NAMES = ("route", "ACL")
 PACKET_BITS = 40
+MAX_LENGTH = 16383
 BYTE_BITS = 56
 
 VERSION_1_1 = 0x00000101
@@ -126,9 +127,16 @@ class CounterBench:
         header = self.miss_header() if entry is None else self.header(entry)
         self.env.lookup(header, self.tuser(length))
 
-    def burst(self, entries, rng, lengths=(0, 16383)):
+    @staticmethod
+    def length(rng):
+        """A packet length, the shortest and the longest one time in four."""
+        if rng.random() < 0.25:
+            return rng.choice((0, MAX_LENGTH))
+        return rng.randint(0, MAX_LENGTH)
+
+    def burst(self, entries, rng):
         for entry in entries:
-            self.lookup(entry, rng.randint(*lengths))
+            self.lookup(entry, self.length(rng))
 
     # EXPECTED COUNTS
 
