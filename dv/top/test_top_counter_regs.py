@@ -37,8 +37,10 @@ ROUTE = 0
 ACL = 1
 KIND_NAMES = ("route", "ACL")
 PACKET_BITS = 40
-MAX_LENGTH = 16383
 BYTE_BITS = 56
+LENGTH_SHIFT = 20
+LENGTH_BITS = 14
+MAX_LENGTH = 16383
 
 VERSION_1_1 = 0x00000101
 CAUSE_COUNTER = Cause.COUNTER_UNCORRECTABLE
@@ -46,7 +48,8 @@ IRQ_CAUSES = 0x7F
 INJECT_COUNTER_FLIPS = 5
 INJECT_COPY1 = 1 << 7
 INJECT_COPY2 = 1 << 8
-INJECT_COUNTER_MASK = 0x1E0
+INJECT_FLIPS_MASK = 0x60
+INJECT_KEPT_MASK = 0x19F  # every field but the counter flips
 
 # BENCH ENTRIES
 # Entry i is an R4 /32 in bank 0 row i and an exact A4 rule in bank 1 row 2i,
@@ -101,7 +104,7 @@ class CounterBench:
 
     def tuser(self, length, profile=COUNT_PROFILE):
         self.tag = (self.tag + 1) & 0xFFFF
-        return profile | self.tag << 4 | (length & ones(14)) << 20
+        return profile | self.tag << 4 | (length & ones(LENGTH_BITS)) << LENGTH_SHIFT
 
     def ids(self, entry):
         return ROUTE_IDS[entry], ACL_IDS[entry]
@@ -164,7 +167,7 @@ class CounterBench:
         for record in env.lookups[self.start_of(kind, counter_id):stop]:
             if self.counted(record, kind) == index:
                 packets += 1
-                total += record.tuser >> 20
+                total += record.tuser >> LENGTH_SHIFT
         return packets & ones(PACKET_BITS), total & ones(BYTE_BITS)
 
     def lookups_of(self, kind, counter_id, first=0):
@@ -202,8 +205,8 @@ class CounterBench:
         env = self.env
         before = {id(op) for op in env.counter_ops}
         await env.write(CNT_CMD, bits)
-        started = [op for op in env.counter_ops if id(op) not in before]
-        return started[0] if started else None
+        opened = [op for op in env.counter_ops if id(op) not in before]
+        return opened[0] if opened else None
 
     async def collect(self, op, bits):
         """Wait for the command and take its response as the env checked it against the model."""
@@ -233,7 +236,7 @@ class CounterBench:
         stats.apply(kind, counter_id, READ_CLEAR, env.scored)
         for record in env.lookups[lookup_index:env.scored]:
             if self.counted(record, kind) == index:
-                stats.add(kind, counter_id, record.index, record.tuser >> 20 & ones(14))
+                stats.add(kind, counter_id, record.index, record.tuser >> LENGTH_SHIFT & ones(LENGTH_BITS))
 
     def model_error(self, kind, counter_id):
         model = self.env.model
@@ -476,10 +479,11 @@ async def counter_error_registers(dut):
     # counter here, and no value plants more than a single error.
     for value in (0xFFFFFE7F, 0x19F, 0x180, 0x0A0, 0x120, 0xFFFFFE00, 0):
         await bench.expect_write(Reg.ERR_INJECT, value, 0)
-        if value & 0x60:
+        if value & INJECT_FLIPS_MASK:
             # The walk can use [6:5] at once, so only the other fields are exact here
             seen, _ = await env.read(Reg.ERR_INJECT)
-            if seen & ~0x60 != value & 0x19F or seen & 0x60 not in (0, value & 0x60):
+            flips = seen & INJECT_FLIPS_MASK
+            if seen & ~INJECT_FLIPS_MASK != value & INJECT_KEPT_MASK or flips not in (0, value & INJECT_FLIPS_MASK):
                 env.error(f"ERR_INJECT 0x{seen:08x} after writing 0x{value:08x}")
         else:
             await bench.expect(Reg.ERR_INJECT, value & 0x1FF, f"ERR_INJECT after writing 0x{value:08x}")
@@ -495,7 +499,7 @@ async def counter_error_registers(dut):
         start = env.cycle
         while True:
             seen, _ = await env.read(Reg.ERR_INJECT)
-            if seen == inject & ~0x60:
+            if seen == inject & ~INJECT_FLIPS_MASK:
                 break
             if seen != inject or env.cycle - start > walk_bound:
                 env.error(f"ERR_INJECT 0x{seen:08x} {env.cycle - start} cycles after arming 0x{inject:03x}")
@@ -534,7 +538,7 @@ async def counter_error_registers(dut):
         await bench.expect(CNT_ERR_SLOT, slot, "CNT_ERR_SLOT after the clear of CNT_ERR_CNT")
         await bench.expect_write(CNT_ERR_SLOT, 0, 0)
         await bench.expect(CNT_ERR_SLOT, slot, "CNT_ERR_SLOT after a write")
-        await bench.expect(Reg.ERR_INJECT, inject & ~0x60, "ERR_INJECT after the restart")
+        await bench.expect(Reg.ERR_INJECT, inject & ~INJECT_FLIPS_MASK, "ERR_INJECT after the restart")
         await bench.expect_write(Reg.ERR_INJECT, 0, 0)
         await bench.expect_write(Reg.IRQ_STATUS, 1 << CAUSE_COUNTER, 0)
 
