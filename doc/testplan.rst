@@ -1113,7 +1113,8 @@ We read the specification as follows where it leaves a choice.
        ``CNT_CMD`` writes with no command bit (status, boundary and counts
        kept), writes to the read-only counter registers, every partial
        strobe on the counter registers, ``ERR_INJECT`` and ``VERSION``,
-       unaligned addresses and the gap from 0x0188
+       unaligned addresses (``CNT_SEL`` and ``CNT_STATUS`` read after each)
+       and the gap from 0x0188
    * - ``counter_command_bits``
      - ``top_counter_regs``
      - read, read with clear (alone and with ``[0]``), clear of a kind
@@ -1149,12 +1150,12 @@ We read the specification as follows where it leaves a choice.
        exact one walk later
    * - ``counter_errors_seen_by_host_reads``
      - ``top_counter_errors``
-     - the six error cases, found by host reads. A read,
-       a read with clear and a read again report ``CNT_STATUS.error`` with
-       zero counts exactly when the second copy is uncorrectable, the next
-       command clears the bit, and after the next aimed update the read is
-       exact, with one restart for both copies bad. The background counter
-       is read and cleared under the stream
+     - the six error cases, found by host reads. A read, a read with
+       clear and a read again report ``CNT_STATUS.error`` with zero counts
+       exactly when the second copy is uncorrectable, the next command
+       clears the bit, and after the next aimed update the read is exact,
+       with one restart for both copies bad. The background counter is read
+       and cleared under the stream
    * - ``counter_errors_back_to_back``
      - ``top_counter_errors``
      - four aimed lookups in consecutive cycles and two more 20 cycles
