@@ -5,7 +5,6 @@ from cocotb.triggers import ClockCycles
 
 from test_top_counter_regs import (
     ACL,
-    ACL_IDS,
     CAUSE_COUNTER,
     CNT_ERR_CNT,
     CNT_ERR_SLOT,
@@ -19,7 +18,6 @@ from test_top_counter_regs import (
     READ,
     READ_CLEAR,
     ROUTE,
-    ROUTE_IDS,
     started,
 )
 from solmodel import Reg
@@ -118,7 +116,7 @@ async def arm(bench, kind, counter_id, flips, copies):
     await bench.expect_write(Reg.ERR_INJECT, inject_value(flips, copies), 0)
 
 
-async def expect_used(bench, flips, copies):
+async def expect_used(bench, copies):
     """[6:5] has cleared itself and [8:7] stay, then disarm."""
     await bench.expect(Reg.ERR_INJECT, COPIES[copies], "ERR_INJECT after its counter write")
     await bench.expect_write(Reg.ERR_INJECT, 0, 0)
@@ -153,7 +151,7 @@ async def counter_errors_under_traffic(dut):
             await stream.aim(entry)
         await ClockCycles(dut.clk, SETTLE)
         await stream.stop()
-        await expect_used(bench, flips, copies)
+        await expect_used(bench, copies)
 
         hits = bench.lookups_of(kind, counter_id, mark)
         if len(hits) != 5:
@@ -217,7 +215,7 @@ async def counter_errors_of_idle_counters(dut):
             await ClockCycles(dut.clk, walk_bound)
         env.log.info("%s: written by the walk %d cycles after arming", what, used)
         env.model.counter_inject_open = False
-        await expect_used(bench, flips, copies)
+        await expect_used(bench, copies)
         await errors.check(f"after {what}")
         await bench.read_counter(kind, counter_id)
 
@@ -276,7 +274,7 @@ async def counter_errors_seen_by_host_reads(dut):
         await bench.read_counter(kind, counter_id, READ_CLEAR)
         await stream.stop()
 
-        await expect_used(bench, flips, copies)
+        await expect_used(bench, copies)
         await errors.check(f"after {what}")
         await bench.read_all()
         coverage.counter_error("host_read", copies, flips)
@@ -307,7 +305,7 @@ async def counter_errors_back_to_back(dut):
             await stream.aim(entry)
         await ClockCycles(dut.clk, SETTLE)
         await stream.stop()
-        await expect_used(bench, flips, copies)
+        await expect_used(bench, copies)
 
         hits = bench.lookups_of(kind, counter_id, mark)
         cycles = [env.lookups[index].cycle for index in hits]
