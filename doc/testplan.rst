@@ -129,6 +129,21 @@ counts in ``SHADOW_ERR_CNT``, captures ``SHADOW_ERR_SLOT`` and raises cause
 managed table the model needs the slot of a planted fault, which the tests
 take from the bank writes of a clean write of the same entry first.
 
+The model keeps the per-entry counters of both kinds by counter index
+(the id modulo the build's counter count). Every scored lookup adds one
+packet and its request length to the counters of the ids that its result
+TUSER names. A side counts only when its hit flag is set and its error flag
+is clear, and the route id must be the winner's. When rules of the best
+class tie with one action, the ACL id must be one of theirs, and the model
+counts the one named. A counter command is followed from its CNT_CMD W
+transfer. The testbench polls CNT_STATUS, reads the boundary and counts, and
+checks them once the scoreboard has reached the boundary. Its boundary is
+known only then, so the model keeps the lookups of the last stretch apart
+per counter and folds older ones into a sum. The stretch reaches 64 lookups
+below those whose results had left at the W transfer of the oldest command
+still open. An uncorrectable counter word is declared by the test, because
+the refresh walk is not timed at the ports.
+
 Checks on every test
 --------------------
 
@@ -152,6 +167,13 @@ Checks on every test
 - During reset and until E3 every ready and valid output is low, and from E3
   ``s_axis_req_tready`` stays high.
 - A control output that is X or Z fails the test.
+- Every result TUSER names the counted route and ACL ids, and 0 for a side
+  that counted nothing.
+- Every counter command is done within 40 cycles of its W transfer. Each
+  CNT_STATUS poll shows busy, done, or done with error. The boundary is not
+  below the commit of a completion that left before the W transfer, and not
+  past the lookups accepted when done was read. The counts equal the model's
+  exactly, and bits past the counts read 0.
 
 Each test carries a time bound, and every wait in the environment has a cycle
 bound. Either one ends the test with a failure.
@@ -254,6 +276,19 @@ readings.
   searched, five edges after that lookup is taken. It is one cycle longer
   than a count to the commit write, so it errs on the safe side of the
   targets.
+- A counter command starts at the cycle in which both its AW and W
+  transfers have been seen. The cocotb master offers them together, so this
+  is the W transfer.
+- A lookup updates its counters before its result leaves. A boundary more
+  than 64 lookups below those whose results had left at the W transfer is
+  therefore reported as an error, although the specification bounds the
+  boundary from below only by completions.
+- An error response of a counter read is accepted only where the test
+  planted a fault that can reach the read copy. A good read there is still
+  checked exactly.
+- Counts wrap at 2\ :sup:`40` packets and 2\ :sup:`56` bytes in the model,
+  but no top-level run comes near either, because the counters cannot be
+  preset.
 
 Tests
 -----
@@ -676,6 +711,77 @@ forms of ``make regress`` (CI and regress runs).
        2\ :sup:`32` - 1 and lookup 2\ :sup:`32` - 1 sees them, then a route
        delete and a BANK_MOVE commit at 0 and lookup 0 no longer finds the
        route
+   * - ``counters_random``
+     - ``top_counters``
+     - managed R4 and A4, raw R6 and A6, ids drawn from a small pool with two
+       ids that alias in the compact build, 3,000 lookups at one per cycle
+       with drawn lengths (0, common frame sizes, any, 16,383), route and
+       ACL updates and SLOT_WRITEs with new ids under 30% completion
+       backpressure, reads, reads with clear and clears of a kind at random
+       times, then every id read
+   * - ``counters_hot_flow``
+     - ``top_counters``
+     - one flow that wins a raw R4 and a raw A4 entry in every cycle for
+       1,500 lookups, then two such flows in turn, with reads and reads with
+       clear at random gaps of 0 to 60 cycles, then 750 lookups with 60%
+       request gaps, which leave the refresh walk free cycles, and clears of
+       a kind among the commands
+   * - ``counters_clear_sweep``
+     - ``top_counters``
+     - bursts of 48 lookups of one flow after the pipe has drained, with a
+       read with clear or a clear of the kind whose W transfer falls 6 to
+       21 cycles after the burst's first lookup (all 16 offsets for each
+       kind and action), each followed by a read
+   * - ``counters_after_completion``
+     - ``top_counters``
+     - a route or rule won every cycle while a present-key ROUTE_INSERT
+       changes its id, or a ROUTE_DELETE or ACL_DELETE removes it. The
+       completion is held until a read with clear of the old id can have
+       its W transfer in the next cycle, then both ids are read. Then
+       HIT_QUERY commands and commands of an unknown opcode, whose
+       completions leave a few cycles after their commit, each followed in
+       the next cycle by a read of the route won every cycle
+   * - ``counters_moves``
+     - ``top_counters``
+     - managed R4 and A4 at 60% under lookups aimed at every entry, inserts
+       that shift entries (the bank-write monitor tells which moved), a
+       BANK_MOVE into each table with slides, rewrites that change the id
+       of a managed route and a raw R6 entry won every cycle, and a parity
+       error and an uncorrectable associated-data word on raw entries won
+       every cycle until the scrub and the refresh repair them
+   * - ``counters_acl_tie``
+     - ``top_counters``
+     - four overlapping A4 rules of one class with one action, won every
+       cycle, while 20 inserts into better classes shift the class and
+       deletes free other rules, with reads and reads with clear of the four
+       ids. The counted rule is the one the result TUSER names
+   * - ``counters_reset``
+     - ``top_counters``
+     - counting on route id 0, a reset asserted at a random point with a
+       command in flight and a read with clear still busy, a read of the
+       selected counter whose write waits for the first cycle the register
+       port accepts after reset, zero counts everywhere, then counting from
+       zero again
+   * - ``counters_alias``
+     - ``top_counters``
+     - route, raw ACL and managed A6 entries in pairs of ids 512 apart,
+       which share a counter in the compact build and not in its release
+       form, with random reads and reads with clear through either id
+   * - ``counters_hot_flow_layout``, ``counters_clear_sweep_layout``,
+       ``counters_reset_layout``, ``counters_alias_layout``
+     - ``top_counters_layout``
+     - the hot flows, the swept clear, the reset and the aliasing of
+       ``top_counters`` on the 2 x 64 build, whose 128 counters make ids
+       128 apart share one. There are no managed rules in the aliasing test
+       there, because the build has two banks only
+   * - ``counters_random_long``, ``counters_random_long_second``,
+       ``counters_hot_flow_long``, ``counters_moves_long``,
+       ``counters_acl_tie_long``, ``counters_byte_carry_long``
+     - ``top_counters_long``
+     - the random test with 30,000 lookups on two seeds, the hot flows with
+       20,000, 96 shifting updates, 120 tie updates, and 270,000 lookups of
+       16,383 bytes on one flow, so that both byte counts pass
+       2\ :sup:`32`, in ``make regress`` only
    * - ``router_sizes_r4``, ``router_sizes_r6``, ``router_sizes_acl``
      - ``top_router_sizes``
      - tables of router size in the release build at 95%: R4 over eight
@@ -947,6 +1053,146 @@ and ``dv/gen/test_gen.py``). They run with pytest, together with the
 placement model's tests, as the ``pymodel`` job of ``make test`` and
 ``make ci``.
 
+Counter registers and counter errors
+------------------------------------
+
+The sets ``top_counter_regs`` and ``top_counter_errors`` check the counter
+registers and the handling of code errors in the counter words. They share
+one bench of eight entries. Entry ``i`` is an R4 /32 in bank 0 and an exact
+A4 rule in bank 1, both hit by one header under profile 1, and each has a
+route and an ACL counter id of its own. Two route ids and six ACL ids lie
+above 511, and the compact build folds them onto lower counter indices. The
+tests keep their own count of every lookup they send and compare each host
+read with the lookups numbered below its ``CNT_BOUNDARY`` since the counter
+was last zeroed.
+
+Errors are planted with ``ERR_INJECT[8:5]``, one or two code bits in the
+first copy, the second copy or both, and are found in three ways:
+
+- by updates. While a lookup every cycle hits entry 0, both kinds have an
+  update in every cycle, so neither refresh walk runs and the next write of
+  another counter is the update of a lookup aimed at it. Aimed lookups are
+  20 cycles apart, and a cycle without a lookup before the first of them
+  fails the test, because the walk could then take the armed field.
+- by the refresh walk, with no traffic. The walk writes the armed error
+  (``ERR_INJECT[6:5]`` reads 0 again) and finds it on its next visit.
+- by host reads, under the same stream as for updates, after one aimed
+  update has written the bad word and before the next one rewrites it.
+
+Only a double error in both copies restarts a counter. It counts one in
+``CNT_ERR_CNT``, captures the kind and counter index in ``CNT_ERR_SLOT`` and
+raises cause 6, and the counter then holds the lookups from the restarting
+update on (none for the walk). Every other case must leave the counts exact
+and count nothing.
+
+The model does not time the use of ``ERR_INJECT[8:5]``. Once the registers
+show a restart, the test rebuilds the model's word of that counter from the
+lookups counted since the restart and sets ``CNT_ERR_CNT``,
+``CNT_ERR_SLOT`` and cause 6 in the model, so the environment's check of
+every later counter command stays exact.
+
+We read the specification as follows where it leaves a choice.
+
+- A host read takes the second copy, since an update reads the second copy
+  only when no host read of its kind uses it.
+- A walk over a kind with no traffic is allowed its ``NUM_COUNTERS`` free
+  cycles plus 64 for the pipeline (576 cycles in the compact build).
+- Whether an update in the cycle after another update of the same counter
+  reads the written word, with its planted error, or the sum in flight is
+  not stated. Only ``counter_errors_back_to_back`` aims lookups at one
+  counter in consecutive cycles, and it accepts both readings: a restart at
+  any later aimed lookup, or a planted error overwritten unseen with exact
+  counts. The other tests keep aimed lookups 20 cycles apart.
+- The result registers (``CNT_STATUS``, ``CNT_BOUNDARY``, the count words
+  and ``CNT_ERR_SLOT``) have no stated reset value, and we expect 0.
+- A CNT_CMD write while busy can only be placed by timing. The test first
+  measures how long a lone read stays busy with status reads back to back,
+  and it fails as not reached when the second of two back-to-back writes
+  falls outside that window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - test
+     - set
+     - content
+   * - ``counter_reset_values``
+     - ``top_counter_regs``
+     - every counter register, ``ERR_INJECT`` and ``IRQ_STATUS`` read at
+       E3, three counter reads before the initialization ends (zero counts,
+       boundary 0), ``VERSION`` 0x00000101 and a write to it
+   * - ``counter_select_and_map``
+     - ``top_counter_regs``
+     - ``CNT_SEL`` read-back with unnamed bits, ``CNT_CMD`` reading 0,
+       ``CNT_CMD`` writes with no command bit (status, boundary and counts
+       kept), writes to the read-only counter registers, every partial
+       strobe on the counter registers, ``ERR_INJECT`` and ``VERSION``,
+       unaligned addresses (``CNT_SEL`` and ``CNT_STATUS`` read after each)
+       and the gap from 0x0188
+   * - ``counter_command_bits``
+     - ``top_counter_regs``
+     - read, read with clear (alone and with ``[0]``), clear of a kind
+       with every combination whose highest bit is ``[2]``, the other kind
+       left as it is, reads of ids that differ above the build's counter
+       index
+   * - ``counter_command_while_busy``
+     - ``top_counter_regs``
+     - a read followed at once by a clear of the kind or a read with clear,
+       and a read with clear followed by a clear of the kind; the second
+       write is ignored
+   * - ``counter_error_registers``
+     - ``top_counter_regs``
+     - ``ERR_INJECT`` read-back with unnamed bits, ``[6:5]`` used by the
+       walk while ``[8:7]`` and the slot-operation fields stay, one walk
+       restart on an ACL and on a route counter, ``CNT_ERR_CNT`` read twice,
+       refused partial clears and the full clear, ``CNT_ERR_SLOT`` kept and
+       read-only, counting from zero after the restart
+   * - ``counter_interrupt``
+     - ``top_counter_regs``
+     - cause 6 through ``IRQ_TEST``, ``IRQ_ENABLE`` read-back of seven
+       causes, the ``irq`` level with cause 6 enabled and not, clears of
+       other causes and of cause 6, partial strobes refused
+   * - ``counter_errors_under_traffic``
+     - ``top_counter_errors``
+     - the six error cases, found by updates, alternately on route and ACL
+       counters, each followed by five aimed lookups and a read of every
+       counter
+   * - ``counter_errors_of_idle_counters``
+     - ``top_counter_errors``
+     - the six error cases, found by the walk: a restart for a double error
+       in both copies, otherwise counts kept and a read of the second copy
+       exact one walk later
+   * - ``counter_errors_seen_by_host_reads``
+     - ``top_counter_errors``
+     - the six error cases, found by host reads. A read, a read with
+       clear and a read again report ``CNT_STATUS.error`` with zero counts
+       exactly when the second copy is uncorrectable, the next command
+       clears the bit, and after the next aimed update the read is exact,
+       with one restart for both copies bad. The background counter is read
+       and cleared under the stream
+   * - ``counter_errors_back_to_back``
+     - ``top_counter_errors``
+     - four aimed lookups in consecutive cycles and two more 20 cycles
+       apart, after a double error in both copies (route and ACL), a single
+       error in the first copy and a double error in the second copy. A
+       double error in both copies may restart the counter at any aimed
+       lookup after the first or go unseen, and every other case stays exact
+
+The cover points ``top.counter.error.*`` take the finder (update, walk,
+host read), the copies and the number of code bits of every case, and
+``top.counter.command`` takes each command kind of ``counter_command_bits``
+and the CNT_CMD writes with no command bit, while busy and with a partial
+strobe.
+
+Not covered yet:
+
+- Counts above 32 bits (``CNT_PKT_HI``, ``CNT_BYTE_HI``) and the wrap of
+  the counts and of ``CNT_ERR_CNT``. The byte count needs about 262,000
+  lookups of the longest packet to pass 2\ :sup:`32`.
+- An update and a host read of the same counter in one cycle with a
+  planted error.
+
 CI and regress runs
 -------------------
 
@@ -1035,7 +1281,8 @@ run seeds 2 to 5 (``NAME_seedN`` in ``dv/tests.mk``), without coverage.
        ``top_refresh``, ``top_lost``, ``top_acl``, ``top_acl_repair``, ``top_route``,
        ``top_route_latency``, ``top_bankmove``, ``top_bankmove_errors``,
        ``top_frozen_order``, ``top_limits``, ``top_frozen_recovery``,
-       ``top_frozen_recovery_nodes``, ``top_seq_wrap``
+       ``top_frozen_recovery_nodes``, ``top_seq_wrap``, ``top_counter_regs``,
+       ``top_counter_errors``
      - compact build
      - the same tests on the release build
    * - ``cao``

@@ -12,8 +12,9 @@ module sol_tcam_top
     input  logic [REQ_USER_W-1:0] s_axis_req_tuser,
 
     // Results, taken every cycle they are valid
-    output logic             m_axis_res_tvalid,
-    output logic [RES_W-1:0] m_axis_res_tdata,
+    output logic                  m_axis_res_tvalid,
+    output logic [     RES_W-1:0] m_axis_res_tdata,
+    output logic [RES_USER_W-1:0] m_axis_res_tuser,
 
     // Commands
     input  logic             s_axis_cmd_tvalid,
@@ -95,6 +96,7 @@ module sol_tcam_top
 
   logic           [NUM_TABLES-1:0]                result_csr_lookup_q11;
   logic           [NUM_TABLES-1:0]                result_csr_hit_q11;
+  stats_upd_t                                     result_stats_upd_q11;
 
   logic                                           cmd_writer_op_valid;
   logic                                           writer_cmd_op_ready;
@@ -179,6 +181,17 @@ module sol_tcam_top
   logic                                           cmd_csr_error;
   logic                                           cmd_csr_busy;
 
+  logic                                           cmd_stats_cpl_valid;
+  seq_t                                           cmd_stats_cpl_seq;
+  logic                                           csr_stats_req_valid;
+  stats_req_t                                     csr_stats_req;
+  logic                                           stats_csr_resp_valid;
+  stats_resp_t                                    stats_csr_resp;
+  stats_inject_t                                  csr_stats_inject;
+  logic                                           stats_csr_inject_used;
+  logic           [NUM_CNT_KINDS-1:0]             stats_csr_uncorrectable;
+  cnt_id_t        [NUM_CNT_KINDS-1:0]             stats_csr_err_index;
+
   // KEY BUILDER
   sol_keybld u_keybld (
       .clk                    (clk),
@@ -261,8 +274,37 @@ module sol_tcam_top
       .adram_result_acl_err_q10   (adram_result_acl_err_q10),
       .m_axis_res_tvalid          (m_axis_res_tvalid),
       .m_axis_res_tdata           (m_axis_res_tdata),
+      .m_axis_res_tuser           (m_axis_res_tuser),
       .result_csr_lookup_q11      (result_csr_lookup_q11),
-      .result_csr_hit_q11         (result_csr_hit_q11)
+      .result_csr_hit_q11         (result_csr_hit_q11),
+      .result_stats_upd_q11       (result_stats_upd_q11)
+  );
+
+  // PER-ENTRY COUNTERS
+  // A completion has left at its handshake. The counter unit answers a later
+  // read at a boundary no lower than the completion's commit sequence.
+  // verilator lint_off UNUSEDSIGNAL
+  completion_t cpl_fields;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign cpl_fields = m_axis_cpl_tdata;
+  assign cmd_stats_cpl_valid = m_axis_cpl_tvalid && m_axis_cpl_tready;
+  assign cmd_stats_cpl_seq = cpl_fields.commit_seq;
+
+  sol_stats u_stats (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .result_stats_upd_q11   (result_stats_upd_q11),
+      .cmd_stats_cpl_valid    (cmd_stats_cpl_valid),
+      .cmd_stats_cpl_seq      (cmd_stats_cpl_seq),
+      .csr_stats_req_valid    (csr_stats_req_valid),
+      .csr_stats_req          (csr_stats_req),
+      .stats_csr_resp_valid   (stats_csr_resp_valid),
+      .stats_csr_resp         (stats_csr_resp),
+      .csr_stats_inject       (csr_stats_inject),
+      .stats_csr_inject_used  (stats_csr_inject_used),
+      .stats_csr_uncorrectable(stats_csr_uncorrectable),
+      .stats_csr_err_index    (stats_csr_err_index)
   );
 
   // COMMANDS
@@ -520,6 +562,14 @@ module sol_tcam_top
       .csr_writer_inject_shadow   (csr_writer_inject_shadow),
       .csr_writer_inject_parity   (csr_writer_inject_parity),
       .writer_csr_inject_used     (writer_csr_inject_used),
+      .csr_stats_req_valid        (csr_stats_req_valid),
+      .csr_stats_req              (csr_stats_req),
+      .stats_csr_resp_valid       (stats_csr_resp_valid),
+      .stats_csr_resp             (stats_csr_resp),
+      .csr_stats_inject           (csr_stats_inject),
+      .stats_csr_inject_used      (stats_csr_inject_used),
+      .stats_csr_uncorrectable    (stats_csr_uncorrectable),
+      .stats_csr_err_index        (stats_csr_err_index),
       .irq                        (irq)
   );
 

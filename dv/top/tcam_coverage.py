@@ -24,10 +24,13 @@ SCRUB_EVENTS = ["parity", "shadow_fixed", "shadow_bad"]
 REGISTERS = ["ID", "CONFIG", "STATUS", "SEQ", "IRQ_STATUS", "IRQ_ENABLE", "IRQ_TEST", "ERR_INJECT",
              "TABLE_MODES", "SCRUB_CTRL", "SCRUB_PASSES", "PARITY_ERR_CNT", "PARITY_ERR_SLOT", "BANK_MAP", "VALID_COUNT", "LOOKUP_CNT", "HIT_CNT", "UPDATE_CNT",
              "AD_CORR_CNT", "AD_UNCORR_CNT", "CMD_ERR_CNT", "SHADOW_ERR_CNT", "AD_ERR_SLOT",
-             "SHADOW_ERR_SLOT", "REFRESH_DROP_CNT", "RANGE", "PROFILE", "HIT", "UNMAPPED"]
+             "SHADOW_ERR_SLOT", "REFRESH_DROP_CNT", "CNT_SEL", "CNT_CMD", "CNT_STATUS", "CNT_BOUNDARY", "CNT_PKT_LO",
+             "CNT_PKT_HI", "CNT_BYTE_LO", "CNT_BYTE_HI", "CNT_ERR_CNT", "CNT_ERR_SLOT", "RANGE", "PROFILE", "HIT",
+             "UNMAPPED"]
 ACCESSES = ["read", "write", "partial"]
 READ_ONLY = ["ID", "CONFIG", "STATUS", "SEQ", "TABLE_MODES", "BANK_MAP", "VALID_COUNT", "AD_ERR_SLOT",
-             "SHADOW_ERR_SLOT", "PARITY_ERR_SLOT"]
+             "SHADOW_ERR_SLOT", "PARITY_ERR_SLOT", "CNT_STATUS", "CNT_BOUNDARY", "CNT_PKT_LO", "CNT_PKT_HI",
+             "CNT_BYTE_LO", "CNT_BYTE_HI", "CNT_ERR_SLOT"]
 # Only the writes that tests make are bins; read-only registers ignore writes.
 UNTESTED_ACCESS = [(name, "write") for name in READ_ONLY] + [("IRQ_TEST", "read")]
 UNTESTED_ACCESS += [
@@ -167,6 +170,92 @@ def scrub_event(kind):
 @CoverPoint("top.csr.access", xf=lambda name, access: access, bins=ACCESSES)
 @CoverCross("top.csr.register_x_access", items=["top.csr.register", "top.csr.access"], ign_bins=UNTESTED_ACCESS)
 def register(name, access):
+    pass
+
+
+# PER-ENTRY COUNTERS
+
+COUNTER_KINDS = ["ROUTE", "ACL"]
+COUNTER_ACTIONS = ["READ", "READ_CLEAR", "CLEAR_KIND"]
+LENGTH_BINS = ["zero", "short", "long", "largest"]
+# Where a counted entry was while lookups won it every cycle
+MOVING_CASES = ["route_move", "acl_move", "bank_slide", "scrub_repair", "rewrite", "acl_shift_tie"]
+AFTER_COMPLETION = ["ROUTE_DELETE", "ACL_DELETE", "ROUTE_INSERT", "HIT_QUERY", "UNKNOWN"]
+
+
+def length_bin(length):
+    if length == 0:
+        return "zero"
+    if length == 16383:
+        return "largest"
+    return "short" if length < 2048 else "long"
+
+
+@CoverPoint("top.counter.kind", xf=lambda kind, length, aliased: kind, bins=COUNTER_KINDS)
+@CoverPoint("top.counter.length", xf=lambda kind, length, aliased: length_bin(length), bins=LENGTH_BINS)
+@CoverCross("top.counter.kind_x_length", items=["top.counter.kind", "top.counter.length"])
+@CoverPoint("top.counter.alias", xf=lambda kind, length, aliased: kind if aliased else None, bins=COUNTER_KINDS)
+def counted(kind, length, aliased):
+    pass
+
+
+@CoverPoint("top.counter.tie", vname="tie", bins=[True])
+def counted_tie(tie):
+    pass
+
+
+@CoverPoint("top.counter.action", xf=lambda action, kind: action, bins=COUNTER_ACTIONS)
+@CoverPoint("top.counter.command_kind", xf=lambda action, kind: kind, bins=COUNTER_KINDS)
+@CoverCross("top.counter.action_x_kind", items=["top.counter.action", "top.counter.command_kind"])
+def counter_op(action, kind):
+    pass
+
+
+@CoverPoint("top.counter.error_response", vname="action", bins=COUNTER_ACTIONS[:2])
+def counter_error_response(action):
+    pass
+
+
+# Counter errors and register accesses that the error and register tests make
+ERROR_FINDERS = ["update", "walk", "host_read"]
+ERROR_COPIES = ["copy1", "copy2", "both"]
+COMMAND_CASES = ["read", "read_clear", "clear_kind", "ignored_none", "ignored_busy", "refused_strobe"]
+
+
+@CoverPoint("top.counter.error.finder", xf=lambda finder, copies, flips: finder, bins=ERROR_FINDERS)
+@CoverPoint("top.counter.error.copies", xf=lambda finder, copies, flips: copies, bins=ERROR_COPIES)
+@CoverPoint("top.counter.error.flips", xf=lambda finder, copies, flips: flips, bins=[1, 2])
+def counter_error(finder, copies, flips):
+    pass
+
+
+@CoverPoint("top.counter.command", vname="kind", bins=COMMAND_CASES)
+def counter_command(kind):
+    pass
+
+
+@CoverPoint("top.counter.boundary_hot", vname="action", bins=COUNTER_ACTIONS[:2])
+def counter_boundary_hot(action):
+    pass
+
+
+@CoverPoint("top.counter.issue_offset", vname="offset", bins=list(range(16)))
+def counter_offset(offset):
+    pass
+
+
+@CoverPoint("top.counter.after_completion", vname="opcode", bins=AFTER_COMPLETION)
+def counter_after_completion(opcode):
+    pass
+
+
+@CoverPoint("top.counter.moving", vname="case", bins=MOVING_CASES)
+def counter_moving(case):
+    pass
+
+
+@CoverPoint("top.counter.reset", vname="case", bins=["mid_traffic", "first_access"])
+def counter_reset(case):
     pass
 
 
