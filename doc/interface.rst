@@ -966,12 +966,20 @@ Host reads. Software selects a counter in CNT_SEL and writes CNT_CMD:
   nothing, also for a read with clear. It counts nothing in CNT_ERR_CNT.
   The next update or refresh of the counter in a cycle without a host read
   of its kind reads both copies and rewrites them.
+- A host read takes its word from the second copy, unless an update of
+  the same counter is still in flight, whose sum it takes instead.
 - A read of a counter in the first cycle after reset returns zero counts.
+  Reset clears every counter register (CNT_SEL, CNT_STATUS, CNT_BOUNDARY,
+  the count words, CNT_ERR_CNT and CNT_ERR_SLOT read 0).
 
 ``ERR_INJECT[6:5]`` plants one or two code-bit errors in the next write of
 the counter that CNT_SEL selects in the cycle of that write, in the copies
 that ``ERR_INJECT[8:7]`` select, so that software can test every case
-above. An arming write in the cycle of a use wins. The refresh walk also
+above. The write uses the field also when ``ERR_INJECT[8:7]`` selects no
+copy. An update that follows an update of the same counter within three
+cycles takes the sum in flight, so it neither sees nor counts an error
+planted by that write, and its own write replaces the word. An arming write
+in the cycle of a use wins. The refresh walk also
 writes every counter in turn, so with free cycles an armed field is used
 within one walk of the kind's counters; while every cycle has an update of
 the kind, it waits for the next update of its counter.
