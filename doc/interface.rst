@@ -976,7 +976,7 @@ Host reads. Software selects a counter in CNT_SEL and writes CNT_CMD:
 the counter that CNT_SEL selects in the cycle of that write, in the copies
 that ``ERR_INJECT[8:7]`` select, so that software can test every case
 above. The write uses the field also when ``ERR_INJECT[8:7]`` selects no
-copy. An update that follows an update of the same counter within three
+copy. An update that follows an update of the same counter by one or two
 cycles takes the sum in flight, so it neither sees nor counts an error
 planted by that write, and its own write replaces the word. An arming write
 in the cycle of a use wins. The refresh walk also
