@@ -1130,7 +1130,8 @@ We read the specification as follows where it leaves a choice.
      - ``top_counter_regs``
      - ``ERR_INJECT`` read-back with unnamed bits, ``[6:5]`` used by the
        walk while ``[8:7]`` and the slot-operation fields stay, one walk
-       restart on an ACL and on a route counter, ``CNT_ERR_CNT`` read twice,
+       restart on an ACL and on a route counter with ``irq`` raised by cause
+       6 and dropped by its clear, ``CNT_ERR_CNT`` read twice,
        refused partial clears and the full clear, ``CNT_ERR_SLOT`` kept and
        read-only, counting from zero after the restart
    * - ``counter_interrupt``

@@ -490,6 +490,7 @@ async def counter_error_registers(dut):
 
     # Every slot-operation field stays armed while the walk uses [6:5]
     walk_bound = bench.walk_cycles
+    await bench.expect_write(Reg.IRQ_ENABLE, 1 << CAUSE_COUNTER, 0)
     cases = [(ACL, ACL_IDS[6], 0x15 | 3 << INJECT_COUNTER_FLIPS | INJECT_COPY1 | INJECT_COPY2),
              (ROUTE, ROUTE_IDS[7], 2 << INJECT_COUNTER_FLIPS | INJECT_COPY1 | INJECT_COPY2)]
     for number, (kind, counter_id, inject) in enumerate(cases):
@@ -518,8 +519,10 @@ async def counter_error_registers(dut):
         slot = 1 << 31 | kind << 16 | bench.index(counter_id)
         await bench.expect(CNT_ERR_SLOT, slot, "CNT_ERR_SLOT")
         status, _ = await env.read(Reg.IRQ_STATUS)
-        if not status >> CAUSE_COUNTER & 1:
-            env.error(f"IRQ_STATUS 0x{status:02x} without cause 6 after a counter restart")
+        if status != 1 << CAUSE_COUNTER:
+            env.error(f"IRQ_STATUS 0x{status:02x} after a counter restart, expected cause 6 alone")
+        if await bench.irq_level() != 1:
+            env.error("irq low after a counter restart with cause 6 enabled")
         bench.restart(kind, counter_id, env.req_count)
         bench.model_restart(kind, counter_id, env.req_count)
         bench.model_error(kind, counter_id)
@@ -541,6 +544,8 @@ async def counter_error_registers(dut):
         await bench.expect(Reg.ERR_INJECT, inject & ~INJECT_FLIPS_MASK, "ERR_INJECT after the restart")
         await bench.expect_write(Reg.ERR_INJECT, 0, 0)
         await bench.expect_write(Reg.IRQ_STATUS, 1 << CAUSE_COUNTER, 0)
+        if await bench.irq_level() != 0:
+            env.error("irq high after cause 6 was cleared")
 
         # Counting goes on from zero
         bench.burst([6, 7, 6, 7, 6], rng)
