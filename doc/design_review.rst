@@ -1119,3 +1119,157 @@ this change, and Q4 and Q8 by new tests named in their rows.
        uses it again.
      - wording only
      - none
+
+Per-entry counter review
+------------------------
+
+Release 1.1 counts packets and bytes per entry (interface specification,
+Per-entry counters; architecture note, Counter unit). The plan was reviewed
+twice before the counter RTL was written. The first reviewer got the
+requirements, the plan of the architecture note and the released
+specification and found K1 to K5, which the plan already carried when the
+specification was written. A second, fresh reviewer got the requirements,
+the counter sections of the specification and the unit plan and found L1 to
+L6. The fixes of L1 to L6 went into the specification and the unit plan
+before the unit's first commit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 31 25 19 12
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+     - runs in
+   * - K1
+     - serious
+     - Counter 7 takes an update every cycle. A clear of the whole kind sets
+       every zero flag while the updates of the five lookups before it are
+       still in flight. One of them writes back its old sum and clears the
+       flag, and the next lookup bypasses another older sum, so the clear
+       is lost. A read with clear that zeroes the sums in flight only at
+       its own add stage counts an older write-back twice.
+     - A clear acts in the cycle it enters the pipe. Every older update of
+       its counter (of every counter, for a clear of the kind) still in
+       flight writes zero and stops being a bypass source, and only the
+       clearing read's own bypass sees their sums.
+     - ``top_counters: counters_clear_sweep`` (a read with clear and a
+       clear of the kind at 16 consecutive offsets against a hot flow),
+       ``stats: test_clear_meets_updates``, the counter proof
+     - make ci
+   * - K2
+     - moderate
+     - A SLOT_WRITE invalidates a raw entry with counter 9 at commit N and
+       its completion leaves about two cycles later. A read with clear
+       issued then lands before the update of lookup N-1 reaches the
+       counter, so that packet lands after the clear and a reused id 9
+       starts at 1. A route rewrite that changes the id fails alike.
+     - A host read waits until its boundary is at or past the commit
+       sequence of every completion that has left (interface
+       specification, Per-entry counters, Host reads).
+     - ``top_counters: counters_after_completion``, ``top_seq_wrap``
+       (counter reads across the wrap)
+     - make ci
+   * - K3
+     - moderate
+     - The compact build scales the counters to 512 per kind while rule ids
+       stay 12 bits, so ACL_INSERT of rule 1000 must either fail or
+       truncate silently. Sizing the layout build's ACL counters at 4,096
+       would more than double its area.
+     - Ids are 12 bits in every build. A smaller build keeps one counter
+       per row and uses the low bits of the id, and ids that differ above
+       them share a counter.
+     - ``top_counters: counters_alias``, ``top_counters_layout``,
+       ``top_counter_regs: counter_command_bits``
+     - make ci
+   * - K4
+     - moderate
+     - Rules 5 and 6 of one ACL class both match flow F. An unrelated
+       insert shifts the class and F's winner changes from 5 to 6 with the
+       same action. A model that does not place rules cannot predict
+       either counter.
+     - Which tied rule counts is free, as for the result. The result's
+       TUSER carries both winners' counter ids, so the checker checks that
+       the choice is allowed and counts along with it.
+     - ``top_counters: counters_acl_tie``
+     - make ci
+   * - K5
+     - moderate
+     - A double upset in copy 1 of counter 9 with copy 2 intact. The next
+       update restarts the counter from its increment and overwrites the
+       good copy. A read with clear that finds copy 2 uncorrectable
+       discards the good count in copy 1.
+     - An update also reads copy 2 whenever no host read uses it and
+       restarts only when every copy it read fails. A host read that finds
+       its copy uncorrectable reports the error and clears nothing.
+     - ``top_counter_errors`` (one and two flips in each copy and both,
+       found by updates, the walk and host reads), ``stats:
+       test_injected_errors``
+     - make ci
+   * - L1
+     - serious
+     - The hold compared a read's boundary with the commit sequence of the
+       last completion by the sign of their difference, and nothing
+       retired that number. After 2^31 lookups with no command the old
+       number looks ahead and every read waits about 5 s more, or for ever
+       when traffic stops. A build with a shifted sequence start hung its
+       first read after reset alike.
+     - The unit keeps a completion as pending only while it is ahead of
+       the boundary, then forgets it, and a read waits only for the
+       target it captured on arrival.
+     - ``stats_wrap`` (sequence start 40 below the wrap), ``top_seq_wrap``
+     - make ci
+   * - L2
+     - moderate
+     - In a cycle with a host read the update or the walk read copy 1
+       only. The walk meeting a read with clear of the same counter, whose
+       copy 1 held a double error, restarted the counter at zero and
+       discarded the good word that the read had just taken from copy 2.
+     - The walk yields to host reads of its kind, and an update of the
+       counter that the host reads in the same cycle takes the host's word
+       as its second copy. An update of another counter in a host cycle
+       still reads copy 1 only (specification).
+     - ``top_counter_errors: counter_errors_seen_by_host_reads``,
+       ``stats: test_injected_errors``
+     - make ci
+   * - L3
+     - moderate
+     - With a lookup in every cycle and a catch-all entry of the kind the
+       refresh walk never runs, so cold counters are not scrubbed and an
+       armed ``ERR_INJECT[6:5]`` for a cold counter stays armed.
+     - Stated in the specification. At the router's line rate one cycle
+       in four is free, and a stream that wins in every cycle stops the
+       walk until it ends. No hardware change.
+     - ``top_counter_errors: counter_errors_under_traffic`` (exact counts
+       with the walk stopped by a hot stream)
+     - make ci
+   * - L4
+     - minor
+     - A clear setting a zero flag and a write-back clearing it in one
+       cycle left the winner to the coding, and the usual order lost the
+       clear, so a second read with clear counted the same lookups again.
+     - A flag set by a clear wins over a write-back's flag clear, an
+       update in its write cycle counts as written, and one definition of
+       an update in flight serves both the kill and the read's source.
+     - ``stats: test_clear_meets_updates``, the counter proof
+     - make ci
+   * - L5
+     - minor
+     - Both kinds can find an uncorrectable word in one cycle, and the
+       specification gave CNT_ERR_CNT and CNT_ERR_SLOT no rule for it.
+     - CNT_ERR_CNT counts two and CNT_ERR_SLOT keeps the route kind, as
+       for the associated-data errors.
+     - ``csr: counters`` (both pulses in one cycle, with and without a
+       clearing write)
+     - make ci
+   * - L6
+     - minor
+     - An ERR_INJECT or CNT_SEL write in the cycle that a counter write
+       uses the armed field had no stated outcome.
+     - The arming write wins, and the used field targets the counter
+       selected before the write (Meeting points).
+     - ``csr: err_inject`` (an arming write at every offset around a
+       counter unit use)
+     - make ci
