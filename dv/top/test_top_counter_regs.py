@@ -372,11 +372,12 @@ async def counter_select_and_map(dut):
     await bench.read_all()
 
     # Unaligned addresses and the gap behind the counter registers
+    # Select again before each write because read_all leaves the last ACL counter selected
     for addr in (CNT_SEL + 1, CNT_SEL + 2, CNT_SEL + 3, CNT_CMD + 3, CNT_ERR_CNT + 2, CNT_ERR_SLOT + 1):
+        await bench.select(ACL, ACL_IDS[3])
         await bench.expect_write(addr, 0xFFFFFFFF, 2)
         await bench.expect(CNT_SEL, ACL << 16 | ACL_IDS[3], f"CNT_SEL after a write to 0x{addr:04x}")
         await bench.expect(CNT_STATUS, DONE, f"CNT_STATUS after a write to 0x{addr:04x}")
-        await bench.select(ACL, ACL_IDS[3])
     for addr in (0x0188, 0x018C, 0x01C0, 0x01FC):
         await bench.expect_write(addr, 0xFFFFFFFF, 2)
         seen, resp = await env.read(addr)
