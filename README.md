@@ -5,8 +5,9 @@ Solstice-TCAM is a route and ACL lookup block for the packet processor of a
 answers one lookup per cycle, a route result and an ACL result, exactly 16
 cycles after each request. Updates arrive as commands and become visible at
 an exact lookup sequence number, so traffic never sees a stall or a state
-between two commands. This is release 1.0 with the fixes of its known
-issues and the handling of lost entries (Changes since release 1.0).
+between two commands. This is release 1.1: release 1.0 with the fixes of
+its known issues, the handling of lost entries and per-entry packet and
+byte counters (Changes since release 1.0).
 
 ```
  s_axis_req ──► sol_keybld ──► sol_tcam_bank x16 ──► sol_prio ──► sol_adram ──► sol_result ──► m_axis_res
@@ -27,7 +28,7 @@ issues and the handling of lost entries (Changes since release 1.0).
 
 ## Features
 
-Release 1.0 has these features:
+Release 1.1 has these features:
 
 - One lookup per cycle with no stall, result 16 cycles after the request.
 - Profile-driven key builder: 16 profiles, 32 L4 port range comparators
@@ -58,10 +59,18 @@ Release 1.0 has these features:
   data is written back poisoned, so lookups flag it without asking for
   refreshes that cannot succeed.
 - Background scrub of every bank row's parity and of every shadow word.
+- Per-entry packet and byte counters for the route and the ACL winner of
+  every lookup (release 1.1). The request carries a 14-bit packet length,
+  every entry a 12-bit counter id in its associated data, and the result
+  stream the two counted ids in TUSER. Counts are 40 and 56 bits under
+  SECDED in two RAM copies, updated at one lookup per cycle per kind
+  beside the lookup pipe, and read or cleared exactly at a reported
+  sequence boundary through indirect registers, in a fixed time under any
+  traffic.
 - Identification registers that tell the block, the build and the release
   apart. ID reads 0x534F4C54 in every build, CONFIG gives the banks, rows per
-  bank and row width of the build, and VERSION reads 0x00000100 (major 1 in
-  [15:8], minor 0 in [7:0], from `VERSION_MAJOR` and `VERSION_MINOR` in
+  bank and row width of the build, and VERSION reads 0x00000101 (major 1 in
+  [15:8], minor 1 in [7:0], from `VERSION_MAJOR` and `VERSION_MINOR` in
   rtl/sol_pkg.sv).
 
 The ports, registers and command formats are in the Solstice-TCAM interface
@@ -137,6 +146,49 @@ the block before:
   M055 top up the keybld, adram and writer shares (dv/mutants/draw.py).
   The design review of the lost-entry rules is rows P1 to P12 of
   doc/design_review.rst.
+
+### Per-entry counters (release 1.1)
+
+- A new unit, rtl/sol_stats.sv with one rtl/sol_stats_kind.sv per kind,
+  counts one packet and the request's packet length into the counter of
+  each lookup's route and ACL winner (interface specification, Per-entry
+  counters; architecture note, Counter unit). Each kind has a
+  read-modify-write pipe of four stages that takes one update per cycle,
+  bypasses every write still in flight and takes its own sum back in the
+  next cycle, two RAM copies written together, one zero flag per counter
+  for clears, and a refresh walk in the cycles that have neither an update
+  nor a host read of the kind.
+- The counter id is [35:24] of the associated data, so the associated-data
+  word is 37 bits under a 7-bit code and the shadow word grows by 12 bits.
+  ROUTE_INSERT and SLOT_WRITE take it from beat 0 [107:96], and an ACL rule
+  uses its rule id. Moves, slides, refreshes and repairs carry it with the
+  data, and the rewrite of a present route key changes it at its commit.
+- `s_axis_req_tuser` is 34 bits with the packet length in [33:20], and the
+  result stream has `m_axis_res_tuser` with the counted route and ACL ids.
+  Requests of 20 bits as before count one packet and no bytes.
+- Registers CNT_SEL, CNT_CMD, CNT_STATUS, CNT_BOUNDARY, CNT_PKT_LO/HI,
+  CNT_BYTE_LO/HI, CNT_ERR_CNT and CNT_ERR_SLOT (0x0160 to 0x0184),
+  `ERR_INJECT[8:5]`, interrupt cause 6 and VERSION 0x00000101, also in
+  sw/sol_tcam_regs.h. A read waits until its boundary has passed the commit
+  of every completion that has left, and then completes four cycles after
+  it enters the pipe.
+- The counter plan was reviewed twice before its RTL (doc/design_review.rst,
+  Per-entry counter review, K1 to K5 and L1 to L6).
+- Tests: the unit sets `stats` (8 counters, short counts), `stats_layout`,
+  `stats_release` and `stats_wrap` (sequence numbers across 2^32) with a
+  Python model of the unit; the top-level sets `top_counters` (both kinds
+  at one lookup per cycle, a hot flow and alternating ids, reads with
+  clear and clears of a kind swept over 16 offsets against a hot flow,
+  reads after a delete's and a rewrite's completion, counting through
+  moves, slides, scrub repairs and an id rewrite, overlapping ACL rules of
+  one class during class shifts, reset in mid-traffic, aliasing ids),
+  `top_counters_layout`, `top_counter_errors` (one and two flips in each
+  copy and both, found by updates, the walk and host reads),
+  `top_counter_regs` (every new register at its edges) and counter reads
+  across the sequence wrap in `top_seq_wrap`; `top_counters_long` in
+  `make regress` passes 2^32 bytes. The reference model counts every
+  lookup by the ids that the result names after checking them against the
+  winner, or against the tied ACL rules.
 
 ## Use
 
