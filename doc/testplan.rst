@@ -711,6 +711,27 @@ forms of ``make regress`` (CI and regress runs).
        2\ :sup:`32` - 1 and lookup 2\ :sup:`32` - 1 sees them, then a route
        delete and a BANK_MOVE commit at 0 and lookup 0 no longer finds the
        route
+   * - ``wrap_counter_reads``, ``wrap_counter_clear``,
+       ``wrap_counter_commit``
+     - ``top_seq_wrap``
+     - the same build, with a counter id from a small pool on every
+       managed route (one pair of ids aliases in the compact build), a hot
+       R4 route and a raw A6 entry won by 30% of lookups, and A4 rules
+       counted under their rule ids. A lookup every cycle with drawn
+       lengths, route and ACL updates one at a time up to 2,000 lookups
+       before the wrap, reads and reads with clear at random times up to
+       600 before it, and a clear of each kind. Each pool route, the hot
+       route, some A4 rule and the A6 entry must count on both sides. At
+       the wrap, the first test aims a read at boundary 1 and a read with
+       clear at 96, and the second a clear of the route kind at boundary 0
+       while lookups of both sides are in flight. The third holds the
+       completion of a rewrite of the hot route's id, sent 272 lookups
+       before the wrap so that it commits before it, and writes a read
+       with clear of the old id in the cycle after the completion, aimed
+       at boundary 2. An aimed boundary that misses by more than 4 lookups
+       fails the test. Random reads and updates continue for 600 lookups
+       after the wrap, and the counters are read at the end with the
+       request port idle
    * - ``counters_random``
      - ``top_counters``
      - managed R4 and A4, raw R6 and A6, ids drawn from a small pool with two

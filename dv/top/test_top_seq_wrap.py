@@ -1,12 +1,30 @@
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from tcam_env import TcamEnv, build_config
 from commit_aim import CommitAimer, acl_aim, route_answer, route_aim
 from refresh_monitor import RefreshMonitor
+from test_top_counters import LENGTH_SHIFT, CounterBench, draw_length
 from solgen import AclRules, RouteTable, prefix_mask, prefix_value, standard_profiles, standard_ranges
-from solmodel import REFRESH_SEEN, Opcode, Reg, Status, Table, bank_move, hit_query_rule, slot_write, table_mode
+from solmodel import (
+    REFRESH_SEEN,
+    CounterAction,
+    CounterKind,
+    Opcode,
+    Reg,
+    Status,
+    Table,
+    bank_move,
+    hit_query_rule,
+    request_tuser,
+    route_insert,
+    slot_write,
+    table_mode,
+    with_counter_id,
+)
+from solmodel.commands import Command
 from solmodel.scrub import REPAIR_MARGIN
-from solmodel.spec import ACL_COMMIT_BOUND, DEST_NONE, SEQ_MODULUS, seq_before
+from solmodel.spec import ACL_COMMIT_BOUND, COUNTER_ID_BITS, DEST_NONE, ROW_BITS, SEQ_MODULUS, ones, seq_before
 
 # The build's SOL_SEQ_START=-4096 (dv/tests.mk) starts the counters this
 # many lookups below the wrap
@@ -129,12 +147,15 @@ class WrapBench:
             if turn % 2:
                 await self.paced(self.rules.random_command(Table.A4, FILL))
             else:
-                await self.paced(self.routes.update(FILL))
+                await self.paced(self.route_update())
             turn += 1
             if poll and env.cycle - last_poll >= POLL_CYCLES and not env.model.scrub_settled():
                 await env.check_read(Reg.PARITY_ERR_CNT, quiet=False)
                 last_poll = env.cycle
         await self.drain()
+
+    def route_update(self):
+        return self.routes.update(FILL)
 
     async def plant(self, inject, row, value, mask, data, what):
         """Arm ERR_INJECT for the next slot operation, an R6 entry written by SLOT_WRITE."""
@@ -440,3 +461,348 @@ async def wrap_commit_numbers(dut):
     if not before or len(measured) == len(before):
         env.error("the aimed commits did not fall on both sides of the wrap")
     await env.finish()
+
+
+# COUNTERS ACROSS THE WRAP
+
+ROUTE = CounterKind.ROUTE
+ACL = CounterKind.ACL
+READ = CounterAction.READ
+READ_CLEAR = CounterAction.READ_CLEAR
+CLEAR_KIND = CounterAction.CLEAR_KIND
+
+HOT_VRF = 0x7AC  # no generated route uses it
+HOT_ADDRESS = 0x0A0B0000
+HOT_LENGTH = 16
+HOT_PROFILE = 5  # R4 and A6
+HOT_BANK = SPARE_BANK  # raw A6, one entry
+HOT_PROTOCOL = 0x2F
+HOT_SHARE = 0.3
+ID_POOL = 10
+COUNTED_RUN = 600  # lookups after the wrap
+FINAL_RULES = 4  # A4 rule ids read at the end
+AIM_STEPS = 16  # lookups from the aim's anchor to the W transfer
+NEAR = 4  # lookups either side of an aimed boundary
+COMMIT_MARGIN = 16
+
+
+class CounterWrapBench(WrapBench):
+    """The wrap bench with counter ids on every route, a hot route and a raw A6 entry won by 30% of lookups,
+    and counter commands aimed at lookup numbers."""
+
+    def __init__(self, env, profiles, ranges):
+        super().__init__(env, profiles, ranges)
+        self.timing = CounterBench(env, profiles, ranges)
+        self.pool = []
+        self.hot = None
+        self.hot_route_id = None
+        self.hot_acl_id = None
+        self.depths = []
+
+    @classmethod
+    async def start(cls, dut, seed):
+        bench = await super().start(dut, seed)
+        await bench.counted_tables()
+        return bench
+
+    def fresh_id(self):
+        """An id whose counter no pool or hot id uses."""
+        taken = {self.env.model.stats.index(counter_id)
+                 for counter_id in self.pool + [self.hot_route_id, self.hot_acl_id] if counter_id is not None}
+        while True:
+            counter_id = self.rng.getrandbits(COUNTER_ID_BITS)
+            if self.env.model.stats.index(counter_id) not in taken:
+                return counter_id
+
+    def route_with_id(self, beats):
+        if Command(beats).opcode != Opcode.ROUTE_INSERT:
+            return beats
+        return with_counter_id(beats, self.rng.choice(self.pool))
+
+    def route_update(self):
+        return self.route_with_id(self.routes.update(FILL))
+
+    async def counted_tables(self):
+        env = self.env
+        rng = self.rng
+        self.pool = [rng.getrandbits(COUNTER_ID_BITS) for _ in range(ID_POOL)]
+        # Shares a counter with the first pool id in the compact build
+        self.pool.append((self.pool[0] + env.config.num_counters) & ones(COUNTER_ID_BITS))
+        self.hot_route_id = self.fresh_id()
+        self.hot_acl_id = self.fresh_id()
+        await self.timing.calibrate(ROUTE, self.hot_route_id)
+
+        # Ids on the routes, the hot route and the hot A6 entry
+        first = len(self.records)
+        for key in list(self.routes.live):
+            self.send(self.route_with_id(self.routes.insert(key)))
+        self.send(route_insert(self.next_tag(), Table.R4, HOT_LENGTH, HOT_VRF, HOT_ADDRESS, rng.getrandbits(20),
+                               counter_id=self.hot_route_id))
+        self.send(bank_move(self.next_tag(), HOT_BANK, Table.A6))
+        shift = 4 * ROW_BITS - 16
+        acl_value, acl_mask = HOT_PROTOCOL << shift, 0xFF << shift
+        self.send(slot_write(self.next_tag(), Table.A6, HOT_BANK, 0, acl_value, acl_mask, rng.getrandbits(24),
+                             counter_id=self.hot_acl_id))
+        await self.drain()
+        for record in self.records[first:]:
+            if record.seen.status != Status.OK:
+                env.error(f"setup command {Opcode(record.seen.opcode).name}: {record.seen.describe()}")
+        route = (Table.R4, prefix_value(Table.R4, HOT_VRF, HOT_ADDRESS, HOT_LENGTH), prefix_mask(Table.R4, HOT_LENGTH))
+        self.hot = self.timing.flow(route=route, acl=(Table.A6, acl_value, acl_mask), profile=HOT_PROFILE)
+        env.log.info("hot route id %d, hot A6 id %d, pool %s", self.hot_route_id, self.hot_acl_id, self.pool)
+
+    # LOOKUPS AND COMMANDS
+
+    def request(self):
+        rng = self.rng
+        if rng.random() < HOT_SHARE:
+            header, tuser = self.hot.header, request_tuser(self.hot.profile, rng.getrandbits(16))
+        else:
+            header, tuser = super().request()
+        return header, tuser | draw_length(rng) << LENGTH_SHIFT
+
+    def target(self):
+        rng = self.rng
+        choice = rng.random()
+        if choice < 0.3:
+            return ROUTE, self.hot_route_id
+        if choice < 0.5:
+            return ACL, self.hot_acl_id
+        rules = self.rules.rules_of(Table.A4)
+        if choice < 0.75 or not rules:
+            return ROUTE, rng.choice(self.pool)
+        return ACL, rng.choice(rules)
+
+    def targets(self):
+        rules = self.rules.rules_of(Table.A4)
+        found = {(ROUTE, counter_id) for counter_id in self.pool + [self.hot_route_id]}
+        found |= {(ACL, counter_id) for counter_id in rules[:FINAL_RULES] + [self.hot_acl_id]}
+        return sorted(found)
+
+    def accepted_by(self, cycle):
+        lookups = self.env.lookups
+        count = len(lookups)
+        while count and lookups[count - 1].cycle > cycle:
+            count -= 1
+        return count
+
+    def learn(self, op):
+        """Lookups accepted up to the W transfer past the boundary, when lookups ran every cycle around it."""
+        env = self.env
+        accepted = self.accepted_by(op.w_cycle)
+        if accepted < AIM_STEPS + 32 or accepted + 8 > env.req_count:
+            return
+        window = env.lookups[accepted - AIM_STEPS - 32:accepted + 8]
+        if window[-1].cycle - window[0].cycle == len(window) - 1:
+            self.depths.append(accepted - env.index_of(op.seen.boundary))
+
+    @property
+    def depth(self):
+        if not self.depths:
+            self.env.error("no counter command ran with a lookup every cycle, so no command can be aimed")
+            return 0
+        return max(set(self.depths), key=self.depths.count)
+
+    async def reads(self, until, gap=(20, 120), kind_share=0.0):
+        """Reads, reads with clear and clears of a kind at random times until the lookups reach an index."""
+        env = self.env
+        rng = self.rng
+        while True:
+            await env.cycles(rng.randint(*gap))
+            if env.req_count >= until:
+                return
+            kind, counter_id = self.target()
+            choice = rng.random()
+            if choice < kind_share:
+                action = CLEAR_KIND
+            else:
+                action = READ_CLEAR if choice < 0.4 else READ
+            self.learn(await env.counter_command(kind, counter_id, action))
+
+    async def counted_updates(self, until, kind_share=0.0):
+        """Route and ACL updates one at a time, so that the last ends soon after the lookups reach an index."""
+        env = self.env
+        reader = cocotb.start_soon(self.reads(until, kind_share=kind_share))
+        turn = 0
+        while env.req_count < until:
+            beats = self.rules.random_command(Table.A4, FILL) if turn % 2 else self.route_update()
+            record = await env.command(beats)
+            self.records.append(record)
+            turn += 1
+        await reader
+
+    async def wait_for(self, index):
+        env = self.env
+        await env.wait_until(lambda: env.req_count > index, 20000, f"acceptance of lookup {index}")
+        return env.lookups[index].cycle
+
+    async def aim_cycle(self, boundary):
+        """The cycle whose W transfer should give a boundary at the lookup index, with a lookup every cycle."""
+        env = self.env
+        anchor = boundary + self.depth - AIM_STEPS
+        if env.req_count > anchor:
+            env.error(f"the command aimed at lookup {boundary} was started after lookup {anchor}, too late to aim")
+        return await self.wait_for(anchor) + AIM_STEPS - 1
+
+    async def aimed_command(self, boundary, kind, counter_id, action):
+        await self.timing.select(kind, counter_id)
+        op = await self.timing.command_at(await self.aim_cycle(boundary), kind, counter_id, action)
+        self.learn(op)
+        return op
+
+    def expect_boundary(self, op, target, what, low=0):
+        index = self.env.index_of(op.seen.boundary)
+        low, high = max(low, target - NEAR), target + NEAR
+        self.env.log.info("%s: boundary %d (lookup %d of the run), W transfer with %d lookups accepted", what,
+                          op.seen.boundary, index, self.accepted_by(op.w_cycle))
+        if not low <= index <= high:
+            self.env.error(f"{what}: boundary {op.seen.boundary} is lookup {index}, outside the aimed "
+                           f"{low} to {high}, so the case did not run")
+
+    async def hot_rewrite(self, held=False):
+        """ROUTE_INSERT of the hot key with a new id, under lookups; returns the record."""
+        env = self.env
+        old, self.hot_route_id = self.hot_route_id, self.fresh_id()
+        beats = route_insert(self.next_tag(), Table.R4, HOT_LENGTH, HOT_VRF, HOT_ADDRESS, self.rng.getrandbits(20),
+                             counter_id=self.hot_route_id)
+        sent = env.req_count
+        if held:
+            record = await self.timing.held_completion(beats)
+        else:
+            record = await env.command(beats)
+        self.records.append(record)
+        if not held:
+            env.log.info("hot route rewrite from id %d to %d: commit %d lookups after the send", old,
+                         self.hot_route_id, env.index_of(record.seen.commit_seq) - sent)
+        return old, record
+
+    def check_sides(self):
+        """Pool routes, the hot route, A4 rules and the hot A6 entry each counted lookups on both sides of the wrap."""
+        env = self.env
+        groups = ("pool route", "hot route", "A4 rule", "hot A6 entry")
+        counts = [[0] * len(groups) for _ in range(2)]
+        pool = {env.model.stats.index(counter_id) for counter_id in self.pool}
+        for record in env.lookups:
+            if record.answer is None or record.result_tuser is None:
+                continue
+            side = counts[record.index >= WRAP_LEAD]
+            route_ids, acl_ids = env.model.counted_ids(record.answer)
+            route_id = record.result_tuser & ones(COUNTER_ID_BITS)
+            hot = record.header == self.hot.header
+            if route_ids and (hot or env.model.stats.index(route_id) in pool):
+                side[1 if hot else 0] += 1
+            if acl_ids:
+                side[3 if hot else 2] += 1
+        for name, before, after in zip(groups, *counts):
+            env.log.info("%s: %d lookups counted before the wrap, %d after it", name, before, after)
+            if not before or not after:
+                env.error(f"no {name} counted lookups on both sides of the wrap")
+
+    async def finish(self, until):
+        """Lookups stop at an index, and the counters are read with the request port idle."""
+        self.limit = until
+        await self.stop_at("at the end")
+        for kind, counter_id in self.targets():
+            await self.env.read_counter(kind, counter_id)
+        self.check_sides()
+        await self.env.finish()
+
+
+async def counter_run(dut, seed, at_wrap):
+    """Counting from before the wrap to well after it, with at_wrap aimed at the lookups around 0."""
+    bench = await CounterWrapBench.start(dut, seed)
+    env = bench.env
+
+    # BEFORE THE WRAP
+    bench.traffic(WRAP_LEAD + COUNTED_RUN)
+    await bench.counted_updates(WRAP_LEAD // 3, kind_share=0.05)
+    await env.clear_counters(ACL)
+    await bench.counted_updates(WRAP_LEAD - 2000)
+    await env.clear_counters(ROUTE)
+    env.log.info("updates before the wrap done at lookup %d", env.req_count)
+    await bench.hot_rewrite()
+    await env.read_counter(ROUTE, bench.hot_route_id)
+
+    # A command can take hundreds of lookups, so only reads run up to the wrap
+    await bench.reads(WRAP_LEAD - 600)
+    env.log.info("reads before the wrap done at lookup %d", env.req_count)
+
+    # AT THE WRAP
+    await at_wrap(bench)
+
+    # AFTER THE WRAP
+    await bench.counted_updates(WRAP_LEAD + COUNTED_RUN - 100)
+    await bench.finish(WRAP_LEAD + COUNTED_RUN)
+
+
+async def reads_at_wrap(bench):
+    """A read of the hot A6 id just after the wrap, then a read with clear of the hot route id."""
+    first = await bench.aimed_command(WRAP_LEAD + 1, ACL, bench.hot_acl_id, READ)
+    bench.expect_boundary(first, WRAP_LEAD + 1, "read just after the wrap", low=WRAP_LEAD)
+    second = await bench.aimed_command(WRAP_LEAD + 96, ROUTE, bench.hot_route_id, READ_CLEAR)
+    bench.expect_boundary(second, WRAP_LEAD + 96, "read with clear after the wrap")
+
+
+async def clear_at_wrap(bench):
+    """A clear of the route kind whose boundary is 0, with lookups on both sides of the wrap in flight."""
+    env = bench.env
+    op = await bench.aimed_command(WRAP_LEAD, ROUTE, bench.hot_route_id, CLEAR_KIND)
+    bench.expect_boundary(op, WRAP_LEAD, "clear of the route kind at the wrap")
+    if not op.results_before < WRAP_LEAD < bench.accepted_by(op.w_cycle):
+        env.error("the clear of the route kind was written with no lookups from both sides of the wrap in flight")
+    await bench.aimed_command(WRAP_LEAD + 96, ROUTE, bench.hot_route_id, READ_CLEAR)
+
+
+async def commit_at_wrap(bench):
+    """A rewrite of the hot route's id commits before the wrap, and a read with clear of the old id is written in
+    the cycle after its completion, with its boundary just after the wrap."""
+    env = bench.env
+    timing = bench.timing
+    await bench.drain()
+    # The commit lead of the same rewrite has ranged from 21 to 81 lookups, so
+    # the send is placed by the bound rather than by the lead measured before
+    send = WRAP_LEAD - ROUTE_COMMIT_BOUND - COMMIT_MARGIN
+    if env.req_count > send:
+        env.error(f"the rewrite was due at lookup {send} and started after lookup {env.req_count}")
+    await bench.wait_for(send)
+    old, record = await bench.hot_rewrite(held=True)
+    await timing.select(ROUTE, old)
+    wanted = await bench.aim_cycle(WRAP_LEAD + 2)
+    released = wanted - timing.release_lead - 1
+
+    async def release():
+        while env.cycle < released:
+            await RisingEdge(env.dut.clk)
+        env.cpl_sink.pause = False
+
+    releaser = cocotb.start_soon(release())
+    op = await timing.command_at(wanted, ROUTE, old, READ_CLEAR)
+    await releaser
+    await env.wait_command(record)
+    env.log.info("rewrite committed at %d, completion in cycle %d, read with clear of id %d written in cycle %d",
+                 record.seen.commit_seq, record.cpl_cycle, old, op.w_cycle)
+    if env.index_of(record.seen.commit_seq) >= WRAP_LEAD:
+        env.error(f"the rewrite committed at {record.seen.commit_seq}, after the wrap, so the case did not run")
+    if op.w_cycle != record.cpl_cycle + 1:
+        env.error(f"the read with clear was written {op.w_cycle - record.cpl_cycle} cycles after the completion, "
+                  "not in the next cycle")
+    bench.expect_boundary(op, WRAP_LEAD + 2, "read with clear after the rewrite completion", low=WRAP_LEAD)
+    await env.read_counter(ROUTE, bench.hot_route_id)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def wrap_counter_reads(dut):
+    """Counters won on both sides of the wrap, with a read just after it."""
+    await counter_run(dut, seed=183, at_wrap=reads_at_wrap)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def wrap_counter_clear(dut):
+    """A clear of a kind whose boundary is the wrap."""
+    await counter_run(dut, seed=184, at_wrap=clear_at_wrap)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def wrap_counter_commit(dut):
+    """A read with clear after a completion that committed on the other side of the wrap."""
+    await counter_run(dut, seed=185, at_wrap=commit_at_wrap)
