@@ -14,3 +14,4 @@ sol_slot_writer_commit_chk.sv
 sol_scrub_chk.sv
 sol_csr_chk.sv
 sol_bank_wdec_chk.sv
+sol_stats_chk.sv
