@@ -58,6 +58,13 @@ bank_prio check
 bank_prio_cover
 result check
 result_cover
+stats_boundary stats check
+stats_exact stats check
+stats_inject stats_upsets check
+stats_wrap stats_seq_wrap check
+stats_cover stats_upsets
+stats_boundary_long stats check
+stats_exact_long stats check
 
 [options]
 bank_prio: mode prove
@@ -151,6 +158,20 @@ route_part_writer_hop_issue_long: mode prove
 route_part_writer_hop_drain_long: mode prove
 route_part_shape_long: mode bmc
 route_part_shape_long: depth 80
+stats_boundary: mode bmc
+stats_boundary: depth 30
+stats_exact: mode bmc
+stats_exact: depth 13
+stats_inject: mode bmc
+stats_inject: depth 13
+stats_wrap: mode bmc
+stats_wrap: depth 13
+stats_cover: mode cover
+stats_cover: depth 20
+stats_boundary_long: mode bmc
+stats_boundary_long: depth 60
+stats_exact_long: mode bmc
+stats_exact_long: depth 15
 
 [engines]
 bank_prio: abc pdr
@@ -214,6 +235,13 @@ route_part_writer_drain_long: abc pdr
 route_part_writer_hop_issue_long: abc pdr
 route_part_writer_hop_drain_long: abc pdr
 route_part_shape_long: abc bmc3
+stats_boundary: abc bmc3
+stats_exact: abc bmc3
+stats_inject: abc bmc3
+stats_wrap: abc bmc3
+stats_cover: smtbmc yices
+stats_boundary_long: abc bmc3
+stats_exact_long: abc bmc3
 
 [script]
 # The row storage sits behind clock gates, which the proof turns into enables.
@@ -263,6 +291,11 @@ route_fill_cover: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_FAST_WRI
 route_parts: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_PARTS -D SOL_CAO_WRITER_TAKE_WAIT=1 -D SOL_CAO_WRITER_ANSWER=3 -F rtl/sol_tcam_src.f rtl/sol_trie_chk.sv rtl/sol_cao_chk.sv sol_fv_route.sv --top sol_fv_route
 route_parts_writer: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_PARTS -D SOL_FV_ROUTE_WRITER_FIGURES -F rtl/sol_tcam_src.f rtl/sol_trie_chk.sv rtl/sol_cao_chk.sv sol_fv_route.sv --top sol_fv_route
 route_parts_fast: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_ROUTE_PARTS -D SOL_FV_ROUTE_FAST_WRITER -D SOL_CAO_WRITER_TAKE_WAIT=1 -D SOL_CAO_WRITER_ANSWER=3 -F rtl/sol_tcam_src.f rtl/sol_trie_chk.sv rtl/sol_cao_chk.sv sol_fv_route.sv --top sol_fv_route
+# The counter tasks run the unit at two ids and four-bit counts. The wrap
+# task starts the sequence numbers six lookups below 2^32.
+stats: read_slang -D FORMAL -D SOL_CFG_PROOF sol_pkg.sv sol_ram_1r1w.sv sol_secded_enc.sv sol_secded_dec.sv sol_stats_kind.sv sol_stats.sv sol_fv_stats.sv --top sol_fv_stats
+stats_upsets: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_FV_STATS_INJECT sol_pkg.sv sol_ram_1r1w.sv sol_secded_enc.sv sol_secded_dec.sv sol_stats_kind.sv sol_stats.sv sol_fv_stats.sv --top sol_fv_stats
+stats_seq_wrap: read_slang -D FORMAL -D SOL_CFG_PROOF -D SOL_SEQ_START=-6 sol_pkg.sv sol_ram_1r1w.sv sol_secded_enc.sv sol_secded_dec.sv sol_stats_kind.sv sol_stats.sv sol_fv_stats.sv --top sol_fv_stats
 prep -flatten
 bank_prio: formalff -declockgate
 bank_prio_cover: formalff -declockgate
@@ -327,6 +360,11 @@ route_part_writer_drain_long: chformal -assert -remove t:$check c:*route_drain_b
 route_part_writer_hop_issue_long: chformal -assert -remove t:$check c:*route_hop_issue_bound c:*route_hop_issue_forward c:route_writer_model %u %u %d
 route_part_writer_hop_drain_long: chformal -assert -remove t:$check c:*route_hop_drain_bound c:*route_hop_drain_forward c:route_writer_model %u %u %d
 route_part_shape_long: chformal -assert -remove t:$check c:*route_chain_steps c:*route_op_steps c:*trie_descent_levels %u %u %d
+stats_boundary: chformal -assert -remove c:stats_read_exact c:stats_read_clear_exact c:stats_clear_kind_no_counts c:stats_error_no_counts c:stats_no_error c:stats_no_uncorrectable
+stats_boundary_long: chformal -assert -remove c:stats_read_exact c:stats_read_clear_exact c:stats_clear_kind_no_counts c:stats_error_no_counts c:stats_no_error c:stats_no_uncorrectable
+stats_exact: chformal -assert -remove c:stats_response_requested c:stats_response_bound c:stats_boundary_after_entry c:stats_boundary_after_commit c:stats_boundary_seen c:stats_boundary_order
+stats_exact_long: chformal -assert -remove c:stats_response_requested c:stats_response_bound c:stats_boundary_after_entry c:stats_boundary_after_commit c:stats_boundary_seen c:stats_boundary_order
+stats_cover: chformal -assert -remove
 check: chformal -cover -remove
 
 [files]
@@ -355,6 +393,9 @@ sol_fv_shadow_model.sv
 sol_fv_shadow.sv
 sol_fv_writer.sv
 sol_fv_route.sv
+../../rtl/sol_stats_kind.sv
+../../rtl/sol_stats.sv
+sol_fv_stats.sv
 route_fast: ../../rtl
 route_failing: ../../rtl
 route_stream: ../../rtl
