@@ -4,4 +4,5 @@
 ../../rtl/sol_secded_dec.sv
 ../../rtl/sol_stats_kind.sv
 ../../rtl/sol_stats.sv
+../../rtl/sol_stats_chk.sv
 tb_stats.sv
