@@ -14,8 +14,8 @@ PNR_EXE     ?= $(shell command -v laypnr)
 # are one module, laid out once. The reset synchronizer and the bank write
 # decode are the top's own logic, each laid out as a unit of its own.
 PNR_UNITS ?= sol_reset_sync sol_keybld sol_tcam_bank sol_bank_wdec sol_prio \
-             sol_adram sol_result sol_cmd sol_plo sol_cao sol_bankmap sol_scrub \
-             sol_slot_writer sol_csr
+             sol_adram sol_result sol_stats sol_cmd sol_plo sol_cao sol_bankmap \
+             sol_scrub sol_slot_writer sol_csr
 
 # Units run PNR_JOBS at a time, each flow on its share of the cores.
 PNR_JOBS    ?= 2
