@@ -158,7 +158,7 @@ module sol_ram_1r1w #(
       end
     end
 
-    assign rd_fresh = bypass_hit_q ? bypass_data_q : WIDTH'(tile_rd_data[rd_row_sel_q]);
+    assign rd_fresh = bypass_hit_q ? bypass_data_q : WIDTH'(tile_rd_data[ROW_TILES > 1 ? rd_row_sel_q : '0]);
     assign rd_data  = rd_en_q ? rd_fresh : rd_hold_q;
 
   end
