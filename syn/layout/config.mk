@@ -61,6 +61,13 @@ export DIE_AREA         = 0 0 30 30
 export CORE_AREA        = 2 2 28 28
 endif
 
+# COUNTER UNIT
+# Only this unit's register files have been left with spacing faults at their
+# pins, so only they are moved after macro placement.
+ifeq ($(DESIGN_NAME),sol_stats)
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/macro_pins_between_tracks.tcl
+endif
+
 # REPAIR
 # Every violating endpoint is repaired, with a small margin kept at both checks.
 export TNS_END_PERCENT    = 100
