@@ -942,6 +942,97 @@ the trace length of each move, ripple, hop, rewrite and full-table point.
 The placement note (Proof size) lists every route task with its engine and
 depth, the constraints and what is left unproved.
 
+The counter proofs (``stats_*`` tasks) run ``sol_stats`` with two ids per
+kind, counts of four bits and packet lengths of 0 to 7 bytes, from reset and
+under any mix of lookups, completions, host requests and resets. The harness
+``dv/formal/sol_fv_stats.sv`` numbers the lookups in order at stage 11. A
+completion may name a commit sequence ahead of stage 11 by at most one
+pipe of lookups, which then reach stage 11 within ten cycles. The harness
+guesses the boundary of each request when it enters and copies the counts
+at the guessed lookup, so every boundary that the unit reports is checked
+against some guess. Each property is one assertion of the harness:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - assertion
+     - checked
+   * - ``stats_read_exact``, ``stats_read_clear_exact``
+     - a read returns the counts of the lookups below its boundary since its
+       counter was last zeroed. A read with clear zeroes the counter at
+       that boundary, and a read with error zeroes nothing.
+   * - ``stats_clear_kind_no_counts``, ``stats_error_no_counts``
+     - a clear of the kind and a read with its error flag return zero
+       counts
+   * - ``stats_no_error``, ``stats_no_uncorrectable``
+     - without injection no read reports an error and no word is found
+       uncorrectable
+   * - ``stats_response_requested``, ``stats_response_bound``
+     - one response per request, within 40 cycles
+   * - ``stats_boundary_after_entry``, ``stats_boundary_seen``
+     - the boundary lies between the next lookup at stage 11 when the
+       request enters and the next one when the response leaves
+   * - ``stats_boundary_after_commit``, ``stats_boundary_order``
+     - the boundary is not below the commit sequence of the last completion
+       before the request, and boundaries never decrease
+
+PDR proves the response, clear-of-the-kind and error assertions unbounded,
+with and without injection. The other assertions are bounded checks. The
+count assertions compare running sums with the unit's coded copies, and
+each further cycle costs about twice the one before. PDR did not close the
+boundary assertions within 15 minutes. Note that ``stats_response_bound``
+can only fail 41 cycles after a request, so of the proof tasks only
+``stats_boundary_long`` checks it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - task
+     - depth
+     - runs
+   * - ``stats_clean``
+     - unbounded
+     - ``stats_response_requested``, ``stats_clear_kind_no_counts``,
+       ``stats_error_no_counts``, ``stats_no_error`` and
+       ``stats_no_uncorrectable``, no injection
+   * - ``stats_inject_form``
+     - unbounded
+     - ``stats_response_requested``, ``stats_clear_kind_no_counts`` and
+       ``stats_error_no_counts`` with ``csr_stats_inject`` free
+   * - ``stats_exact``
+     - 13
+     - ``stats_read_exact`` and ``stats_read_clear_exact``, no injection
+   * - ``stats_inject``
+     - 13
+     - every assertion but the two that need a clean run, with
+       ``csr_stats_inject`` free. A counter reported uncorrectable is left
+       out of the count checks until it is zeroed.
+   * - ``stats_wrap``
+     - 13
+     - every assertion, sequence numbers from six lookups below 2\ :sup:`32`
+   * - ``stats_boundary``
+     - 30
+     - the response bound and the boundary assertions
+   * - ``stats_cover``
+     - 20
+     - reads with counts, a second read with clear, a clear of the kind,
+       a boundary held for a completion, an error and an uncorrectable
+       word, with their trace lengths
+   * - ``stats_exact_long``, ``stats_boundary_long``
+     - 15, 60
+     - the deeper forms of ``make regress``
+
+The cover task reaches a read with counts at step 8 and a second read with
+clear that returns counts at step 13. Within 13 cycles the count tasks
+therefore check one read after any history of lookups and resets, and only
+the long form reaches a read behind a zeroing. The checker
+``rtl/sol_stats_chk.sv`` holds the same rules as concurrent assertions at
+any size. It is in the checker list of the top-level builds and in the
+file list of the unit bench, and the unit sets ``stats``, ``stats_layout``,
+``stats_wrap`` and ``stats_release`` pass with it.
+
 The model and generator have their own unit tests (``dv/model/test_*.py``
 and ``dv/gen/test_gen.py``). They run with pytest, together with the
 placement model's tests, as the ``pymodel`` job of ``make test`` and

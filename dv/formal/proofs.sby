@@ -58,6 +58,8 @@ bank_prio check
 bank_prio_cover
 result check
 result_cover
+stats_clean stats check
+stats_inject_form stats_upsets check
 stats_boundary stats check
 stats_exact stats check
 stats_inject stats_upsets check
@@ -158,6 +160,8 @@ route_part_writer_hop_issue_long: mode prove
 route_part_writer_hop_drain_long: mode prove
 route_part_shape_long: mode bmc
 route_part_shape_long: depth 80
+stats_clean: mode prove
+stats_inject_form: mode prove
 stats_boundary: mode bmc
 stats_boundary: depth 30
 stats_exact: mode bmc
@@ -235,6 +239,8 @@ route_part_writer_drain_long: abc pdr
 route_part_writer_hop_issue_long: abc pdr
 route_part_writer_hop_drain_long: abc pdr
 route_part_shape_long: abc bmc3
+stats_clean: abc pdr
+stats_inject_form: abc pdr
 stats_boundary: abc bmc3
 stats_exact: abc bmc3
 stats_inject: abc bmc3
@@ -360,10 +366,12 @@ route_part_writer_drain_long: chformal -assert -remove t:$check c:*route_drain_b
 route_part_writer_hop_issue_long: chformal -assert -remove t:$check c:*route_hop_issue_bound c:*route_hop_issue_forward c:route_writer_model %u %u %d
 route_part_writer_hop_drain_long: chformal -assert -remove t:$check c:*route_hop_drain_bound c:*route_hop_drain_forward c:route_writer_model %u %u %d
 route_part_shape_long: chformal -assert -remove t:$check c:*route_chain_steps c:*route_op_steps c:*trie_descent_levels %u %u %d
-stats_boundary: chformal -assert -remove c:stats_read_exact c:stats_read_clear_exact c:stats_clear_kind_no_counts c:stats_error_no_counts c:stats_no_error c:stats_no_uncorrectable
-stats_boundary_long: chformal -assert -remove c:stats_read_exact c:stats_read_clear_exact c:stats_clear_kind_no_counts c:stats_error_no_counts c:stats_no_error c:stats_no_uncorrectable
-stats_exact: chformal -assert -remove c:stats_response_requested c:stats_response_bound c:stats_boundary_after_entry c:stats_boundary_after_commit c:stats_boundary_seen c:stats_boundary_order
-stats_exact_long: chformal -assert -remove c:stats_response_requested c:stats_response_bound c:stats_boundary_after_entry c:stats_boundary_after_commit c:stats_boundary_seen c:stats_boundary_order
+stats_clean: chformal -assert -remove c:stats_read_exact c:stats_read_clear_exact c:stats_response_bound c:stats_boundary_after_entry c:stats_boundary_after_commit c:stats_boundary_seen c:stats_boundary_order
+stats_inject_form: chformal -assert -remove c:stats_read_exact c:stats_read_clear_exact c:stats_response_bound c:stats_boundary_after_entry c:stats_boundary_after_commit c:stats_boundary_seen c:stats_boundary_order
+stats_boundary: chformal -assert -remove c:stats_response_requested c:stats_read_exact c:stats_read_clear_exact c:stats_clear_kind_no_counts c:stats_error_no_counts c:stats_no_error c:stats_no_uncorrectable
+stats_boundary_long: chformal -assert -remove c:stats_response_requested c:stats_read_exact c:stats_read_clear_exact c:stats_clear_kind_no_counts c:stats_error_no_counts c:stats_no_error c:stats_no_uncorrectable
+stats_exact: chformal -assert -remove c:stats_clear_kind_no_counts c:stats_error_no_counts c:stats_no_error c:stats_no_uncorrectable c:stats_response_requested c:stats_response_bound c:stats_boundary_after_entry c:stats_boundary_after_commit c:stats_boundary_seen c:stats_boundary_order
+stats_exact_long: chformal -assert -remove c:stats_clear_kind_no_counts c:stats_error_no_counts c:stats_no_error c:stats_no_uncorrectable c:stats_response_requested c:stats_response_bound c:stats_boundary_after_entry c:stats_boundary_after_commit c:stats_boundary_seen c:stats_boundary_order
 stats_cover: chformal -assert -remove
 check: chformal -cover -remove
 
