@@ -980,8 +980,8 @@ against some guess. Each property is one assertion of the harness:
 PDR proves the response, clear-of-the-kind and error assertions unbounded,
 with and without injection. The other assertions are bounded checks. The
 count assertions compare running sums with the unit's coded copies, and
-each further cycle costs about twice the one before. PDR did not close the
-boundary assertions within 15 minutes. Note that ``stats_response_bound``
+each further cycle costs about twice the one before. PDR did not close any
+boundary assertion in eight to ten minutes. Note that ``stats_response_bound``
 can only fail 41 cycles after a request, so of the proof tasks only
 ``stats_boundary_long`` checks it.
 
