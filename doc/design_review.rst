@@ -1157,7 +1157,9 @@ before the unit's first commit.
        clearing read's own bypass sees their sums.
      - ``top_counters: counters_clear_sweep`` (a read with clear and a
        clear of the kind at 16 consecutive offsets against a hot flow),
-       ``stats: test_clear_meets_updates``, the counter proof
+       ``stats: test_clear_meets_updates``, the counter proofs
+       ``stats_exact`` and ``stats_boundary`` (bounded at 13 and 30
+       cycles) and the checker of every simulation of the unit
      - make ci
    * - K2
      - moderate
@@ -1253,7 +1255,8 @@ before the unit's first commit.
      - A flag set by a clear wins over a write-back's flag clear, an
        update in its write cycle counts as written, and one definition of
        an update in flight serves both the kill and the read's source.
-     - ``stats: test_clear_meets_updates``, the counter proof
+     - ``stats: test_clear_meets_updates`` (a clear beside an update at
+       every stage, the write stage included), ``stats_exact``
      - make ci
    * - L5
      - minor

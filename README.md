@@ -189,6 +189,16 @@ the block before:
   `make regress` passes 2^32 bytes. The reference model counts every
   lookup by the ids that the result names after checking them against the
   winner, or against the tied ACL rules.
+- A checker (rtl/sol_stats_chk.sv) keeps reference counts in every
+  simulation of the unit and checks each read exactly at its boundary.
+  The proofs of `make formal` run the unit at two counters per kind with
+  4-bit counts: the response, clear-of-the-kind and error rules are proved
+  unbounded (`stats_clean`, `stats_inject_form`), the exact counts are
+  bounded at 13 cycles (`stats_exact`, `stats_inject`, `stats_wrap`) and
+  the boundary rules at 30 (`stats_boundary`), with longer forms in `make
+  regress`.
+- Mutant rows M056 to M058 are the counter unit's share, drawn by
+  dv/mutants/draw.py, and the stats set kills all three.
 
 ## Use
 
@@ -411,6 +421,19 @@ daa4bec (Measured results).
   lookup that wins the entry. It stays because removing it needs a list
   of the slots taken recently in the queue.
 
+- The refresh walk of a counter kind runs only in cycles with neither an
+  update nor a host read of that kind (interface specification, Per-entry
+  counters; doc/design_review.rst, L3). A stream that wins an entry of the
+  kind in every cycle stops it, so cold counters are not scrubbed and an
+  armed `ERR_INJECT[6:5]` waits for the next update of its counter. At the
+  router's line rate at least one cycle in four is free. It stays because
+  both RAM ports of each copy are taken in such cycles.
+- An update of one counter in the cycle of a host read of another counter
+  of its kind reads copy 1 only, so a double error in copy 1 restarts that
+  counter even when copy 2 holds the count (L2). An update in any other
+  cycle reads both copies. It stays because the second copy's read port
+  belongs to the host in that cycle.
+
 ### Verification gaps
 
 - The route engine's completion bound (303 cycles, `route_done_bound`) is
@@ -477,6 +500,20 @@ daa4bec (Measured results).
   the completion's commit sequence number, while the aimed phase finds the
   commit from the answers (doc/testplan.rst, Not covered yet). Traffic is
   not affected.
+- The exact counts of the counter unit are proved only to 13 cycles at two
+  counters per kind, and to 15 in `make regress` (`stats_exact_long`),
+  because no unbounded engine closed them. At that depth a proof covers
+  one read after any history of lookups, resets and clears. The checker
+  checks every read of every simulation exactly, at every size. The
+  40-cycle response bound is proved only by `stats_boundary_long` (60
+  cycles, `make regress`) and checked in every simulation.
+- The top-level sets cannot reach the 40-bit packet and 56-bit byte wraps,
+  because counters cannot be preset. The unit sets wrap 5-bit and 9-bit
+  counts (`stats`), and `top_counters_long` passes 2^32 bytes.
+- A counter that restarts after an uncorrectable word is told to the
+  reference model by the error tests, and the unit checker leaves it out of
+  its count checks until it is next zeroed.
+
 ### Implementation and process
 
 - The layout build is laid out unit by unit (`make pnr`), because it is far
@@ -503,3 +540,13 @@ daa4bec (Measured results).
 - The trie's register path stack and the move list are sized for the
   longest IPv6 path and chain, about 5,300 flops at the release size. This
   costs area only.
+- The counter unit's add loop (base select and 56-bit add, one cycle) is
+  the latest path of both builds in `make synth` of d330a47: +60 ps
+  estimated slack at 400 MHz in the release build, against the 50 ps
+  margin, and +9 ps in the layout build, which aims at the full period and
+  is judged at zero (+54 ps when aimed like the release build). A change
+  that moves the far and RAM bases into a decode-stage register is held in
+  reserve (syn/README.rst). Release 1.1 adds 80,381 um2 (16%) to the
+  release build, most of it in the counters' 256 register-file macros.
+- The zero flags are 4,096 flops per kind at the release size, with a
+  4,096-way read per update. This costs area only.
