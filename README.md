@@ -238,8 +238,9 @@ runs, in doc/testplan.rst).
 `.ci/run` must end within 90 minutes on two cores and aims at 30 minutes on
 eight. The times of the release runs are under Measured results, and `make
 ci-expect` prints the time that the list schedule expects from
-dv/ci_seconds.txt (about 78 minutes on two cores and 19 on eight for this
-version, whose two-core run took 66.6).
+dv/ci_seconds.txt (about 91 minutes on two cores and 22 on eight for
+release 1.1; for the version before it the schedule expected 78 minutes
+on two cores and the run took 66.6).
 
 `make regress`, which is run before each release, holds the release-size
 forms of the compact sets (`NAME_release`, the same test module on the
@@ -262,6 +263,24 @@ commands and versions are in tools/README.rst.
 
 ## Measured results
 
+### Release 1.1
+
+Release 1.1 is commit e7a4ec7. Its runs were made on clean clones of that
+commit on one eight-core machine, the two `.ci/run` runs at the same time
+on separate cores.
+
+| run | cores | wall time | result |
+|---|---|---|---|
+| `.ci/run` on a clean clone with an empty HOME, under `taskset -c 2-7` (make -j6), beside the two-core run | 6 | 34.3 minutes (2,055 s; aim 30 on eight) | passed: lint and elaboration of both builds, 668 tests passed and 3 placement model cases skipped, 50 proof tasks, coverage 99.9% of lines (3,573 of 3,575) and 98.9% of branches (1,392 of 1,408) with every cover point bin hit (sol_stats.sv and sol_stats_kind.sv at 100% of both), 51 mutants killed and 2 waived of 53 |
+| `make synth` on d330a47 (the RTL of e7a4ec7) | 3 threads | 11.9 and 1.6 minutes | passed: release build +60 ps estimated slack at 400 MHz (+72.1 ps by the ideal clock), 1,710,768 cells, 581,328 um2, 288 register-file macros (256 of them counters); layout build +9 ps at its full-period aim (-123.4 ps by the ideal clock), 238,736 cells, 52,060 um2 (syn/README.rst) |
+| `make pnr` on d330a47 | 4 | 29 minutes | passed: 15 units routed with no router DRC violation, `sol_stats` among them (11,512 cells, 8 register files, +389.7 ps setup at WC, +20.2 ps hold at BC), no negative slack at either corner (worst hold +9.7 ps at BC in `sol_slot_writer`), every routed unit proved equal to its RTL with no x left free, `layout_smoke` on the netlist and reset from X passed |
+
+| result | value | measured by |
+|---|---|---|
+| counter read, from `csr_stats_req_valid` to the response | 5 cycles when the read waits for no completion; the unit adds at most 24 cycles of wait for the boundary, and the top-level sets see CNT_STATUS.done within 40 cycles of the W transfer in every read | `make ci` (stats, top_counters) |
+| counting at one lookup per cycle, both kinds | every read and read with clear exact at its boundary, for a hot flow, alternating ids, clears at 16 offsets, through moves, slides, repairs and an id rewrite | `make ci` (top_counters, top_counters_layout) |
+| counter proofs at two counters per kind, 4-bit counts | response, clear-of-the-kind and error rules proved unbounded; exact counts with and without clear bounded at 13 cycles, boundary rules at 30 | `make formal` (in `make ci`) |
+
 ### Runs after release 1.0
 
 The runs below were made on clean clones on one eight-core machine.
@@ -279,11 +298,9 @@ documents and one bench), or of cff27cb.
 | `make synth` on 8616df2 (RTL of 54b953c), under `taskset -c 2-7` beside the two-core `.ci/run` | 6 | 9.5 minutes (569 s) | passed: release build +90 ps estimated slack at 400 MHz (+433.8 ps by the ideal clock), 1,634,021 cells, 499,994 um2; layout build +134 ps (+127.3 ps), 218,253 cells, 46,753 um2 |
 | `make coverage COV_DROPPED=` (every set under coverage) and `make coverage-redundant`, on commit b588cd1, whose RTL is that of 285bcc0 | 7 | 31.7 minutes | passed: 54 sets, the same line, branch and bin figures with and without the 36 dropped sets (doc/testplan.rst, Coverage runs). The drop list was not judged again for the lost-entry RTL, and the new sets `top_lost` and `top_seq_wrap` keep their coverage runs |
 
-`make pnr` and `make model` were not run after release 1.0. Their figures
-below are those of daa4bec, and the units changed since are the bank, the
-associated-data unit, the command unit, the register unit, the scrub, the
-slot writer (with its new lost-mark unit), the route engine and the bank
-map's checker.
+`make model` was not run after release 1.0, so its figures below are those
+of daa4bec. The figures of `make pnr` under Release 1.0 are superseded by
+the run of release 1.1 above.
 
 | result | value | measured by |
 |---|---|---|
@@ -520,11 +537,12 @@ daa4bec (Measured results).
   above 40,000 cells. A path between two units is timed as two halves under
   the port budgets of syn/sol_tcam.sdc, and only `make synth` times the
   path from the slot writer through the bank write decode into a bank
-  whole, and its worst estimated slack for the layout build is +134 ps at
-  400 MHz (`make synth` of 8616df2). Traffic is not affected at the timed figures.
-- The slot writer has the smallest hold slack of the layout, 8.5 ps at BC
+  whole. Its worst estimated slack for the layout build is +9 ps at 400 MHz
+  (`make synth` of d330a47, on the counter add loop). Traffic is not
+  affected at the timed figures.
+- The slot writer has the smallest hold slack of the layout, 9.7 ps at BC
   from the shadow write stage to the write data of a shadow macro (`make
-  pnr`), 3.5 ps above the repair margin. No slack is
+  pnr` of d330a47). No slack is
   negative, so traffic is not affected at the signed-off corners. This is
   the first path to check when the flow or the writer changes.
 - The associated-data macros of the release build are never laid out. The
@@ -532,11 +550,9 @@ daa4bec (Measured results).
   is used, so `make pnr` lays out the shadow store and node store macros
   but builds these RAMs from flops, and the release build's 32
   associated-data macros are timed only by `make synth`, at the macros' one
-  library corner. In `make synth` of 8616df2 the release build's latest
-  path by the layout estimate runs from the row-select copies of the
-  writer's commit stage through the shadow encoders into the shadow write
-  stage (+90 ps estimated for the whole build, +433.8 ps by the ideal
-  clock). syn/README.rst lists the paths of the earlier run of 2dffd83.
+  library corner. The same holds for the 256 counter macros of the release
+  build, while the layout build's eight counter macros are laid out.
+  syn/README.rst lists the latest paths of `make synth` of d330a47.
 - The trie's register path stack and the move list are sized for the
   longest IPv6 path and chain, about 5,300 flops at the release size. This
   costs area only.
