@@ -1131,7 +1131,7 @@ specification and found K1 to K5, which the plan already carried when the
 specification was written. A second, fresh reviewer got the requirements,
 the counter sections of the specification and the unit plan and found L1 to
 L6. The fixes of L1 to L6 went into the specification and the unit plan
-before the unit's first commit.
+before the unit's first commit, and into its RTL in the commit after it.
 
 .. list-table::
    :header-rows: 1
