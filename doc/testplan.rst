@@ -1136,9 +1136,11 @@ can only fail 41 cycles after a request, so of the proof tasks only
      - every assertion but the two that need a clean run, with
        ``csr_stats_inject`` free. A counter reported uncorrectable is left
        out of the count checks until it is zeroed.
-   * - ``stats_wrap``
+   * - ``stats_wrap_long``
      - 13
      - every assertion, sequence numbers from six lookups below 2\ :sup:`32`
+       (``make regress``; ``make ci`` covers the wrap in simulation with
+       the unit set ``stats_wrap`` and ``top_seq_wrap``)
    * - ``stats_boundary``
      - 30
      - the response bound and the boundary assertions
@@ -1158,7 +1160,8 @@ the long form reaches a read behind a zeroing. The checker
 ``rtl/sol_stats_chk.sv`` holds the same rules as concurrent assertions at
 any size. It is in the checker list of the top-level builds and in the
 file list of the unit bench, and the unit sets ``stats``, ``stats_layout``,
-``stats_wrap`` and ``stats_release`` pass with it.
+``stats_wrap`` and ``stats_release`` (the release size, in ``make
+regress``) pass with it.
 
 The model and generator have their own unit tests (``dv/model/test_*.py``
 and ``dv/gen/test_gen.py``). They run with pytest, together with the

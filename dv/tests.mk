@@ -506,7 +506,8 @@ REGRESS_TESTS += top_router_sizes
 
 # PER-ENTRY COUNTERS
 # The proof size keeps eight counters per kind and short counts that wrap
-# (dv/stats/tb_stats.sv); the release form has 4,096 counters of full width.
+# (dv/stats/tb_stats.sv). The release form, with 4,096 counters of full
+# width, runs in make regress.
 TESTS += stats
 stats_TOP = tb_stats
 stats_F = dv/stats/tb.f
@@ -514,7 +515,7 @@ stats_MOD = test_stats
 stats_PYDIR = dv/stats
 stats_DEFS = +define+SOL_CFG_PROOF
 
-TESTS += stats_release
+REGRESS_TESTS += stats_release
 stats_release_TOP = tb_stats
 stats_release_F = dv/stats/tb.f
 stats_release_MOD = test_stats

@@ -63,7 +63,7 @@ stats_inject_form stats_upsets check
 stats_boundary stats check
 stats_exact stats check
 stats_inject stats_upsets check
-stats_wrap stats_seq_wrap check
+stats_wrap_long stats_seq_wrap check
 stats_cover stats_upsets
 stats_boundary_long stats check
 stats_exact_long stats check
@@ -168,8 +168,8 @@ stats_exact: mode bmc
 stats_exact: depth 13
 stats_inject: mode bmc
 stats_inject: depth 13
-stats_wrap: mode bmc
-stats_wrap: depth 13
+stats_wrap_long: mode bmc
+stats_wrap_long: depth 13
 stats_cover: mode cover
 stats_cover: depth 20
 stats_boundary_long: mode bmc
@@ -244,7 +244,7 @@ stats_inject_form: abc pdr
 stats_boundary: abc bmc3
 stats_exact: abc bmc3
 stats_inject: abc bmc3
-stats_wrap: abc bmc3
+stats_wrap_long: abc bmc3
 stats_cover: smtbmc yices
 stats_boundary_long: abc bmc3
 stats_exact_long: abc bmc3

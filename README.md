@@ -176,7 +176,8 @@ the block before:
   Per-entry counter review, K1 to K5 and L1 to L6).
 - Tests: the unit sets `stats` (8 counters, short counts), `stats_layout`,
   `stats_release` and `stats_wrap` (sequence numbers across 2^32) with a
-  Python model of the unit; the top-level sets `top_counters` (both kinds
+  Python model of the unit (`stats_release` in `make regress`); the
+  top-level sets `top_counters` (both kinds
   at one lookup per cycle, a hot flow and alternating ids, reads with
   clear and clears of a kind swept over 16 offsets against a hot flow,
   reads after a delete's and a rewrite's completion, counting through
@@ -194,9 +195,9 @@ the block before:
   The proofs of `make formal` run the unit at two counters per kind with
   4-bit counts: the response, clear-of-the-kind and error rules are proved
   unbounded (`stats_clean`, `stats_inject_form`), the exact counts are
-  bounded at 13 cycles (`stats_exact`, `stats_inject`, `stats_wrap`) and
-  the boundary rules at 30 (`stats_boundary`), with longer forms in `make
-  regress`.
+  bounded at 13 cycles (`stats_exact`, `stats_inject`) and the boundary
+  rules at 30 (`stats_boundary`), with longer forms and the wrap form
+  (`stats_wrap_long`) in `make regress`.
 - Mutant rows M056 to M058 are the counter unit's share, drawn by
   dv/mutants/draw.py, and the stats set kills all three.
 
@@ -240,7 +241,10 @@ eight. The times of the release runs are under Measured results, and `make
 ci-expect` prints the time that the list schedule expects from
 dv/ci_seconds.txt (about 91 minutes on two cores and 22 on eight for
 release 1.1; for the version before it the schedule expected 78 minutes
-on two cores and the run took 66.6).
+on two cores and the run took 66.6). After the two-core run of release 1.1
+took 90.7 minutes, the release-size unit set `stats_release` and the wrap
+form of the counter proofs (`stats_wrap_long`) moved to `make regress`,
+which brings the expected two-core time to 88 minutes.
 
 `make regress`, which is run before each release, holds the release-size
 forms of the compact sets (`NAME_release`, the same test module on the
@@ -265,12 +269,14 @@ commands and versions are in tools/README.rst.
 
 ### Release 1.1
 
-Release 1.1 is commit e7a4ec7. Its runs were made on clean clones of that
-commit on one eight-core machine, the two `.ci/run` runs at the same time
-on separate cores.
+The runs below were made on clean clones of commit e7a4ec7, which holds the
+RTL and tests of release 1.1, on one eight-core machine, the two `.ci/run`
+runs at the same time on separate cores. Later commits move two jobs from
+`make ci` to `make regress` and change documents only.
 
 | run | cores | wall time | result |
 |---|---|---|---|
+| `.ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` (make -j2), beside the six-core run and then `make regress` on the other cores | 2 | 90.7 minutes (5,442 s; target 90) | passed, with the same results as the six-core run below. The jobs took 1.04 times their expected seconds. This misses the 90-minute target by 42 s (Known issues) |
 | `.ci/run` on a clean clone with an empty HOME, under `taskset -c 2-7` (make -j6), beside the two-core run | 6 | 34.3 minutes (2,055 s; aim 30 on eight) | passed: lint and elaboration of both builds, 668 tests passed and 3 placement model cases skipped, 50 proof tasks, coverage 99.9% of lines (3,573 of 3,575) and 98.9% of branches (1,392 of 1,408) with every cover point bin hit (sol_stats.sv and sol_stats_kind.sv at 100% of both), 51 mutants killed and 2 waived of 53 |
 | `make synth` on d330a47 (the RTL of e7a4ec7) | 3 threads | 11.9 and 1.6 minutes | passed: release build +60 ps estimated slack at 400 MHz (+72.1 ps by the ideal clock), 1,710,768 cells, 581,328 um2, 288 register-file macros (256 of them counters); layout build +9 ps at its full-period aim (-123.4 ps by the ideal clock), 238,736 cells, 52,060 um2 (syn/README.rst) |
 | `make pnr` on d330a47 | 4 | 29 minutes | passed: 15 units routed with no router DRC violation, `sol_stats` among them (11,512 cells, 8 register files, +389.7 ps setup at WC, +20.2 ps hold at BC), no negative slack at either corner (worst hold +9.7 ps at BC in `sol_slot_writer`), every routed unit proved equal to its RTL with no x left free, `layout_smoke` on the netlist and reset from X passed |
@@ -532,6 +538,14 @@ daa4bec (Measured results).
   its count checks until it is next zeroed.
 
 ### Implementation and process
+
+- The two-core `.ci/run` of release 1.1 (e7a4ec7) took 90.7 minutes, 42 s
+  over the 90-minute target, while the six-core run and then `make
+  regress` used the other six cores. Its jobs ran at 1.04 times their
+  expected seconds. Moving `stats_release` and `stats_wrap_long` to `make
+  regress` afterwards takes about 3 minutes off the expected two-core time
+  (`make ci-expect`: 88 minutes), but the two-core time of that commit was
+  not measured.
 
 - The layout build is laid out unit by unit (`make pnr`), because it is far
   above 40,000 cells. A path between two units is timed as two halves under
