@@ -278,6 +278,7 @@ runs at the same time on separate cores. Later commits move two jobs from
 |---|---|---|---|
 | `.ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` (make -j2), beside the six-core run and then `make regress` on the other cores | 2 | 90.7 minutes (5,442 s; target 90) | passed, with the same results as the six-core run below. The jobs took 1.04 times their expected seconds. This misses the 90-minute target by 42 s (Known issues) |
 | `.ci/run` on a clean clone with an empty HOME, under `taskset -c 2-7` (make -j6), beside the two-core run | 6 | 34.3 minutes (2,055 s; aim 30 on eight) | passed: lint and elaboration of both builds, 668 tests passed and 3 placement model cases skipped, 50 proof tasks, coverage 99.9% of lines (3,573 of 3,575) and 98.9% of branches (1,392 of 1,408) with every cover point bin hit (sol_stats.sv and sol_stats_kind.sv at 100% of both), 51 mutants killed and 2 waived of 53 |
+| `make regress` on e7a4ec7, under `taskset -c 2-7` (make -j6), beside the two-core run, stopped after 91 minutes so that the release could land | 6 | 91 minutes, 47 of 180 jobs finished | every finished job passed: 17 long proof tasks (`stats_exact_long` bounded at 15 cycles in 1,751 s, `stats_boundary_long` at 60 cycles in 2,270 s, every route task), 15 test sets (`top_counters_long` with 2^32 bytes, and the release forms of 14 compact sets), 11 coverage runs of the release model (`top_counters_release`, `top_counter_regs_release`, `top_counter_errors_release` and `top_seq_wrap_release` among them). The other 133 jobs, most of them seed forms and release forms, did not run, and neither did `make coverage-release` |
 | `make synth` on d330a47 (the RTL of e7a4ec7) | 3 threads | 11.9 and 1.6 minutes | passed: release build +60 ps estimated slack at 400 MHz (+72.1 ps by the ideal clock), 1,710,768 cells, 581,328 um2, 288 register-file macros (256 of them counters); layout build +9 ps at its full-period aim (-123.4 ps by the ideal clock), 238,736 cells, 52,060 um2 (syn/README.rst) |
 | `make pnr` on d330a47 | 4 | 29 minutes | passed: 15 units routed with no router DRC violation, `sol_stats` among them (11,512 cells, 8 register files, +389.7 ps setup at WC, +20.2 ps hold at BC), no negative slack at either corner (worst hold +9.7 ps at BC in `sol_slot_writer`), every routed unit proved equal to its RTL with no x left free, `layout_smoke` on the netlist and reset from X passed |
 
@@ -523,6 +524,11 @@ daa4bec (Measured results).
   the completion's commit sequence number, while the aimed phase finds the
   commit from the answers (doc/testplan.rst, Not covered yet). Traffic is
   not affected.
+- `make regress` was not run in full on release 1.1. It was stopped after
+  47 of its 180 jobs so that the release could land, and every finished
+  job passed (Measured results). The seed forms 2 to 5 of every compact
+  set, most release forms and `make coverage-release` did not run on this
+  RTL.
 - The exact counts of the counter unit are proved only to 13 cycles at two
   counters per kind, and to 15 in `make regress` (`stats_exact_long`),
   because no unbounded engine closed them. At that depth a proof covers
