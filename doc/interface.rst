@@ -989,6 +989,7 @@ Registers
 
 Registers are 32 bits wide. Only full-word writes are accepted: a write with
 ``WSTRB`` other than ``0xF`` changes nothing and returns SLVERR. An address
+that the register table does not list is outside the map. An address
 outside the map or not a multiple of 4 returns SLVERR, and a read of it
 returns 0. Inside the map every access returns OKAY: bits not named read 0
 and ignore writes, a write to a read-only register is ignored, and a read of
