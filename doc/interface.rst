@@ -993,8 +993,9 @@ that the register table does not list is outside the map. An address
 outside the map or not a multiple of 4 returns SLVERR, and a read of it
 returns 0. Inside the map every access returns OKAY: bits not named read 0
 and ignore writes, a write to a read-only register is ignored, and a read of
-a write-only register returns 0. The slave serves one access at a time, a
-write before a read when both are waiting. Access types: RO read only, RW
+a write-only register returns 0. A write takes effect at an edge after its
+W transfer and no later than its B transfer. The slave serves one access at
+a time, a write before a read when both are waiting. Access types: RO read only, RW
 read and write, W1C write one to clear, WO write only, WC read only with any
 write clearing it (reads never clear).
 
@@ -1192,10 +1193,9 @@ ignore writes. Their response is free (OKAY or SLVERR).
 ID, CONFIG and VERSION identify the block. ID is the same in every build,
 CONFIG tells the builds apart by their size, and VERSION gives the release.
 
-WC counters wrap at 2\ :sup:`32`. A clearing write takes effect at an edge
-after its W transfer and no later than its B transfer. An event in the
-cycle of the clear is counted after it, and an event between the W and the
-B transfer can fall on either side of the clear. LOOKUP_CNT counts every lookup whose
+WC counters wrap at 2\ :sup:`32`. An event in the cycle in which a
+clearing write takes effect is counted after the clear, and an event
+between the W and the B transfer can fall on either side of it. LOOKUP_CNT counts every lookup whose
 profile selects the table, whether or not the table owns banks. When the
 route and the ACL winner of one lookup both have associated-data code
 errors, the error counters go up by two and AD_ERR_SLOT keeps the route
