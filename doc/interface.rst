@@ -995,8 +995,9 @@ returns 0. Inside the map every access returns OKAY: bits not named read 0
 and ignore writes, a write to a read-only register is ignored, and a read of
 a write-only register returns 0. A write takes effect at an edge after its
 W transfer and no later than its B transfer. The slave serves one access at
-a time, a write before a read when both are waiting. Access types: RO read only, RW
-read and write, W1C write one to clear, WO write only, WC read only with any
+a time, a write before a read when both are waiting. A write is waiting
+once both its AW and its W are offered. Access types: RO read only, RW read
+and write, W1C write one to clear, WO write only, WC read only with any
 write clearing it (reads never clear).
 
 .. list-table::
