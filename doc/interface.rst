@@ -451,9 +451,10 @@ Stream and acceptance
 ~~~~~~~~~~~~~~~~~~~~~
 
 A command is one to seven 128-bit beats, the last with TLAST.
-``s_axis_cmd_tready`` is a register. It is high while no command executes,
-the initialization has finished and the completion queue has room, and it
-drops in the cycle after a last beat is accepted. Accepting the last beat
+``s_axis_cmd_tready`` is a register. It is high while no command executes
+(STATUS[1] is 0), the route engine has finished its trie bookkeeping, the
+initialization has finished and the completion queue has room, and it drops
+in the cycle after a last beat is accepted. Accepting the last beat
 starts execution, and the update latency targets are measured from that edge
 to the commit. Queueing of commands happens upstream of the block. Beats past
 the seventh are accepted and discarded until TLAST, and the command completes
@@ -1019,7 +1020,8 @@ write clearing it (reads never clear).
    * - 0x0008
      - STATUS
      - RO
-     - [0] init_done, [1] command executing
+     - [0] init_done, [1] set from the acceptance of a command's last beat
+       until its completion is queued
    * - 0x000C
      - SEQ
      - RO
