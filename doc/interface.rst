@@ -558,13 +558,16 @@ Completion
    * - [79:64]
      - number of moves the command made
    * - [80]
-     - HIT_QUERY: the entry's hit bit before any clear, 0 on failure
+     - HIT_QUERY: the entry's hit bit before any clear
    * - [127:96]
      - detail: the failing slot for SHADOW_ERROR (bank in [15:8], row in
        [7:0]) with [16] set when the command froze its table and [17] set
        (slot 0) when it was refused because its table is frozen, the
        reason code for MALFORMED, the source slot of a skipped restore hop
        for a ROUTE_DELETE that completes OK, 0 otherwise
+
+Bits not named are 0, and [80] is 0 except for a HIT_QUERY that completes
+OK.
 
 .. list-table::
    :header-rows: 1
