@@ -960,7 +960,8 @@ Host reads. Software selects a counter in CNT_SEL and writes CNT_CMD:
   never below the commit sequence of a completion that left
   ``m_axis_cpl`` before the edge of the CNT_CMD write's W transfer, so a
   read issued after a delete's or a rewrite's completion holds every count
-  of the old entry or id.
+  of the old entry or id. ``B`` is at most the sequence number of the first
+  request accepted 16 or more edges after the W transfer.
 - CNT_STATUS.busy is set from the W transfer of the command until done is
   set, which takes at most 40 cycles under any traffic: the read waits at
   most 24 cycles for its boundary and then completes in a fixed number of
@@ -1201,8 +1202,11 @@ CONFIG tells the builds apart by their size, and VERSION gives the release.
 
 WC counters wrap at 2\ :sup:`32`. An event in the cycle in which a
 clearing write takes effect is counted after the clear, and an event
-between the W and the B transfer can fall on either side of it. LOOKUP_CNT counts every lookup whose
-profile selects the table, whether or not the table owns banks. When the
+between the W and the B transfer can fall on either side of it. A lookup
+accepted at edge ``t`` counts in AD_CORR_CNT and AD_UNCORR_CNT at edge
+``t+10``, and in LOOKUP_CNT, HIT_CNT and the per-entry counters of its
+winners at edge ``t+11``. LOOKUP_CNT counts every lookup whose profile
+selects the table, whether or not the table owns banks. When the
 route and the ACL winner of one lookup both have associated-data code
 errors, the error counters go up by two and AD_ERR_SLOT keeps the route
 slot. A poisoned winner is not counted (Lost entries). Slots in
