@@ -870,15 +870,17 @@ Hit bits
 
 Every row has a hit bit, and an entry's hit bit is the bit of its first row.
 The bits of the other rows of a wide entry stay 0. A lookup sets the bit of
-each winning entry, also when its associated data is uncorrectable. The bits
-are read through the HIT registers and cleared by writing ones to them, or
-read and cleared in order with commands by HIT_QUERY. In a managed table
+each winning entry, also when its associated data is uncorrectable. Every
+write or invalidation of an entry by a command clears its bit at its commit,
+except the rewrite of a present route key, which keeps it, and a move, whose
+bit follows the entry at the retirement of its old slot. The bits are read
+through the HIT registers and cleared by writing ones to them, or read and
+cleared in order with commands by HIT_QUERY. In a managed table
 entries move, so only HIT_QUERY names an entry reliably, and a HIT register
 clear clears whichever entry holds that row at the time. A lookup accepted
 eight or more edges before the W transfer of a HIT register clear has its set
 cleared, a lookup accepted after the B transfer keeps it, and a lookup
-accepted in between may do either. When a managed table moves an entry, the
-hit bit follows the entry at the retirement of its old slot.
+accepted in between may do either.
 
 Per-entry counters
 ------------------
