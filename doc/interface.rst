@@ -689,6 +689,8 @@ one bank ``P`` of rank ``k = floor(pf / E)``. The bank then takes rank ``k``
 when ``pf - kE <= (k+1)E - pe`` and rank ``k + 1`` otherwise, and the entries
 of ``P`` between the new bank and the free entries slide across it: each
 moves to the same row of the new bank, at most ``E / 2`` of them.
+The slides start at the entry of ``P`` next to the new bank and go toward
+the free entries.
 
 Every slide source is checked in the shadow store first, and an
 uncorrectable one fails the command with SHADOW_ERROR, no switch and no
