@@ -451,9 +451,10 @@ Stream and acceptance
 ~~~~~~~~~~~~~~~~~~~~~
 
 A command is one to seven 128-bit beats, the last with TLAST.
-``s_axis_cmd_tready`` is a register. It is high while no command executes,
-the initialization has finished and the completion queue has room, and it
-drops in the cycle after a last beat is accepted. Accepting the last beat
+``s_axis_cmd_tready`` is a register. It is high while no command executes
+(STATUS[1] is 0), the route engine has finished its trie bookkeeping, the
+initialization has finished and the completion queue has room, and it drops
+in the cycle after a last beat is accepted. Accepting the last beat
 starts execution, and the update latency targets are measured from that edge
 to the commit. Queueing of commands happens upstream of the block. Beats past
 the seventh are accepted and discarded until TLAST, and the command completes
@@ -557,13 +558,16 @@ Completion
    * - [79:64]
      - number of moves the command made
    * - [80]
-     - HIT_QUERY: the entry's hit bit before any clear, 0 on failure
+     - HIT_QUERY: the entry's hit bit before any clear
    * - [127:96]
      - detail: the failing slot for SHADOW_ERROR (bank in [15:8], row in
        [7:0]) with [16] set when the command froze its table and [17] set
        (slot 0) when it was refused because its table is frozen, the
        reason code for MALFORMED, the source slot of a skipped restore hop
        for a ROUTE_DELETE that completes OK, 0 otherwise
+
+Bits not named are 0, and [80] is 0 except for a HIT_QUERY that completes
+OK.
 
 .. list-table::
    :header-rows: 1
@@ -685,6 +689,8 @@ one bank ``P`` of rank ``k = floor(pf / E)``. The bank then takes rank ``k``
 when ``pf - kE <= (k+1)E - pe`` and rank ``k + 1`` otherwise, and the entries
 of ``P`` between the new bank and the free entries slide across it: each
 moves to the same row of the new bank, at most ``E / 2`` of them.
+The slides start at the entry of ``P`` next to the new bank and go toward
+the free entries.
 
 Every slide source is checked in the shadow store first, and an
 uncorrectable one fails the command with SHADOW_ERROR, no switch and no
@@ -866,15 +872,17 @@ Hit bits
 
 Every row has a hit bit, and an entry's hit bit is the bit of its first row.
 The bits of the other rows of a wide entry stay 0. A lookup sets the bit of
-each winning entry, also when its associated data is uncorrectable. The bits
-are read through the HIT registers and cleared by writing ones to them, or
-read and cleared in order with commands by HIT_QUERY. In a managed table
+each winning entry, also when its associated data is uncorrectable. Every
+write or invalidation of an entry by a command clears its bit at its commit,
+except the rewrite of a present route key, which keeps it, and a move, whose
+bit follows the entry at the retirement of its old slot. The bits are read
+through the HIT registers and cleared by writing ones to them, or read and
+cleared in order with commands by HIT_QUERY. In a managed table
 entries move, so only HIT_QUERY names an entry reliably, and a HIT register
 clear clears whichever entry holds that row at the time. A lookup accepted
 eight or more edges before the W transfer of a HIT register clear has its set
 cleared, a lookup accepted after the B transfer keeps it, and a lookup
-accepted in between may do either. When a managed table moves an entry, the
-hit bit follows the entry at the retirement of its old slot.
+accepted in between may do either.
 
 Per-entry counters
 ------------------
@@ -956,7 +964,8 @@ Host reads. Software selects a counter in CNT_SEL and writes CNT_CMD:
   never below the commit sequence of a completion that left
   ``m_axis_cpl`` before the edge of the CNT_CMD write's W transfer, so a
   read issued after a delete's or a rewrite's completion holds every count
-  of the old entry or id.
+  of the old entry or id. ``B`` is at most the sequence number of the first
+  request accepted 16 or more edges after the W transfer.
 - CNT_STATUS.busy is set from the W transfer of the command until done is
   set, which takes at most 40 cycles under any traffic: the read waits at
   most 24 cycles for its boundary and then completes in a fixed number of
@@ -989,12 +998,15 @@ Registers
 
 Registers are 32 bits wide. Only full-word writes are accepted: a write with
 ``WSTRB`` other than ``0xF`` changes nothing and returns SLVERR. An address
+that the register table does not list is outside the map. An address
 outside the map or not a multiple of 4 returns SLVERR, and a read of it
 returns 0. Inside the map every access returns OKAY: bits not named read 0
 and ignore writes, a write to a read-only register is ignored, and a read of
-a write-only register returns 0. The slave serves one access at a time, a
-write before a read when both are waiting. Access types: RO read only, RW
-read and write, W1C write one to clear, WO write only, WC read only with any
+a write-only register returns 0. A write takes effect at an edge after its
+W transfer and no later than its B transfer. The slave serves one access at
+a time, a write before a read when both are waiting. A write is waiting
+once both its AW and its W are offered. Access types: RO read only, RW read
+and write, W1C write one to clear, WO write only, WC read only with any
 write clearing it (reads never clear).
 
 .. list-table::
@@ -1016,7 +1028,8 @@ write clearing it (reads never clear).
    * - 0x0008
      - STATUS
      - RO
-     - [0] init_done, [1] command executing
+     - [0] init_done, [1] set from the acceptance of a command's last beat
+       until its completion is queued
    * - 0x000C
      - SEQ
      - RO
@@ -1191,11 +1204,13 @@ ignore writes. Their response is free (OKAY or SLVERR).
 ID, CONFIG and VERSION identify the block. ID is the same in every build,
 CONFIG tells the builds apart by their size, and VERSION gives the release.
 
-WC counters wrap at 2\ :sup:`32`. A clearing write takes effect at an edge
-after its W transfer and no later than its B transfer. An event in the
-cycle of the clear is counted after it, and an event between the W and the
-B transfer can fall on either side of the clear. LOOKUP_CNT counts every lookup whose
-profile selects the table, whether or not the table owns banks. When the
+WC counters wrap at 2\ :sup:`32`. An event in the cycle in which a
+clearing write takes effect is counted after the clear, and an event
+between the W and the B transfer can fall on either side of it. A lookup
+accepted at edge ``t`` counts in AD_CORR_CNT and AD_UNCORR_CNT at edge
+``t+10``, and in LOOKUP_CNT, HIT_CNT and the per-entry counters of its
+winners at edge ``t+11``. LOOKUP_CNT counts every lookup whose profile
+selects the table, whether or not the table owns banks. When the
 route and the ACL winner of one lookup both have associated-data code
 errors, the error counters go up by two and AD_ERR_SLOT keeps the route
 slot. A poisoned winner is not counted (Lost entries). Slots in
@@ -1271,7 +1286,8 @@ parity is wrong on two reads in a row is refreshed from the shadow store
 raises cause 4. A bank sweep covers every row within 20,000 cycles (release
 build) while lookups and commands run, and each completed sweep counts in
 SCRUB_PASSES. The scrub also asks the writer to check every shadow word in
-turn. A word with a single-bit error is corrected and written back (cause 5),
+turn. The shadow sweep checks every shadow word within 20,000 cycles
+(release build). A word with a single-bit error is corrected and written back (cause 5),
 and an uncorrectable word is marked lost and, when it was not marked
 before, counted in SHADOW_ERR_CNT, captured in SHADOW_ERR_SLOT and raises
 cause 2 (Lost entries). The sweep writes nothing for such a word and does
