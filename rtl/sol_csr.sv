@@ -729,6 +729,32 @@ module sol_csr
     end
   end
 
+  // SETTLED STATE
+  // These copies load only while STATUS[1] is clear. A read of BANK_MAP,
+  // VALID_COUNT or TABLE_MODES must not show the map commit, slides or
+  // ripples of a command in progress.
+  logic                                    settled_load;
+  bank_map_t                               settled_map_q;
+  logic      [ NUM_BANKS-1:0][ROW_IDX_W:0] settled_count_q;
+  logic      [NUM_TABLES-1:0]              settled_managed_q;
+  logic      [NUM_TABLES-1:0]              settled_frozen_q;
+
+  assign settled_load = !cmd_csr_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_map_q     <= '0;
+      settled_count_q   <= '0;
+      settled_managed_q <= '0;
+      settled_frozen_q  <= '0;
+    end else if (settled_load) begin
+      settled_map_q     <= bankmap_csr_map;
+      settled_count_q   <= writer_valid_count;
+      settled_managed_q <= cmd_csr_table_managed;
+      settled_frozen_q  <= cmd_csr_table_frozen;
+    end
+  end
+
   // READ PATH
   // Decode cycle selects within each region, select cycle picks the region.
   logic [31:0] rd_profile_q;
@@ -772,7 +798,7 @@ module sol_csr
   bank_map_entry_t [  MAP_SLOTS-1:0] map_slots;  // unassigned past the last bank
 
   assign map_index = MAP_INDEX_W'(word_addr.word);
-  assign map_slots = $bits(map_slots)'(bankmap_csr_map);
+  assign map_slots = $bits(map_slots)'(settled_map_q);
 
   always_comb begin
     map_word = '0;
@@ -792,7 +818,7 @@ module sol_csr
       ADDR_IRQ_STATUS:       misc_value = 32'(irq_status_q);
       ADDR_IRQ_ENABLE:       misc_value = 32'(irq_enable_q);
       ADDR_ERR_INJECT:       misc_value = 32'(inject_q);
-      ADDR_TABLE_MODES:      misc_value = 32'({cmd_csr_table_frozen, cmd_csr_table_managed});
+      ADDR_TABLE_MODES:      misc_value = 32'({settled_frozen_q, settled_managed_q});
       ADDR_VERSION:          misc_value = {16'd0, 8'(VERSION_MAJOR), 8'(VERSION_MINOR)};
       ADDR_SCRUB_CTRL:       misc_value = 32'(scrub_ctrl_q);
       ADDR_SCRUB_PASSES:     misc_value = event_cnt_q[CNT_SCRUB_PASS];
@@ -835,7 +861,7 @@ module sol_csr
       rd_range_q <= range_words_q[addr_range_index];
       rd_hit_q <= hit_q[32*addr_hit_word+:32];
       rd_map_q <= map_word;
-      rd_count_q <= 32'(writer_valid_count[BANK_W'(word_addr.word)]);
+      rd_count_q <= 32'(settled_count_q[BANK_W'(word_addr.word)]);
       rd_table_cnt_q <= table_cnt_words[table_cnt_addr.table_id][table_cnt_addr.counter];
       rd_misc_q <= misc_value;
       rd_region_q[REGION_PROFILE] <= addr_is_profile;

@@ -1,4 +1,4 @@
-// Bound checks of the register port handshakes, hit-bit operations and counter commands.
+// Bound checks of the register port handshakes, hit-bit operations, counter commands and settled state.
 module sol_csr_chk
   import sol_pkg::*;
 (
@@ -24,7 +24,17 @@ module sol_csr_chk
   input stats_resp_t           stats_csr_resp,
   input stats_inject_t         csr_stats_inject,
   input logic                  cnt_busy_q,
-  input logic                  irq
+  input logic                  irq,
+  input logic                  writer_init_done,
+  input logic                  cmd_csr_busy,
+  input logic [NUM_TABLES-1:0] cmd_csr_table_managed,
+  input logic [NUM_TABLES-1:0] cmd_csr_table_frozen,
+  input bank_map_t             bankmap_csr_map,
+  input logic [NUM_BANKS-1:0][ROW_IDX_W:0] writer_valid_count,
+  input bank_map_t             settled_map_q,
+  input logic [NUM_BANKS-1:0][ROW_IDX_W:0] settled_count_q,
+  input logic [NUM_TABLES-1:0] settled_managed_q,
+  input logic [NUM_TABLES-1:0] settled_frozen_q
 );
 
   // HANDSHAKES
@@ -86,6 +96,33 @@ module sol_csr_chk
   // HIT OPERATIONS
   a_merge_distinct: assert property (@(posedge clk) disable iff (!rst_n)
     writer_csr_hit_op.op == HIT_MERGE |-> writer_csr_hit_op.src != writer_csr_hit_op.dst);
+
+  // SETTLED STATE
+  // The live sources must hold from the cycle after STATUS[1] falls until it
+  // rises again. A move here means a command effect landed after its
+  // completion was queued, or something outside a command changed the state.
+  a_map_quiet: assert property (@(posedge clk) disable iff (!rst_n)
+    writer_init_done && !cmd_csr_busy && $past(!cmd_csr_busy) |-> $stable(bankmap_csr_map));
+
+  a_count_quiet: assert property (@(posedge clk) disable iff (!rst_n)
+    writer_init_done && !cmd_csr_busy && $past(!cmd_csr_busy) |-> $stable(writer_valid_count));
+
+  a_modes_quiet: assert property (@(posedge clk) disable iff (!rst_n)
+    writer_init_done && !cmd_csr_busy && $past(!cmd_csr_busy) |->
+    $stable({cmd_csr_table_frozen, cmd_csr_table_managed}));
+
+  // The copies are checked from the edge before, so that no attempt spans a
+  // reset assertion, which the simulator does not cancel. The rst_n term
+  // leaves out the first edge after reset, where the copies still hold their
+  // reset values.
+  a_settled_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n && cmd_csr_busy) |->
+    $stable({settled_map_q, settled_count_q, settled_frozen_q, settled_managed_q}));
+
+  a_settled_load: assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n && !cmd_csr_busy) |->
+    {settled_map_q, settled_count_q, settled_frozen_q, settled_managed_q} ==
+    $past({bankmap_csr_map, writer_valid_count, cmd_csr_table_frozen, cmd_csr_table_managed}));
 
 endmodule
 
