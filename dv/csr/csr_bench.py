@@ -175,6 +175,7 @@ class CsrBench:
         self.tables_expected = None
         self.query_results = {}
         self.next_status = None
+        self.status_edge = None  # first edge that samples the status on the ports
         self.requests = []
 
     # SIGNALS
@@ -238,6 +239,14 @@ class CsrBench:
         """Status inputs change at the next edge the loop drives."""
         base = self.next_status or self.status
         self.next_status = replace(base, **changes)
+
+    async def change_status(self, **changes):
+        """Drive a status change and wait until it is on the ports.
+        Returns the first edge that samples it."""
+        self.set_status(**changes)
+        while self.next_status is not None:
+            await self.edges()
+        return self.status_edge
 
     # START AND RESET
     async def start(self):
@@ -338,7 +347,7 @@ class CsrBench:
             inputs = self.driven
             write = self.due_writes.pop(self.cycle, None)
             self.note_coincidence(inputs, write)
-            queried = self.model.step(inputs, write)
+            queried = self.model.step(inputs, write, self.status)
             if queried is not None:
                 seen = self.value(dut.csr_writer_hit_bit)
                 if seen != queried:
@@ -390,6 +399,7 @@ class CsrBench:
         if self.next_status is not None:
             self.status = self.next_status
             self.next_status = None
+            self.status_edge = upcoming
             self.drive_status()
 
     def check_outputs(self):

@@ -280,6 +280,19 @@ class Status:
     next_seq: int = 0
 
 
+@dataclass(frozen=True)
+class Settled:
+    """Register view of the bank map, valid counts and table modes"""
+    managed: int = 0
+    frozen: int = 0
+    bank_map: tuple = ()
+    valid_count: tuple = ()
+
+    @classmethod
+    def of(cls, status):
+        return cls(status.managed, status.frozen, tuple(status.bank_map), tuple(status.valid_count))
+
+
 def cause_bits(inputs):
     causes = 0
     causes |= bool(inputs.ad_corrected & 3) << CAUSE_AD_CORRECTED
@@ -329,6 +342,8 @@ class CsrModel:
         self.cnt_result = StatsResp()
         self.cnt_err_slot = None  # (kind, index)
         self.request = None
+        banks = self.size.banks
+        self.settled = Settled(bank_map=((0, 0, 0),) * banks, valid_count=(0,) * banks)
 
     # ADDRESS MAP
     def place(self, addr):
@@ -394,8 +409,9 @@ class CsrModel:
             return 0
         if name == "ERR_INJECT":
             return self.inject
+        settled = self.settled
         if name == "TABLE_MODES":
-            return status.frozen << 4 | status.managed
+            return settled.frozen << 4 | settled.managed
         if name == "SCRUB_CTRL":
             return self.scrub_ctrl
         if name == "BANK_MAP":
@@ -403,11 +419,11 @@ class CsrModel:
             for byte in range(4):
                 bank = 4 * index + byte
                 if bank < size.banks:
-                    assigned, table, rank = status.bank_map[bank]
+                    assigned, table, rank = settled.bank_map[bank]
                     word |= ((assigned << 7) | (table << 5) | rank) << (8 * byte)
             return word
         if name == "VALID_COUNT":
-            return status.valid_count[index]
+            return settled.valid_count[index]
         if name in TABLE_COUNTERS.values():
             return self.counters[(name, index)]
         if name in self.counters:
@@ -508,10 +524,15 @@ class CsrModel:
         bit = 1 << self.flat(slot)
         self.hit_bits = (self.hit_bits | bit) if value else (self.hit_bits & ~bit)
 
-    def step(self, inputs, write=None):
-        """Advance one edge. write is (addr, data) when a write takes effect at it.
-        Returns the queried bit as it was before this edge, None without a query."""
+    def step(self, inputs, write=None, status=None):
+        """Advance one edge. write is (addr, data) when a write takes effect at it, status the
+        status inputs sampled at it. Returns the queried bit as it was before this edge, None
+        without a query."""
         queried = None
+
+        # Settled copies load while no command executes
+        if status is not None and not status.busy:
+            self.settled = Settled.of(status)
 
         # Writer hit operation on the bits before this cycle's sets
         op = inputs.hit_op

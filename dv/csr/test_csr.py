@@ -12,6 +12,7 @@ ALWAYS_UNMAPPED = [0x0028, 0x002C, 0x0050, 0x007C, 0x00C0, 0x00FC, 0x010C, 0x011
                    0x01FC,
                    0x0280, 0x03FC, 0x0800, 0x0FFC, 0x1200, 0x2000, 0x8000, 0xFFFC]
 SWEEP = range(9)
+STREAM_READS = 18
 
 
 def counter_events():
@@ -48,6 +49,12 @@ def cause_events():
         (cm.CAUSE_CNT_UNCORRECTABLE, "stats_uncorrectable", 1),
         (cm.CAUSE_CNT_UNCORRECTABLE, "stats_uncorrectable", 2),
     ]
+
+
+def source_fields(status):
+    """The bank map, valid counts and table modes of a status"""
+    return {"managed": status.managed, "frozen": status.frozen, "bank_map": list(status.bank_map),
+            "valid_count": list(status.valid_count)}
 
 
 def expect(what, seen, expected):
@@ -570,9 +577,12 @@ async def access_rules(dut):
     size = bench.size
 
     # NONZERO STATE
-    bench.set_status(init_done=1, busy=1, managed=0b1010, frozen=0b0110, next_seq=0x89AB_CDEF,
-                     bank_map=[(1, bank % 4, bank % 3) for bank in range(size.banks)],
-                     valid_count=[(bank * 37) % (size.rows + 1) for bank in range(size.banks)])
+    # The sources change inside a command, and the register view takes them once it ends
+    await bench.change_status(init_done=1, busy=1, managed=0b1010, frozen=0b0110, next_seq=0x89AB_CDEF,
+                              bank_map=[(1, bank % 4, bank % 3) for bank in range(size.banks)],
+                              valid_count=[(bank * 37) % (size.rows + 1) for bank in range(size.banks)])
+    await bench.change_status(busy=0)
+    await bench.change_status(busy=1)
     await bench.write(cm.IRQ_TEST, 0b010101)
     await bench.write(cm.IRQ_ENABLE, 0b101010)
     await bench.write(cm.ERR_INJECT, 0x1AB)
@@ -869,12 +879,17 @@ async def random_traffic(dut):
         return inputs
 
     def random_status():
-        bench.set_status(
+        changes = dict(
             init_done=rng.getrandbits(1), busy=rng.getrandbits(1), managed=rng.getrandbits(4),
             frozen=rng.getrandbits(4), next_seq=rng.getrandbits(32),
             bank_map=[(rng.getrandbits(1), rng.getrandbits(2), rng.randrange(size.banks))
                       for _ in range(size.banks)],
             valid_count=[rng.randrange(size.rows + 1) for _ in range(size.banks)])
+        # Once initialized, the sources move only at an edge where STATUS[1] is set or has just
+        # fallen, because the bound checker flags any other move.
+        if not (changes["busy"] or bench.status.busy or not changes["init_done"]):
+            changes.update(source_fields(bench.status))
+        bench.set_status(**changes)
 
     writable = [cm.IRQ_STATUS, cm.IRQ_ENABLE, cm.IRQ_TEST, cm.ERR_INJECT, cm.SCRUB_CTRL, cm.CNT_SEL, cm.CNT_CMD,
                 cm.CNT_CMD]
@@ -1125,5 +1140,147 @@ async def counter_access(dut):
     await bench.write(cm.CNT_ERR_CNT, rng.getrandbits(32))
     await expect_read(bench, cm.CNT_ERR_CNT, 0, "CNT_ERR_CNT after its clear")
     await expect_read(bench, cm.CNT_ERR_SLOT, slot, "CNT_ERR_SLOT after the count clear")
+    await bench.quiet()
+    await bench.check_all()
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def settled_state(dut):
+    """BANK_MAP, VALID_COUNT and TABLE_MODES hold the state between commands while the sources move."""
+    bench = CsrBench(dut, seed=21)
+    await bench.start()
+    rng = bench.rng
+    size = bench.size
+    addrs = [cm.TABLE_MODES]
+    addrs += [cm.BANK_MAP + 4 * k for k in range(size.bank_map_words)]
+    addrs += [cm.VALID_COUNT + 4 * bank for bank in range(size.banks)]
+    samples = [cm.TABLE_MODES, cm.BANK_MAP + 4 * (size.bank_map_words - 1), cm.VALID_COUNT + 4 * (size.banks - 1)]
+    reset_view = cm.Settled(bank_map=((0, 0, 0),) * size.banks, valid_count=(0,) * size.banks)
+
+    def sources(old):
+        """A bank map, valid counts and table modes that differ from old in every field."""
+        def other(draw, value):
+            while True:
+                new = draw()
+                if new != value:
+                    return new
+
+        return {
+            "managed": other(lambda: rng.getrandbits(4), old.managed),
+            "frozen": other(lambda: rng.getrandbits(4), old.frozen),
+            "bank_map": [other(lambda: (rng.getrandbits(1), rng.getrandbits(2), rng.randrange(size.banks)), entry)
+                         for entry in old.bank_map],
+            "valid_count": [other(lambda: rng.randrange(size.rows + 1), count) for count in old.valid_count],
+        }
+
+    def live():
+        return cm.Settled.of(bench.status)
+
+    def live_word(addr):
+        view = cm.CsrModel(size)
+        view.settled = live()
+        return view.read(addr, bench.status)
+
+    def expected(addr):
+        return bench.model.read(addr, bench.status)
+
+    async def read_settled(addr, what):
+        """A read while the register view holds, checked against the model after it."""
+        count = len(bench.read_log)
+        data, resp = await bench.read(addr)
+        expect(f"{what}: 0x{addr:04x}", (data, resp), (expected(addr), cm.OKAY))
+        return bench.read_log[count]
+
+    async def move_sources():
+        while True:
+            await bench.change_status(**sources(live()))
+
+    # FIRST CYCLE AFTER RESET
+    # The sources are away from their reset values, with a command executing
+    # across the reset or not.
+    for busy in (1, 0):
+        for addr in samples:
+            await bench.change_status(init_done=1, busy=1, **sources(reset_view))
+            await bench.change_status(busy=busy)
+            await bench.reset()
+            released = bench.cycle
+            entry = await read_settled(addr, f"first read after reset, STATUS[1] {busy}")
+            if entry["ar"] - released > 4:
+                raise BenchError(f"first read after reset taken {entry['ar'] - released} edges after the release")
+            if busy:
+                expect(f"0x{addr:04x} after reset is the reset value", entry["data"],
+                       cm.CsrModel(size).read(addr, bench.status))
+                if entry["data"] == live_word(addr):
+                    raise BenchError(f"0x{addr:04x}: the sources after reset equal their reset values")
+                await bench.change_status(busy=0)
+                await read_settled(addr, "first read after the command ends")
+            expect(f"0x{addr:04x} once no command executes", expected(addr), live_word(addr))
+
+    # READS DURING A COMMAND
+    # The sources move at every edge while STATUS[1] is set, and every read
+    # returns the state from before the command. The state after it is read
+    # as soon as STATUS[1] falls.
+    for command in range(3):
+        await bench.edges(2)
+        await bench.change_status(busy=1)
+        mover = cocotb.start_soon(move_sources())
+        moved = 0
+        for addr in addrs:
+            entry = await read_settled(addr, f"read during command {command}")
+            moved += entry["data"] != live_word(addr)
+        mover.cancel()
+        if moved < len(addrs) // 2:
+            raise BenchError(f"only {moved} of {len(addrs)} reads during command {command} met moved sources")
+        fall = await bench.change_status(busy=0, **sources(live()))
+        for index, addr in enumerate(addrs):
+            entry = await read_settled(addr, f"read after command {command}")
+            expect(f"0x{addr:04x} after command {command}", entry["data"], live_word(addr))
+            if index == 0 and entry["ar"] > fall + 4:
+                raise BenchError(f"first read after command {command} taken at edge {entry['ar']}, "
+                                 f"STATUS[1] fell at {fall}")
+
+    # BACK-TO-BACK READS ACROSS THE EDGES OF STATUS[1]
+    # A read returns the state before or after the command, and once a read
+    # has returned the state after, no later read returns the one before.
+    spans = {"rise": 0, "fall": 0}
+    for delta in SWEEP:
+        for addr in samples:
+            await bench.change_status(busy=1, **sources(live()))
+            await bench.change_status(busy=0)
+            await bench.edges(2)
+            before = expected(addr)
+            count = len(bench.read_log)
+            for _ in range(STREAM_READS):
+                bench.axil.init_read(addr, 4)
+            await bench.edges(delta + 2)
+            rise = await bench.change_status(busy=1)
+            for _ in range(8 + delta):
+                await bench.change_status(**sources(live()))
+            fall = await bench.change_status(busy=0, **sources(bench.model.settled))
+            await bench.edges(2)
+            after = expected(addr)
+            if after == before:
+                raise BenchError(f"0x{addr:04x} reads 0x{after:08x} both before and after the command")
+            await bench.axil.wait_read()
+            await bench.edges(2)
+            reads = bench.read_log[count:]
+            expect("reads in the stream", len(reads), STREAM_READS)
+            states = []
+            for read in reads:
+                if read["data"] not in (before, after):
+                    raise BenchError(f"read of 0x{addr:04x} from edge {read['ar']} to {read['r']} returned "
+                                     f"0x{read['data']:08x}, expected 0x{before:08x} or 0x{after:08x}")
+                states.append(read["data"] == after)
+                spans["rise"] += read["ar"] <= rise <= read["r"]
+                spans["fall"] += read["ar"] <= fall <= read["r"]
+            if states != sorted(states):
+                raise BenchError(f"reads of 0x{addr:04x} went back to the state before the command")
+            if not states[-1]:
+                raise BenchError(f"no read of 0x{addr:04x} returned the state after the command")
+            if states[0]:
+                raise BenchError(f"no read of 0x{addr:04x} returned the state before the command")
+    for edge, count in spans.items():
+        if not count:
+            raise BenchError(f"no read spanned the {edge} of STATUS[1]")
     await bench.quiet()
     await bench.check_all()
