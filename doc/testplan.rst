@@ -667,6 +667,32 @@ forms of ``make regress`` (CI and regress runs).
        refused by the cap of ``L`` moves. The moves of every command and
        the final slots are compared with the placement model, under aimed
        lookups
+   * - ``bank_move_slide_reads``
+     - ``top_state_reads``
+     - A4 holds ``E - 2`` rules of classes 10 and 50, so its two free
+       entries lie in the middle of its only bank, and a second bank joins
+       at rank 0 with ``E/2 - 1`` slides. VALID_COUNT of both banks and
+       BANK_MAP are read back to back from before the last beat to after
+       the completion, under a lookup every cycle. Each read must give the
+       state before or after the BANK_MOVE and never return to the state
+       before once it has given the state after
+   * - ``route_update_reads``
+     - ``top_state_reads``
+     - a managed R4 of two banks is filled to 90% with nested /8, /16, /20,
+       /24, /28 and /32 prefixes in four VRFs, followed by 200 random inserts
+       and deletes under a lookup every cycle. VALID_COUNT of both banks is
+       read back to back during every command and checked against the
+       counts read while idle before and after it by the same rule. A
+       delete can leave its hole open for one cycle only, so each command
+       starts at a random point of the read rotation. The counts after
+       each command must add up to the routes the model holds
+   * - ``table_mode_reads``
+     - ``top_state_reads``
+     - TABLE_MODES read back to back during TABLE_MODE managed of A4 and
+       A6, during an A4 insert whose second move source is made
+       uncorrectable after its check (the frozen bit must appear at the
+       completion only), and during TABLE_MODE raw of the frozen A4, which
+       clears both of its bits at one completion
    * - ``acl_insert_frozen_recovery``, ``route_delete_frozen_recovery``,
        ``slide_frozen_recovery``
      - ``top_frozen_recovery``, ``top_frozen_recovery_nodes``
@@ -1398,7 +1424,7 @@ run seeds 2 to 5 (``NAME_seedN`` in ``dv/tests.mk``), without coverage.
        ``top_route_latency``, ``top_bankmove``, ``top_bankmove_errors``,
        ``top_frozen_order``, ``top_limits``, ``top_frozen_recovery``,
        ``top_frozen_recovery_nodes``, ``top_seq_wrap``, ``top_counter_regs``,
-       ``top_counter_errors``
+       ``top_counter_errors``, ``top_state_reads``
      - compact build
      - the same tests on the release build
    * - ``cao``

@@ -445,6 +445,13 @@ top_frozen_order_F = dv/top/tb_compact.f
 top_frozen_order_MOD = test_top_frozen_order
 top_frozen_order_PYDIR = dv/top
 
+# REGISTER READS DURING COMMANDS
+TESTS += top_state_reads
+top_state_reads_TOP = sol_tcam_top
+top_state_reads_F = dv/top/tb_compact.f
+top_state_reads_MOD = test_top_state_reads
+top_state_reads_PYDIR = dv/top
+
 # SEQUENCE WRAP
 # The counters start 4,096 lookups below 2^32, so that a short run crosses the
 # wrap. The test module starts its model at the same number.
@@ -552,7 +559,7 @@ top_counter_errors_PYDIR = dv/top
 # RELEASE FORMS
 # The release build itself keeps top_smoke, top_latency, top_tables,
 # top_acl_fill and top_wide_last_quad_release in make ci.
-COMPACT_TESTS := top_errors top_regs top_reg_edges top_reset top_random top_random_init top_scrub top_scrub_shadow top_refresh top_lost top_acl top_acl_repair top_route top_route_latency top_bankmove top_bankmove_errors top_frozen_order top_limits top_frozen_recovery top_frozen_recovery_nodes top_seq_wrap top_counters top_counter_regs top_counter_errors cao plo
+COMPACT_TESTS := top_errors top_regs top_reg_edges top_reset top_random top_random_init top_scrub top_scrub_shadow top_refresh top_lost top_acl top_acl_repair top_route top_route_latency top_bankmove top_bankmove_errors top_frozen_order top_limits top_frozen_recovery top_frozen_recovery_nodes top_seq_wrap top_counters top_counter_regs top_counter_errors top_state_reads cao plo
 $(foreach name,$(COMPACT_TESTS),$(eval $(call release_form,$(name))))
 
 # SEED FORMS
