@@ -21,12 +21,12 @@ ROUTE_LENGTHS = (8, 16, 20, 24, 28, 32)
 ROUTE_FILL = 0.9
 ROUTE_LOW = 0.8
 ROUTE_UPDATES = 200
+NEW_FAMILY_SHARE = 0.3
 
 # A delete can leave its hole open for a single cycle before the first move
 # fills it, while each register is read only every eighth cycle. Each command
 # therefore starts at a random point of the read rotation.
 PHASES = 8
-NEW_FAMILY_SHARE = 0.3
 
 
 def valid_count(bank):
