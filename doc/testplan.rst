@@ -222,12 +222,14 @@ readings.
   build's own size must read 0 and leave every word of the build unchanged,
   with OKAY or SLVERR on both reads and writes.
 - The bank sweep bound scales with the row count, so it is 625 cycles in the
-  layout build and 2,500 in the compact build. The shadow sweep has no stated bound, and we hold it to the
+  layout build and 2,500 in the compact build. The shadow sweep bound is
+  stated for the release build only (20,000 cycles), and we hold it to the
   bank sweep bound while no command runs.
 - "Wrong on two reads in a row" means two reads close together in one sweep.
   A fault must be counted within the bound plus 128 cycles of the write that
   planted it, counting only cycles in which its sweep is enabled.
-- A SCRUB_CTRL write takes effect between its W transfer and 16 cycles later.
+- A SCRUB_CTRL write takes effect by its B transfer (Registers), but the
+  scrub sets allow it up to 16 cycles after its W transfer, which is looser.
   SCRUB_PASSES must reach one pass per bound of enabled bank sweep and must
   not change while the bank sweep is stopped. No upper rate is stated.
 - A parity error on a lost entry is found on every bank sweep, but no rate is
@@ -1620,8 +1622,6 @@ Not covered yet
   bank that changes rank within its own managed table. The top-level
   upset tests fail the first move of an insert and later moves or slides
   only.
-- Reads of ``BANK_MAP``, ``VALID_COUNT`` and ``TABLE_MODES`` while commands
-  run.
 
 A read of the top-level testbench against the interface specification
 found these checks missing. The block's behaviour in each case is not
