@@ -1321,7 +1321,8 @@ Meeting points
      - the value of some cycle between the AR handshake and the R beat
    * - a register read of BANK_MAP, VALID_COUNT or TABLE_MODES and commands
      - the state after some prefix of the completed commands, never a state
-       inside a command
+       inside a command. Each read takes its own prefix, and a later read
+       never takes a shorter one
    * - a refresh from the shadow store and a command's writes to the same
        entry
      - executed in order by the single writer, and the refresh writes the
