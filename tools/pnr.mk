@@ -17,6 +17,10 @@ PNR_UNITS ?= sol_reset_sync sol_keybld sol_tcam_bank sol_bank_wdec sol_prio \
              sol_adram sol_result sol_stats sol_cmd sol_plo sol_cao sol_bankmap \
              sol_scrub sol_slot_writer sol_csr
 
+# The reset synchronizer alone takes the raw reset, which the constraints leave
+# untimed, so pnr-report accepts no recovery or removal check there.
+PNR_RAW_RESET_UNITS ?= sol_reset_sync
+
 # Units run PNR_JOBS at a time, each flow on its share of the cores.
 PNR_JOBS    ?= 2
 PNR_CORES   ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) > 0 ? $$(nproc) / $(PNR_JOBS) : 1 )))
@@ -54,6 +58,10 @@ define pnr_synth
 	  if [ $$status -ne 0 ] || [ ! -s $(2)/$(1).v ]; then \
 	    grep -v '^Note:' $(2)/synth.log | tail -n 20; \
 	    echo "FAIL: pnr $(1): synthesis gives no netlist (exit $$status), see $(2)/synth.log"; exit 1; \
+	  fi; \
+	  if grep -q '^Warning: \[SDC-002\]' $(2)/synth.log; then \
+	    grep '^Warning: \[SDC-002\]' $(2)/synth.log | head -n 5; \
+	    echo "FAIL: pnr $(1): a constraint did not apply (SDC-002), see $(2)/synth.log"; exit 1; \
 	  fi; \
 	  if grep -q '^Note: \[FLOW-042\]' $(2)/synth.log; then \
 	    echo "pnr $(1): synthesis relaxed the clock (FLOW-042), see $(2)/synth.log"; \
@@ -170,4 +178,5 @@ pnr-reset-x: pnr-top
 
 # FIGURES
 pnr-report:
-	@$(PYTHON) $(CURDIR)/tools/pnr_report.py --dir $(PNR_DIR) --units $(PNR_UNITS)
+	@$(PYTHON) $(CURDIR)/tools/pnr_report.py --dir $(PNR_DIR) --units $(PNR_UNITS) \
+	  --raw-reset $(PNR_RAW_RESET_UNITS)

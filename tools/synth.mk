@@ -95,6 +95,10 @@ synth-%:
 	    grep -v '^Note:' $$out/synth.log | tail -n 30; \
 	    echo "FAIL: synth $*: no result (exit $$status), see $$out/synth.log"; exit 1; \
 	  fi; \
+	  if grep -q '^Warning: \[SDC-002\]' $$out/synth.log; then \
+	    grep '^Warning: \[SDC-002\]' $$out/synth.log | head -n 5; \
+	    echo "FAIL: synth $*: a constraint did not apply (SDC-002), see $$out/synth.log"; exit 1; \
+	  fi; \
 	  if [ -z "$$estimate" ]; then \
 	    echo "FAIL: synth $*: the estimate gives no slack at the clock of the constraints, see $$out/synth.log"; exit 1; \
 	  fi; \
