@@ -26,10 +26,24 @@ set_output_delay -clock clk -max $port_delay_max [all_outputs]
 set_output_delay -clock clk -min $port_delay_min [all_outputs]
 
 # RESET
-# rst_n is released through the reset synchronizer, so its path into the
-# synchronizer is not timed.
+# Only the top and the reset synchronizer see the raw rst_n, which is asserted
+# asynchronously and released through the synchronizer, so it is a false path
+# there. In every other unit rst_n is the synchronized reset, a flop output of
+# the top, and keeps the port budgets so that its recovery and removal at the
+# unit's flops are timed. The design must be known before either is chosen.
+set raw_reset_designs {sol_tcam_top sol_reset_sync}
+
+# Synthesis returns the current design as an object, the router as a name.
+set design_name [current_design]
+if {![string match sol_* $design_name]} {
+  set design_name [get_name $design_name]
+}
+if {![string match sol_* $design_name]} {
+  error "sol_tcam.sdc: cannot tell which design is constrained ($design_name)"
+}
+
 set reset_ports [get_ports -quiet rst_n]
-if {[llength $reset_ports] > 0} {
+if {$design_name in $raw_reset_designs && [llength $reset_ports] > 0} {
   set_false_path -from $reset_ports
 }
 

@@ -1,6 +1,3 @@
-# Sign-off figures of the finished layout: setup at WC, hold at BC, the worst
-# paths of each, cells and area without the physical-only cells, and the
-# signal nets that have no wire.
 set figures_path $::env(REPORTS_DIR)/6_corners.rpt
 close [open $figures_path w]
 
@@ -11,14 +8,35 @@ proc figures_section {path title} {
 }
 
 # TIMING
-figures_section $figures_path "setup WC worst slack"
-report_checks -path_delay max -corner WC -format slack_only -digits 1 >> $figures_path
-figures_section $figures_path "hold BC worst slack"
-report_checks -path_delay min -corner BC -format slack_only -digits 1 >> $figures_path
-figures_section $figures_path "setup WC paths"
-report_checks -path_delay max -corner WC -group_path_count 5 -digits 1 >> $figures_path
-figures_section $figures_path "hold BC paths"
-report_checks -path_delay min -corner BC -group_path_count 5 -digits 1 >> $figures_path
+# Both corners get both delay kinds. Recovery and removal checks are in the
+# path group asynchronous, and the report sorts them out by that group and by
+# the check named at each endpoint.
+foreach corner {WC BC} {
+  foreach delay {max min} {
+    figures_section $figures_path "$delay $corner worst slack"
+    report_checks -path_delay $delay -corner $corner -format slack_only -digits 1 >> $figures_path
+    figures_section $figures_path "$delay $corner paths"
+    report_checks -path_delay $delay -corner $corner -group_path_count 5 -digits 1 >> $figures_path
+  }
+}
+
+# ASYNCHRONOUS PINS
+# A pin counts as timed when either delay kind gives it a slack. Tied-off sets
+# and the raw reset of the synchronizer have none.
+set async_pins [all_registers -async_pins]
+set timed_async_pins 0
+foreach pin $async_pins {
+  set late [get_property $pin slack_max]
+  set early [get_property $pin slack_min]
+  if {$late ne "INF" || $early ne "INF"} {
+    incr timed_async_pins
+  }
+}
+set channel [open $figures_path a]
+puts $channel "== asynchronous pins"
+puts $channel "asynchronous pins [llength $async_pins]"
+puts $channel "timed asynchronous pins $timed_async_pins"
+close $channel
 
 # CELLS AND WIRES
 set block [ord::get_db_block]
