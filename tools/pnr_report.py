@@ -191,7 +191,8 @@ def corner_figures(path, raw_reset):
     if result["asynchronous pins"] == 0:
         reason = "no asynchronous pins"
     elif result["timed asynchronous pins"] == 0 and raw_reset:
-        reason = f"{result['asynchronous pins']:.0f} asynchronous pins, all on the raw reset (false path)"
+        reason = (f"none of {result['asynchronous pins']:.0f} asynchronous pins is timed, "
+                  "rst_n is the raw reset (false path)")
     elif result["timed asynchronous pins"] == 0:
         raise ReportError(f"{path}: none of {result['asynchronous pins']:.0f} asynchronous pins is timed")
     else:
