@@ -15,8 +15,9 @@ export PRE_FLOORPLAN_TCL = $(LAYOUT_DIR)/data_pins_only.tcl
 export PRE_CTS_TCL       = $(LAYOUT_DIR)/all_pins.tcl
 
 # CORNERS
-# Setup is signed off at WC (0.63 V, 100 C) and hold at BC (0.77 V, 25 C). The
-# macros have one corner only and are read at both.
+# Setup, hold, recovery and removal are signed off at both WC (0.63 V, 100 C)
+# and BC (0.77 V, 25 C). The macros have one corner only and are read at both,
+# so their clock paths do not follow the cells between the corners.
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
