@@ -16,6 +16,8 @@ import csr_model as cm
 CLOCK_NS = 2.5
 CYCLE_LIMIT = 400_000
 RESET_CYCLES = 4
+# STATUS[1] cycles before a valid count may move, as the bound checker requires
+COUNT_LEAD = 8
 TABLE_CHECK_PERIOD = 64
 
 # Field order of the packed structs, most significant first
@@ -176,6 +178,7 @@ class CsrBench:
         self.query_results = {}
         self.next_status = None
         self.status_edge = None  # first edge that samples the status on the ports
+        self.busy_since = None  # first edge of the current STATUS[1] run
         self.requests = []
 
     # SIGNALS
@@ -248,6 +251,18 @@ class CsrBench:
             await self.edges()
         return self.status_edge
 
+    def counts_free(self):
+        """The valid counts may move in a status set from now on."""
+        return self.busy_since is not None and self.cycle + 1 - self.busy_since >= COUNT_LEAD
+
+    async def start_command(self, **changes):
+        """Raise STATUS[1] and return once every source may move.
+        Returns the first edge that samples STATUS[1] set."""
+        await self.change_status(busy=1, **changes)
+        while not self.counts_free():
+            await self.edges()
+        return self.busy_since
+
     # START AND RESET
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start())
@@ -278,6 +293,9 @@ class CsrBench:
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
         self.in_reset = False
+        # The checker's STATUS[1] history restarts from the release
+        if self.status.busy:
+            self.busy_since = self.cycle + 1
 
     async def calibrate(self):
         # Write RANGE[31] and IRQ_TEST to find the edge at which a write lands
@@ -397,6 +415,10 @@ class CsrBench:
             setattr(inputs, name, value)
         self.drive_inputs(inputs)
         if self.next_status is not None:
+            if not self.next_status.busy:
+                self.busy_since = None
+            elif not self.status.busy:
+                self.busy_since = upcoming
             self.status = self.next_status
             self.next_status = None
             self.status_edge = upcoming

@@ -578,7 +578,8 @@ async def access_rules(dut):
 
     # NONZERO STATE
     # The sources change inside a command, and the register view takes them once it ends
-    await bench.change_status(init_done=1, busy=1, managed=0b1010, frozen=0b0110, next_seq=0x89AB_CDEF,
+    await bench.start_command(init_done=1, next_seq=0x89AB_CDEF)
+    await bench.change_status(managed=0b1010, frozen=0b0110,
                               bank_map=[(1, bank % 4, bank % 3) for bank in range(size.banks)],
                               valid_count=[(bank * 37) % (size.rows + 1) for bank in range(size.banks)])
     await bench.change_status(busy=0)
@@ -885,10 +886,18 @@ async def random_traffic(dut):
             bank_map=[(rng.getrandbits(1), rng.getrandbits(2), rng.randrange(size.banks))
                       for _ in range(size.banks)],
             valid_count=[rng.randrange(size.rows + 1) for _ in range(size.banks)])
-        # Once initialized, the sources move only at an edge where STATUS[1] is set or has just
-        # fallen, because the bound checker flags any other move.
-        if not (changes["busy"] or bench.status.busy or not changes["init_done"]):
-            changes.update(source_fields(bench.status))
+        # The bound checker allows the map and modes to move only after a cycle with STATUS[1] set,
+        # a valid count only after COUNT_LEAD such cycles, and no count before initialization ends.
+        held = source_fields(bench.status)
+        if not bench.status.busy:
+            changes.update(held)
+        if not bench.counts_free():
+            changes["valid_count"] = held["valid_count"]
+        if not changes["init_done"] and any(changes["valid_count"]):
+            if bench.counts_free():
+                changes["valid_count"] = [0] * size.banks
+            else:
+                changes["init_done"] = 1
         bench.set_status(**changes)
 
     writable = [cm.IRQ_STATUS, cm.IRQ_ENABLE, cm.IRQ_TEST, cm.ERR_INJECT, cm.SCRUB_CTRL, cm.CNT_SEL, cm.CNT_CMD,
@@ -1173,6 +1182,13 @@ async def settled_state(dut):
             "valid_count": [other(lambda: rng.randrange(size.rows + 1), count) for count in old.valid_count],
         }
 
+    def next_sources(old):
+        """Sources that differ from old, with the valid counts held until they may move"""
+        changes = sources(old)
+        if not bench.counts_free():
+            del changes["valid_count"]
+        return changes
+
     def live():
         return cm.Settled.of(bench.status)
 
@@ -1193,14 +1209,15 @@ async def settled_state(dut):
 
     async def move_sources():
         while True:
-            await bench.change_status(**sources(live()))
+            await bench.change_status(**next_sources(live()))
 
     # FIRST CYCLE AFTER RESET
     # The sources are away from their reset values, with a command executing
     # across the reset or not.
     for busy in (1, 0):
         for addr in samples:
-            await bench.change_status(init_done=1, busy=1, **sources(reset_view))
+            await bench.start_command(init_done=1)
+            await bench.change_status(**sources(reset_view))
             await bench.change_status(busy=busy)
             await bench.reset()
             released = bench.cycle
@@ -1217,9 +1234,10 @@ async def settled_state(dut):
             expect(f"0x{addr:04x} once no command executes", expected(addr), live_word(addr))
 
     # READS DURING A COMMAND
-    # The sources move at every edge while STATUS[1] is set, and every read
-    # returns the state from before the command. The state after it is read
-    # as soon as STATUS[1] falls.
+    # The sources move at every edge while STATUS[1] is set, the valid counts
+    # from COUNT_LEAD cycles after the rise, and every read returns the state
+    # from before the command. The state after it is read as soon as
+    # STATUS[1] falls.
     for command in range(3):
         await bench.edges(2)
         await bench.change_status(busy=1)
@@ -1245,8 +1263,8 @@ async def settled_state(dut):
     spans = {"rise": 0, "fall": 0}
     for delta in SWEEP:
         for addr in samples:
-            await bench.change_status(busy=1, **sources(live()))
-            await bench.change_status(busy=0)
+            await bench.start_command()
+            await bench.change_status(busy=0, **sources(live()))
             await bench.edges(2)
             before = expected(addr)
             count = len(bench.read_log)
@@ -1255,7 +1273,7 @@ async def settled_state(dut):
             await bench.edges(delta + 2)
             rise = await bench.change_status(busy=1)
             for _ in range(8 + delta):
-                await bench.change_status(**sources(live()))
+                await bench.change_status(**next_sources(live()))
             fall = await bench.change_status(busy=0, **sources(bench.model.settled))
             await bench.edges(2)
             after = expected(addr)
