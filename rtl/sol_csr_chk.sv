@@ -98,18 +98,39 @@ module sol_csr_chk
     writer_csr_hit_op.op == HIT_MERGE |-> writer_csr_hit_op.src != writer_csr_hit_op.dst);
 
   // SETTLED STATE
-  // The live sources must hold from the cycle after STATUS[1] falls until it
-  // rises again. A move here means a command effect landed after its
-  // completion was queued, or something outside a command changed the state.
-  a_map_quiet: assert property (@(posedge clk) disable iff (!rst_n)
-    writer_init_done && !cmd_csr_busy && $past(!cmd_csr_busy) |-> $stable(bankmap_csr_map));
+  // The live map and modes move only at an edge that closes a cycle with
+  // STATUS[1] set. A move at the rise or while idle is a late effect of the
+  // command before, and at the rise of a back-to-back command the copies
+  // would keep the stale state.
+  a_map_change: assert property (@(posedge clk) disable iff (!rst_n)
+    $changed(bankmap_csr_map) |-> $past(cmd_csr_busy));
 
-  a_count_quiet: assert property (@(posedge clk) disable iff (!rst_n)
-    writer_init_done && !cmd_csr_busy && $past(!cmd_csr_busy) |-> $stable(writer_valid_count));
+  a_modes_change: assert property (@(posedge clk) disable iff (!rst_n)
+    $changed({cmd_csr_table_frozen, cmd_csr_table_managed}) |-> $past(cmd_csr_busy));
 
-  a_modes_quiet: assert property (@(posedge clk) disable iff (!rst_n)
-    writer_init_done && !cmd_csr_busy && $past(!cmd_csr_busy) |->
-    $stable({cmd_csr_table_frozen, cmd_csr_table_managed}));
+  // A SLOT_WRITE moves a count at the ninth edge after the rise at the
+  // earliest. Two edges finish its decode, one dispatches it, and the writer
+  // takes six (capture, data, decode, commit, count enable and count). Only
+  // eight busy cycles are required, so that a path one cycle shorter still
+  // passes.
+  localparam int COUNT_BUSY_CYCLES = 8;
+
+  logic [COUNT_BUSY_CYCLES-1:0] busy_history_q;  // bit k holds STATUS[1] of k+1 cycles ago
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_history_q <= '0;
+    end else begin
+      busy_history_q <= {busy_history_q[COUNT_BUSY_CYCLES-2:0], cmd_csr_busy};
+    end
+  end
+
+  a_count_change: assert property (@(posedge clk) disable iff (!rst_n)
+    $changed(writer_valid_count) |-> &busy_history_q);
+
+  // Counts held through initialization
+  a_count_init: assert property (@(posedge clk) disable iff (!rst_n)
+    !writer_init_done |-> writer_valid_count == '0);
 
   // The copies are checked from the edge before, so that no attempt spans a
   // reset assertion, which the simulator does not cancel. The rst_n term
