@@ -1276,3 +1276,98 @@ before the unit's first commit, and into its RTL in the commit after it.
      - ``csr: err_inject`` (an arming write at every offset around a
        counter unit use)
      - make ci
+
+Register read review
+--------------------
+
+A read of VALID_COUNT during a command returned the slot writer's live
+count, which moves at every bank write, so a BANK_MOVE with slides or a
+delete ripple showed counts that belong to no command boundary (interface
+specification, Meeting points). The plan of the fix keeps settled copies of
+the bank map, the valid counts and the table modes in the register unit,
+loaded only while STATUS[1] is clear, with checker assertions on when the
+live state may change. A fresh reviewer got the requirements and that plan
+and found H1 to H6 before the RTL was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 31 25 19 12
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+     - runs in
+   * - H1
+     - none in the block
+     - The plan did not say that a second command cannot be accepted
+       while one executes. With a command queue, STATUS[1] would fall at
+       the first completion while the second command runs, and its slides
+       would show.
+     - Not a fault of the block: ``s_axis_cmd_tready`` is low from the
+       cycle after a last beat until the completion is queued, so the next
+       last beat is accepted one edge after it at the earliest
+       (Commands, Stream and acceptance).
+     - ``top_state_reads: route_update_reads`` (commands back to back)
+     - make ci
+   * - H2
+     - moderate
+     - The checker tested that the live state holds only where STATUS[1]
+       was clear in two samples in a row. A command effect that landed at
+       the rise of the next command's STATUS[1], or a cycle after it, would
+       leave the settled copy stale for the whole next command, and no
+       assertion would fire.
+     - The checker now asserts when the live state may change: the map
+       and the modes only at an edge after a cycle with STATUS[1] set
+       (``a_map_change``, ``a_modes_change``), and a valid count only after
+       eight such cycles in a row (``a_count_change``), one fewer than the
+       earliest count change of a command, a SLOT_WRITE. A late effect in
+       the first cycles of the next command now fires.
+     - ``a_map_change``, ``a_modes_change`` and ``a_count_change`` in
+       every top-level set. A planted two-cycle delay of the count fired
+       ``a_count_change`` only in a scratch test with a SLOT_WRITE and a
+       TABLE_MODE back to back, which no set of the suite sends (test
+       plan, Not covered yet)
+     - make ci
+   * - H3
+     - minor
+     - An assertion that the copy holds while STATUS[1] is set fires at
+       the first edge of a command that follows a completion by one
+       cycle, because the copy loads there correctly.
+     - The hold and load assertions are written on the STATUS[1] of the
+       cycle before (``a_settled_hold``, ``a_settled_load``).
+     - ``csr: settled_state`` (streams of reads across both edges of
+       STATUS[1])
+     - make ci
+   * - H4
+     - minor
+     - A reset in mid-command leaves valid rows in the array while the
+       counts reset to 0. If the initialization clear moved the counts by
+       the rows it removes, they would wrap.
+     - The initialization writes do not move the counts (they count only
+       command, repair and refresh writes), and a checker assertion holds
+       the counts at 0 until the initialization has finished.
+     - ``csr: settled_state`` (first read after a reset across a
+       command), ``a_count_init``
+     - make ci
+   * - H5
+     - none in the block
+     - A scrub that found an uncorrectable shadow word between commands
+       would move the state outside a command if it froze the table or
+       invalidated the entry.
+     - The sweep writes nothing for such a word and freezes nothing
+       (Scrub, Lost entries), so the live state holds.
+     - the change-timing assertions in every top-level set with the scrub
+       on
+     - make ci
+   * - H6
+     - minor
+     - Two reads in a row during a command, one before and one after its
+       completion, give counts of two different prefixes, which the rule
+       allowed without saying so.
+     - Meeting points: each read takes its own prefix, and a later read
+       never takes a shorter one.
+     - ``top_state_reads`` (no read returns to the state before once the
+       state after was read)
+     - make ci

@@ -1615,6 +1615,10 @@ Not covered yet
   word, so ``top_refresh`` plants uncorrectable words only. A command that
   plants a new fault in an entry whose refresh waits is not checked,
   because the model does not place the refresh against the command's write.
+- A command that moves a valid count, followed by a one-beat command whose
+  last beat is accepted in the cycle after the first one's completion. A
+  late count change would then fall in the second command's first cycles,
+  which ``a_count_change`` checks, but no set sends that pair.
 - A scrub repair of an ACL rule below the pool, and of a rule moved by a
   delete. ``scrub_repair_of_moving_rule`` covers an insert above the pool.
 - A move source made uncorrectable after its check on the first move of
