@@ -695,6 +695,22 @@ forms of ``make regress`` (CI and regress runs).
        uncorrectable after its check (the frozen bit must appear at the
        completion only), and during TABLE_MODE raw of the frozen A4, which
        clears both of its bits at one completion
+   * - ``back_to_back_reads``
+     - ``top_state_reads``
+     - a SLOT_WRITE on a raw R6 bank, a ROUTE_DELETE on a managed R4 of two
+       banks and an ACL_INSERT on a managed A4, each offered with a second
+       command queued behind it, so that the second command is held valid
+       while tready is low. The second command is a TABLE_MODE on A6, a
+       BANK_MOVE of an empty bank or a raw HIT_QUERY. VALID_COUNT of the
+       banks involved, BANK_MAP and TABLE_MODES are read back to back from
+       before the first last beat to after the second completion, under a
+       lookup every cycle. Each read must give the state after some prefix of
+       the two commands, and no read may take a shorter prefix than an
+       earlier one. The test fails unless a SLOT_WRITE, a ROUTE_DELETE with
+       moves and an ACL_INSERT with moves are each followed by a one-beat
+       command whose last beat is accepted in the first cycle of tready high,
+       and unless some count read has its AR within eight cycles of a first
+       completion
    * - ``acl_insert_frozen_recovery``, ``route_delete_frozen_recovery``,
        ``slide_frozen_recovery``
      - ``top_frozen_recovery``, ``top_frozen_recovery_nodes``
@@ -1615,10 +1631,6 @@ Not covered yet
   word, so ``top_refresh`` plants uncorrectable words only. A command that
   plants a new fault in an entry whose refresh waits is not checked,
   because the model does not place the refresh against the command's write.
-- A command that moves a valid count, followed by a one-beat command whose
-  last beat is accepted in the cycle after the first one's completion. A
-  late count change would then fall in the second command's first cycles,
-  which ``a_count_change`` checks, but no set sends that pair.
 - A scrub repair of an ACL rule below the pool, and of a rule moved by a
   delete. ``scrub_repair_of_moving_rule`` covers an insert above the pool.
 - A move source made uncorrectable after its check on the first move of

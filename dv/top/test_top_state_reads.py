@@ -1,3 +1,6 @@
+from collections import Counter
+from dataclasses import dataclass
+
 import cocotb
 
 from tcam_env import TcamEnv
@@ -8,9 +11,9 @@ from test_top_bankmove_errors import (
     Bench,
     slot_id,
 )
-from solgen import AclRules, RouteTable, standard_profiles, standard_ranges
+from solgen import AclRules, RawTables, RouteTable, standard_profiles, standard_ranges
 from solmodel import ADDRESS_BITS, Reg, Status, Table, bank_move, table_mode
-from solmodel.spec import ROWS_PER_ENTRY
+from solmodel.spec import DEST_NONE, ROWS_PER_ENTRY
 
 READERS = 2  # reads kept waiting at the port, so that AR is offered in every cycle
 SETTLE = 24
@@ -153,8 +156,8 @@ async def watched(env, beats, addresses, what, expected_after=None, phase=0):
     return record, reads, before, after, inside
 
 
-async def standard_env(dut, seed):
-    env = TcamEnv(dut, seed=seed)
+async def standard_env(dut, seed, environment=TcamEnv):
+    env = environment(dut, seed=seed)
     await env.reset()
     await env.wait_init()
     profiles = standard_profiles()
@@ -330,3 +333,298 @@ async def table_mode_reads(dut):
     bench.judge(record, Status.OK, 0, 0, what="TABLE_MODE raw on frozen A4")
     await bench.cycles(40)
     await bench.close()
+
+
+# BACK-TO-BACK COMMANDS
+
+ROUTE_BANKS = (0, 1)
+ACL_BANK = 2
+SLOT_BANK = 4
+SPARE_BANK = 5
+ROUTE_START = 40
+ACL_START = 10
+SLOT_START = 8
+ACL_CLASSES = (4, 12, 20, 28, 36, 44, 52, 60)
+ROUNDS = 3
+MOVED_PAIRS = 2
+EXTRA_PAIRS = 12
+
+# A count may move only after eight cycles of a command (a_count_change), so a
+# late count change of the first command lands within eight cycles of its
+# completion. Reads of a count whose AR falls there are counted.
+COUNT_WINDOW = 8
+
+
+class HandoverEnv(TcamEnv):
+    """The shared environment, which also keeps the command port's TVALID and TREADY of every cycle."""
+
+    def __init__(self, dut, seed=1):
+        self.cmd_levels = {}
+        self.first_beats = []
+        super().__init__(dut, seed=seed)
+
+    def _sample_commands(self):
+        valid = self.level(self.dut.s_axis_cmd_tvalid)
+        ready = self.level(self.dut.s_axis_cmd_tready)
+        self.cmd_levels[self.cycle] = (valid, ready)
+        if valid and ready and not self.cmd_beats:
+            self.first_beats.append(self.cycle)
+        super()._sample_commands()
+
+
+@dataclass
+class Handover:
+    what: str
+    kind: str
+    beats: int  # beats of the second command
+    moves: int  # moves of the first command
+    accept: int
+    completion: int
+    rise: int
+    head: int
+    second_accept: int
+    second_completion: int
+    waited: bool
+
+    @property
+    def tight(self):
+        dropped = self.rise > self.accept + 1
+        return dropped and self.waited and self.head == self.rise and self.second_accept == self.rise + self.beats - 1
+
+
+def handover(env, records, what, kind):
+    """Timing of the second command against the first one's completion and the rise of tready."""
+    first, second = records
+    rise = first.accept_cycle + 1
+    while rise < second.accept_cycle and not env.cmd_levels.get(rise, (0, 0))[1]:
+        rise += 1
+    head = next((cycle for cycle in env.first_beats if cycle > first.accept_cycle), None)
+    waited = all(env.cmd_levels.get(cycle, (0, 0))[0] for cycle in range(first.accept_cycle + 1, rise + 1))
+    return Handover(what, kind, len(second.beats), first.seen.moves, first.accept_cycle, first.cpl_cycle, rise,
+                    head, second.accept_cycle, second.cpl_cycle, waited)
+
+
+def check_prefix_reads(env, records, reads, states, what):
+    """Every read gives the state after some prefix of the completed commands, never a shorter one than before."""
+    floor = 0
+    floor_read = None
+    wrong = {}
+    went_back = None
+    for read in reads:
+        label = register_label(read.addr)
+        if read.resp != 0:
+            env.error(f"{what}: read of {label} in cycle {read.r_cycle} gave response {read.resp}")
+            continue
+        lowest = sum(1 for record in records if record.cpl_cycle < read.ar_cycle)
+        highest = sum(1 for record in records if record.accept_cycle < read.r_cycle)
+        fits = [k for k in range(lowest, highest + 1) if states[k][read.addr] == read.data]
+        if not fits:
+            wrong.setdefault(read.addr, []).append((read, lowest, highest))
+            continue
+        later = [k for k in fits if k >= floor]
+        if not later:
+            if went_back is None:
+                went_back = (read, max(fits), floor_read, floor)
+            continue
+        if later[0] > floor:
+            floor, floor_read = later[0], read
+
+    marks = ", ".join(f"last beat {record.accept_cycle} completion {record.cpl_cycle}" for record in records)
+    for addr, bad in wrong.items():
+        read, lowest, highest = bad[0]
+        values = dict.fromkeys(states[k][addr] for k in range(lowest, highest + 1))
+        allowed = " or ".join(f"0x{value:x}" for value in values)
+        env.error(f"{what}: {register_label(addr)} read 0x{read.data:x} in cycle {read.r_cycle} (AR in cycle "
+                  f"{read.ar_cycle}), expected {allowed}, {len(bad)} wrong reads in all ({marks})")
+    if went_back is not None:
+        read, taken, earlier, prefix = went_back
+        env.error(f"{what}: {register_label(read.addr)} read 0x{read.data:x} in cycle {read.r_cycle}, the state "
+                  f"after {taken} command(s), after {register_label(earlier.addr)} had read 0x{earlier.data:x}, the "
+                  f"state after {prefix}, in cycle {earlier.r_cycle} ({marks})")
+
+
+class SecondCommands:
+    """One-beat commands that change TABLE_MODES or BANK_MAP and no count."""
+
+    def __init__(self, raw):
+        self.raw = raw
+        self.managed = False
+        self.spare_held = False
+
+    def table_mode(self):
+        self.managed = not self.managed
+        return table_mode(self.raw.next_tag(), Table.A6, self.managed), Reg.TABLE_MODES, "TABLE_MODE"
+
+    def bank_move(self):
+        self.spare_held = not self.spare_held
+        destination = Table.R6 if self.spare_held else DEST_NONE
+        return self.raw.move(SPARE_BANK, destination, 1), Reg.BANK_MAP + 4, "BANK_MOVE"
+
+
+class BackToBack:
+    """Pairs of commands offered with no idle cycle between them, under reads of the state registers."""
+
+    def __init__(self, env, raw, routes, rules):
+        self.env = env
+        self.raw = raw
+        self.routes = routes
+        self.rules = rules
+        self.seconds = SecondCommands(raw)
+        self.handovers = []
+        self.window_reads = 0
+
+    async def pair(self, first, counts, second, kind, what):
+        env = self.env
+        beats, changed, name = second
+        what = f"{what} then {name}"
+        addresses = list(counts) + [Reg.BANK_MAP + 4, Reg.TABLE_MODES]
+        before = await idle_values(env, addresses)
+        reader = StateReader(env, addresses)
+        reader.start()
+        await env.cycles(4 + env.rng.randrange(PHASES))
+        records = [env.send_command(first), env.send_command(beats)]
+        for record in records:
+            await env.wait_command(record)
+        await env.cycles(SETTLE)
+        reads = await reader.stop()
+        after = await idle_values(env, addresses)
+
+        # Each command changes its own registers only
+        middle = {addr: after[addr] if addr in counts else before[addr] for addr in addresses}
+        for addr in addresses:
+            if addr != changed and addr not in counts and after[addr] != before[addr]:
+                env.error(f"{what}: {register_label(addr)} went from 0x{before[addr]:x} to 0x{after[addr]:x}")
+            expect = env.model.read_register(addr)
+            if not expect.accepts(after[addr], 0):
+                env.error(f"{what}: {register_label(addr)} read 0x{after[addr]:x} after the pair, expected "
+                          f"{expect.describe()}")
+        for record in records:
+            if record.seen.status != Status.OK:
+                env.error(f"{what}: {record.seen.describe()}")
+        check_prefix_reads(env, records, reads, [before, middle, after], what)
+
+        end = records[0].cpl_cycle
+        self.window_reads += sum(1 for read in reads
+                                 if read.addr in counts and end < read.ar_cycle <= end + COUNT_WINDOW)
+        timing = handover(env, records, what, kind)
+        self.handovers.append(timing)
+        env.log.info("%s: moves %d, last beat %d, completion %d, tready up %d, second last beat %d, completion %d",
+                     what, timing.moves, timing.accept, timing.completion, timing.rise, timing.second_accept,
+                     timing.second_completion)
+        return after
+
+    async def slot_write(self, second):
+        free = [(bank, row) for bank, row in self.raw.free_rows(Table.R6) if bank == SLOT_BANK]
+        bank, row = self.env.rng.choice(free)
+        value, mask = self.raw.random_entry(Table.R6)
+        beats = self.raw.write(Table.R6, bank, row, value, mask, self.env.rng.getrandbits(24))
+        await self.pair(beats, [valid_count(SLOT_BANK)], second, "SLOT_WRITE", f"SLOT_WRITE of row {row}")
+
+    def live_slot(self):
+        return self.env.rng.choice([slot for slot, _ in self.raw.entries_of(Table.R6)])
+
+    async def slot_invalidate(self, second):
+        bank, row = self.live_slot()
+        beats = self.raw.invalidate(Table.R6, bank, row)
+        await self.pair(beats, [valid_count(SLOT_BANK)], second, "SLOT_WRITE", f"SLOT_WRITE invalidate of row {row}")
+
+    def hit_query(self):
+        bank, row = self.live_slot()
+        return self.raw.query(Table.R6, bank, row, False), None, "HIT_QUERY"
+
+    async def route_delete(self, second):
+        key = self.env.rng.choice(list(self.routes.view.live))
+        beats = self.routes.view.delete(key)
+        counts = [valid_count(bank) for bank in ROUTE_BANKS]
+        after = await self.pair(beats, counts, second, "ROUTE_DELETE", f"ROUTE_DELETE of /{key.length}")
+        total = sum(after[addr] for addr in counts)
+        held = len(self.env.model.held(Table.R4))
+        if total != held:
+            self.env.error(f"ROUTE_DELETE of /{key.length}: bank counts add up to {total}, but R4 holds {held} routes")
+        beats, name = self.routes.command(True)
+        await expect_ok(self.env, beats, f"{name} that restores the fill")
+
+    async def acl_insert(self, second):
+        rule_class = self.env.rng.choice(ACL_CLASSES)
+        beats = self.rules.insert(Table.A4, rule_class)
+        await self.pair(beats, [valid_count(ACL_BANK)], second, "ACL_INSERT", f"ACL_INSERT of class {rule_class}")
+        rule_id = self.env.rng.choice(self.rules.rules_of(Table.A4))
+        await expect_ok(self.env, self.rules.delete(Table.A4, rule_id), "ACL_DELETE that restores the fill")
+
+    def tight(self, kind, moved=False):
+        return [timing for timing in self.handovers
+                if timing.kind == kind and timing.tight and timing.beats == 1 and (timing.moves or not moved)]
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def back_to_back_reads(dut):
+    """SLOT_WRITE, ROUTE_DELETE and ACL_INSERT, each followed at once by a second command, under state reads."""
+    env, profiles, ranges = await standard_env(dut, 149, HandoverEnv)
+    raw = RawTables(env.config, env.rng, profiles)
+    routes = NestedRoutes(env, profiles, len(ROUTE_BANKS) * env.config.entries_per_bank(Table.R4))
+    rules = AclRules(env.config, env.rng, profiles, ranges, classes=list(ACL_CLASSES))
+    rules.banks[Table.A4] = 1
+
+    # Managed R4 and A4, raw R6
+    await expect_ok(env, table_mode(1, Table.R4, True), "TABLE_MODE managed on R4")
+    for rank, bank in enumerate(ROUTE_BANKS):
+        await expect_ok(env, bank_move(2 + rank, bank, Table.R4, rank), f"BANK_MOVE of bank {bank} to R4")
+    await expect_ok(env, table_mode(4, Table.A4, True), "TABLE_MODE managed on A4")
+    await expect_ok(env, bank_move(5, ACL_BANK, Table.A4, 0), f"BANK_MOVE of bank {ACL_BANK} to A4")
+    await expect_ok(env, raw.move(SLOT_BANK, Table.R6, 0), f"BANK_MOVE of bank {SLOT_BANK} to R6")
+
+    # Lookups on all three tables
+    def request():
+        choice = env.rng.random()
+        if choice < 0.4:
+            return routes.view.lookup()
+        if choice < 0.7:
+            return rules.lookup(Table.A4)
+        return raw.lookup(ranges)
+
+    env.start_traffic(request)
+    while len(routes.view.live) < ROUTE_START:
+        beats, _ = routes.command(True)
+        await expect_ok(env, beats, "ROUTE_INSERT")
+    for _ in range(ACL_START):
+        await expect_ok(env, rules.insert(Table.A4, env.rng.choice(ACL_CLASSES)), "ACL_INSERT")
+    for row in range(SLOT_START):
+        value, mask = raw.random_entry(Table.R6)
+        beats = raw.write(Table.R6, SLOT_BANK, ROWS_PER_ENTRY[Table.R6] * row, value, mask, env.rng.getrandbits(24))
+        await expect_ok(env, beats, "SLOT_WRITE")
+
+    # Pairs
+    pairs = BackToBack(env, raw, routes, rules)
+    seconds = pairs.seconds
+    for _ in range(ROUNDS):
+        await pairs.slot_write(seconds.table_mode())
+        await pairs.slot_invalidate(pairs.hit_query())
+        await pairs.slot_write(seconds.bank_move())
+        await pairs.slot_invalidate(seconds.table_mode())
+        await pairs.route_delete(seconds.table_mode())
+        await pairs.route_delete(seconds.bank_move())
+        await pairs.acl_insert(seconds.table_mode())
+        await pairs.acl_insert(seconds.bank_move())
+
+    # More pairs until the first command moved entries often enough
+    for _ in range(EXTRA_PAIRS):
+        if len(pairs.tight("ROUTE_DELETE", moved=True)) < MOVED_PAIRS:
+            await pairs.route_delete(seconds.table_mode())
+        if len(pairs.tight("ACL_INSERT", moved=True)) < MOVED_PAIRS:
+            await pairs.acl_insert(seconds.bank_move())
+
+    # Timing seen on the command port
+    handovers = pairs.handovers
+    tight = [timing for timing in handovers if timing.tight]
+    after_completion = Counter(timing.rise - timing.completion for timing in handovers)
+    env.log.info("%d pairs, %d with the second command taken from the edge after tready rose; tready rose d cycles "
+                 "after the first completion, by d: %s; %d count reads with AR within %d cycles after a first "
+                 "completion", len(handovers), len(tight), dict(sorted(after_completion.items())),
+                 pairs.window_reads, COUNT_WINDOW)
+    for kind, moved in (("SLOT_WRITE", False), ("ROUTE_DELETE", True), ("ACL_INSERT", True)):
+        if not pairs.tight(kind, moved):
+            env.error(f"no {kind}{' with moves' if moved else ''} was followed by a one-beat command whose last beat "
+                      f"was accepted at the edge after tready rose")
+    if not pairs.window_reads:
+        env.error(f"no count was read with AR within {COUNT_WINDOW} cycles after a first completion")
+    await env.finish()
