@@ -1325,10 +1325,10 @@ and found H1 to H6 before the RTL was merged.
        earliest count change of a command, a SLOT_WRITE. A late effect in
        the first cycles of the next command now fires.
      - ``a_map_change``, ``a_modes_change`` and ``a_count_change`` in
-       every top-level set. A planted two-cycle delay of the count fired
-       ``a_count_change`` only in a scratch test with a SLOT_WRITE and a
-       TABLE_MODE back to back, which no set of the suite sends (test
-       plan, Not covered yet)
+       every top-level set, ``top_state_reads: back_to_back_reads``
+       (SLOT_WRITE, ROUTE_DELETE with moves and ACL_INSERT with moves,
+       each followed by a one-beat command taken at the first edge that
+       tready allows)
      - make ci
    * - H3
      - minor

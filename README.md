@@ -7,7 +7,8 @@ cycles after each request. Updates arrive as commands and become visible at
 an exact lookup sequence number, so traffic never sees a stall or a state
 between two commands. This is release 1.1: release 1.0 with the fixes of
 its known issues, the handling of lost entries and per-entry packet and
-byte counters (Changes since release 1.0).
+byte counters (Changes since release 1.0), with the fixes that follow it
+(Changes since release 1.1).
 
 ```
  s_axis_req ──► sol_keybld ──► sol_tcam_bank x16 ──► sol_prio ──► sol_adram ──► sol_result ──► m_axis_res
@@ -77,6 +78,38 @@ The ports, registers and command formats are in the Solstice-TCAM interface
 specification (doc/interface.rst). The units and the pipe are in the
 Solstice-TCAM architecture note (doc/architecture.rst). The register header
 is sw/sol_tcam_regs.h.
+
+## Changes since release 1.1
+
+- Reads of BANK_MAP, VALID_COUNT and TABLE_MODES return the state after the
+  last completed command, as the interface specification asks (Meeting
+  points). They used to read the live state, so a BANK_MOVE with slides or
+  a delete ripple showed valid counts of no command boundary, and BANK_MAP
+  showed a join before its completion. The register unit now keeps settled
+  copies of the three sources, loaded only while STATUS[1] is clear
+  (rtl/sol_csr.sv), and its checker asserts that the live state changes
+  only inside a command. The top-level set `top_state_reads` reads the
+  three registers back to back during BANK_MOVE slides, route inserts and
+  deletes in a managed table of two banks, and table mode changes and
+  freezes. It failed on the RTL before the fix (VALID_COUNT read 2, 4, 6
+  ... during a join whose counts before and after were 0 and 14) and passes
+  with it. The plan of the fix was reviewed (doc/design_review.rst,
+  Register read review, H1 to H6).
+- The synchronized reset is timed in every unit layout. Each unit's
+  `rst_n` is the synchronizer's output and keeps the port budgets of
+  syn/sol_tcam.sdc, so recovery and removal are checked at every set and
+  clear pin. The false path stays only on the raw reset, in the top and in
+  the synchronizer.
+- `make pnr` reports and judges setup, hold, recovery and removal at both
+  corners, WC and BC, with the worst paths of each, and fails on a missing
+  check (syn/README.rst, Layout).
+- The interface specification states nine rules that a reader had to
+  guess: the register map's extent, when a register write takes effect,
+  when a write is waiting, STATUS[1] and the route engine's bookkeeping
+  behind `s_axis_cmd_tready`, the unnamed completion bits, the edges at
+  which a lookup counts and the latest counter boundary, the shadow sweep
+  bound, the hit bit of a written entry, and the slide order of a
+  BANK_MOVE.
 
 ## Changes since release 1.0
 
