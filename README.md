@@ -277,7 +277,9 @@ release 1.1; for the version before it the schedule expected 78 minutes
 on two cores and the run took 66.6). After the two-core run of release 1.1
 took 90.7 minutes, the release-size unit set `stats_release` and the wrap
 form of the counter proofs (`stats_wrap_long`) moved to `make regress`,
-which brings the expected two-core time to 88 minutes.
+which brought the expected two-core time to 88 minutes. The set
+`top_state_reads` and its coverage run add about 2 minutes, so `make
+ci-expect` now gives 90 minutes on two cores and 23 on eight.
 
 `make regress`, which is run before each release, holds the release-size
 forms of the compact sets (`NAME_release`, the same test module on the
@@ -313,7 +315,7 @@ runs at the same time on separate cores. Later commits move two jobs from
 | `.ci/run` on a clean clone with an empty HOME, under `taskset -c 2-7` (make -j6), beside the two-core run | 6 | 34.3 minutes (2,055 s; aim 30 on eight) | passed: lint and elaboration of both builds, 668 tests passed and 3 placement model cases skipped, 50 proof tasks, coverage 99.9% of lines (3,573 of 3,575) and 98.9% of branches (1,392 of 1,408) with every cover point bin hit (sol_stats.sv and sol_stats_kind.sv at 100% of both), 51 mutants killed and 2 waived of 53 |
 | `make regress` on e7a4ec7, under `taskset -c 2-7` (make -j6), beside the two-core run, stopped after 91 minutes so that the release could land | 6 | 91 minutes, 47 of 180 jobs finished | every finished job passed: 17 long proof tasks (`stats_exact_long` bounded at 15 cycles in 1,751 s, `stats_boundary_long` at 60 cycles in 2,270 s, every route task), 15 test sets (`top_counters_long` with 2^32 bytes, and the release forms of 14 compact sets), 11 coverage runs of the release model (`top_counters_release`, `top_counter_regs_release`, `top_counter_errors_release` and `top_seq_wrap_release` among them). The other 133 jobs, most of them seed forms and release forms, did not run, and neither did `make coverage-release` |
 | `make synth` on d330a47 (the RTL of e7a4ec7) | 3 threads | 11.9 and 1.6 minutes | passed: release build +60 ps estimated slack at 400 MHz (+72.1 ps by the ideal clock), 1,710,768 cells, 581,328 um2, 288 register-file macros (256 of them counters); layout build +9 ps at its full-period aim (-123.4 ps by the ideal clock), 238,736 cells, 52,060 um2 (syn/README.rst) |
-| `make pnr` on d330a47 | 4 | 29 minutes | passed: 15 units routed with no router DRC violation, `sol_stats` among them (11,512 cells, 8 register files, +389.7 ps setup at WC, +20.2 ps hold at BC), no negative slack at either corner (worst hold +9.7 ps at BC in `sol_slot_writer`), every routed unit proved equal to its RTL with no x left free, `layout_smoke` on the netlist and reset from X passed |
+| `make pnr` on d330a47 | 4 | 29 minutes | passed: 15 units routed with no router DRC violation, `sol_stats` among them (11,512 cells, 8 register files, +389.7 ps setup at WC, +20.2 ps hold at BC), no negative setup slack at WC and no negative hold slack at BC, the only checks that this run judged (worst hold +9.7 ps at BC in `sol_slot_writer`), every routed unit proved equal to its RTL with no x left free, `layout_smoke` on the netlist and reset from X passed |
 
 | result | value | measured by |
 |---|---|---|
@@ -593,11 +595,11 @@ daa4bec (Measured results).
   whole. Its worst estimated slack for the layout build is +9 ps at 400 MHz
   (`make synth` of d330a47, on the counter add loop). Traffic is not
   affected at the timed figures.
-- The slot writer has the smallest hold slack of the layout, 9.7 ps at BC
+- The slot writer has the smallest hold slack of the layout, 9.2 ps at BC
   from the shadow write stage to the write data of a shadow macro (`make
-  pnr` of d330a47). No slack is
-  negative, so traffic is not affected at the signed-off corners. This is
-  the first path to check when the flow or the writer changes.
+  pnr` of 5c21e57). No setup, hold, recovery or removal slack is negative
+  at either corner, so traffic is not affected at the signed-off corners.
+  This is the first path to check when the flow or the writer changes.
 - The associated-data macros of the release build are never laid out. The
   layout build's associated-data RAMs are under the size at which a macro
   is used, so `make pnr` lays out the shadow store and node store macros
