@@ -311,7 +311,7 @@ eight-core machine. Commits after 7e6e9f0 change documents only.
 |---|---|---|---|
 | `.ci/run` on a clean clone of 7e6e9f0 with an empty HOME, on every core (make -j8), beside `make synth` for its first 12 minutes | 8 | 23.6 minutes (1,413 s; aim 30) | passed: lint and elaboration of both builds, 667 tests passed and 3 placement model cases skipped, `top_state_reads` among them, 49 proof tasks, coverage 99.9% of lines (3,584 of 3,586) and 98.9% of branches (1,394 of 1,410) with every cover point bin hit, 51 mutants killed and 2 waived of 53. The two-core time was not measured (Known issues) |
 | `make pnr` on 5c21e57 (the RTL of 7e6e9f0) | 8 | 22 minutes | passed: 15 units routed with no router DRC violation and proved equal to their RTL with no x left free, no negative setup, hold, recovery or removal slack at WC or BC. Worst setup +390.2 ps at WC (`sol_stats`), worst hold +9.2 ps at BC (`sol_slot_writer`), worst recovery +930.7 ps at WC (`sol_csr`), worst removal +44.2 ps at WC (`sol_cmd`); `layout_smoke` on the netlist and reset from X passed (syn/README.rst, Layout results) |
-| `make synth SYNTH_THREADS=8` on 5c21e57, beside `.ci/run` | 8 | 12.5 and 1.9 minutes | passed: release build +59 ps estimated slack at 400 MHz against the 50 ps margin, 1,710,322 cells, 581,332 um2; layout build +188 ps, 237,097 cells, 51,977 um2. By the ideal clock before repair the release build's worst path is -25.0 ps, from the input `m_axis_cpl_tready` through the completion queue to the counter unit's completion target (`target_before_q`), which the run does not judge; the same RTL gave +72.1 ps on d330a47 |
+| `make synth SYNTH_THREADS=8` on 5c21e57, beside `.ci/run` | 8 | 12.5 and 1.9 minutes | passed: release build +59 ps estimated slack at 400 MHz against the 50 ps margin, 1,710,322 cells, 581,332 um2; layout build +188 ps, 237,097 cells, 51,977 um2. By the ideal clock before repair the release build's worst path is -25.0 ps, from the input `m_axis_cpl_tready` through the completion queue to the counter unit's completion target (`target_before_q`), which the run does not judge; release 1.1 (d330a47) gave +72.1 ps there (Known issues) |
 
 ### Release 1.1
 
@@ -633,3 +633,12 @@ daa4bec (Measured results).
   release build, most of it in the counters' 256 register-file macros.
 - The zero flags are 4,096 flops per kind at the release size, with a
   4,096-way read per update. This costs area only.
+- By the ideal clock and before any repair, `make synth` of 5c21e57 gives
+  the release build -25.0 ps on the path from the input
+  `m_axis_cpl_tready` through the completion queue to the counter unit's
+  completion target (`target_before_q`), where release 1.1 gave +72.1 ps
+  on its worst path. The run is judged by the layout estimate, +59 ps
+  against the 50 ps margin, and the unit layout of `sol_stats` times the
+  same path from its port with +390.2 ps at WC (`make pnr` of 5c21e57).
+  Traffic is not affected at the timed figures. The path was not
+  redesigned.
