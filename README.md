@@ -638,7 +638,8 @@ daa4bec (Measured results).
   `m_axis_cpl_tready` through the completion queue to the counter unit's
   completion target (`target_before_q`), where release 1.1 gave +72.1 ps
   on its worst path. The run is judged by the layout estimate, +59 ps
-  against the 50 ps margin, and the unit layout of `sol_stats` times the
-  same path from its port with +390.2 ps at WC (`make pnr` of 5c21e57).
+  against the 50 ps margin. In `make pnr` the path crosses from
+  `sol_cmd` into `sol_stats`, each half under the port budgets, and the
+  worst setup slack of `sol_stats` is +390.2 ps at WC (5c21e57).
   Traffic is not affected at the timed figures. The path was not
   redesigned.
