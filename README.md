@@ -309,7 +309,8 @@ eight-core machine. Commits after 7e6e9f0 change documents only.
 
 | run | cores | wall time | result |
 |---|---|---|---|
-| `.ci/run` on a clean clone of 7e6e9f0 with an empty HOME, on every core (make -j8), beside `make synth` for its first 12 minutes | 8 | 23.6 minutes (1,413 s; aim 30) | passed: lint and elaboration of both builds, 667 tests passed and 3 placement model cases skipped, `top_state_reads` among them, 49 proof tasks, coverage 99.9% of lines (3,584 of 3,586) and 98.9% of branches (1,394 of 1,410) with every cover point bin hit, 51 mutants killed and 2 waived of 53. The two-core time was not measured (Known issues) |
+| `.ci/run` on a clean clone of 8ee0bcf (the code of 7e6e9f0) with an empty HOME, under `taskset -c 0,1` (make -j2), with the rest of the machine idle | 2 | 73.3 minutes (4,400 s; target 90) | passed, with the same results as the eight-core run below |
+| `.ci/run` on a clean clone of 7e6e9f0 with an empty HOME, on every core (make -j8), beside `make synth` for its first 12 minutes | 8 | 23.6 minutes (1,413 s; aim 30) | passed: lint and elaboration of both builds, 667 tests passed and 3 placement model cases skipped, `top_state_reads` among them, 49 proof tasks, coverage 99.9% of lines (3,584 of 3,586) and 98.9% of branches (1,394 of 1,410) with every cover point bin hit, 51 mutants killed and 2 waived of 53 |
 | `make pnr` on 5c21e57 (the RTL of 7e6e9f0) | 8 | 22 minutes | passed: 15 units routed with no router DRC violation and proved equal to their RTL with no x left free, no negative setup, hold, recovery or removal slack at WC or BC. Worst setup +390.2 ps at WC (`sol_stats`), worst hold +9.2 ps at BC (`sol_slot_writer`), worst recovery +930.7 ps at WC (`sol_csr`), worst removal +44.2 ps at WC (`sol_cmd`); `layout_smoke` on the netlist and reset from X passed (syn/README.rst, Layout results) |
 | `make synth SYNTH_THREADS=8` on 5c21e57, beside `.ci/run` | 8 | 12.5 and 1.9 minutes | passed: release build +59 ps estimated slack at 400 MHz against the 50 ps margin, 1,710,322 cells, 581,332 um2; layout build +188 ps, 237,097 cells, 51,977 um2. By the ideal clock before repair the release build's worst path is -25.0 ps, from the input `m_axis_cpl_tready` through the completion queue to the counter unit's completion target (`target_before_q`), which the run does not judge; release 1.1 (d330a47) gave +72.1 ps there (Known issues) |
 
@@ -597,8 +598,9 @@ daa4bec (Measured results).
   expected seconds. Moving `stats_release` and `stats_wrap_long` to `make
   regress` afterwards takes about 3 minutes off the expected two-core time
   (`make ci-expect`: 88 minutes), but the two-core time of that commit was
-  not measured. `top_state_reads` brings the expected time back to 90
-  minutes, and the two-core time of 7e6e9f0 was not measured either.
+  not measured. With `top_state_reads` the schedule expects 90 minutes,
+  but the two-core `.ci/run` of 8ee0bcf, alone on the machine, took 73.3
+  minutes, so the earlier figures were slowed by the runs beside them.
 
 - The layout build is laid out unit by unit (`make pnr`), because it is far
   above 40,000 cells. A path between two units is timed as two halves under
