@@ -312,7 +312,7 @@ eight-core machine. Commits after 7e6e9f0 change documents only.
 | `.ci/run` on a clean clone of 8ee0bcf (the code of 7e6e9f0) with an empty HOME, under `taskset -c 0,1` (make -j2), with the rest of the machine idle | 2 | 73.3 minutes (4,400 s; target 90) | passed, with the same results as the eight-core run below |
 | `.ci/run` on a clean clone of 7e6e9f0 with an empty HOME, on every core (make -j8), beside `make synth` for its first 12 minutes | 8 | 23.6 minutes (1,413 s; aim 30) | passed: lint and elaboration of both builds, 667 tests passed and 3 placement model cases skipped, `top_state_reads` among them, 49 proof tasks, coverage 99.9% of lines (3,584 of 3,586) and 98.9% of branches (1,394 of 1,410) with every cover point bin hit, 51 mutants killed and 2 waived of 53 |
 | `make pnr` on 5c21e57 (the RTL of 7e6e9f0) | 8 | 22 minutes | passed: 15 units routed with no router DRC violation and proved equal to their RTL with no x left free, no negative setup, hold, recovery or removal slack at WC or BC. Worst setup +390.2 ps at WC (`sol_stats`), worst hold +9.2 ps at BC (`sol_slot_writer`), worst recovery +930.7 ps at WC (`sol_csr`), worst removal +44.2 ps at WC (`sol_cmd`); `layout_smoke` on the netlist and reset from X passed (syn/README.rst, Layout results) |
-| `make synth SYNTH_THREADS=8` on 5c21e57, beside `.ci/run` | 8 | 12.5 and 1.9 minutes | passed: release build +59 ps estimated slack at 400 MHz against the 50 ps margin, 1,710,322 cells, 581,332 um2; layout build +188 ps, 237,097 cells, 51,977 um2. By the ideal clock before repair the release build's worst path is -25.0 ps, from the input `m_axis_cpl_tready` through the completion queue to the counter unit's completion target (`target_before_q`), which the run does not judge; release 1.1 (d330a47) gave +72.1 ps there (Known issues) |
+| `make synth SYNTH_THREADS=8` on 5c21e57, beside `.ci/run` | 8 | 12.5 and 1.9 minutes | passed: release build +59 ps estimated slack at 400 MHz against the 50 ps margin, 1,710,322 cells, 581,332 um2; layout build +188 ps, 237,097 cells, 51,977 um2. By the ideal clock before repair the release build's worst path is -25.0 ps, from the input `m_axis_cpl_tready` through the completion queue to the counter unit's completion target (`target_before_q`), which the run does not judge; release 1.1 (d330a47) gave +72.1 ps on its worst path (Known issues) |
 
 ### Release 1.1
 
@@ -323,7 +323,7 @@ runs at the same time on separate cores. Later commits move two jobs from
 
 | run | cores | wall time | result |
 |---|---|---|---|
-| `.ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` (make -j2), beside the six-core run and then `make regress` on the other cores | 2 | 90.7 minutes (5,442 s; target 90) | passed, with the same results as the six-core run below. The jobs took 1.04 times their expected seconds. This misses the 90-minute target by 42 s (Known issues) |
+| `.ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` (make -j2), beside the six-core run and then `make regress` on the other cores | 2 | 90.7 minutes (5,442 s; target 90) | passed, with the same results as the six-core run below. The jobs took 1.04 times their expected seconds. This missed the 90-minute target by 42 s |
 | `.ci/run` on a clean clone with an empty HOME, under `taskset -c 2-7` (make -j6), beside the two-core run | 6 | 34.3 minutes (2,055 s; aim 30 on eight) | passed: lint and elaboration of both builds, 668 tests passed and 3 placement model cases skipped, 50 proof tasks, coverage 99.9% of lines (3,573 of 3,575) and 98.9% of branches (1,392 of 1,408) with every cover point bin hit (sol_stats.sv and sol_stats_kind.sv at 100% of both), 51 mutants killed and 2 waived of 53 |
 | `make regress` on e7a4ec7, under `taskset -c 2-7` (make -j6), beside the two-core run, stopped after 91 minutes so that the release could land | 6 | 91 minutes, 47 of 180 jobs finished | every finished job passed: 17 long proof tasks (`stats_exact_long` bounded at 15 cycles in 1,751 s, `stats_boundary_long` at 60 cycles in 2,270 s, every route task), 15 test sets (`top_counters_long` with 2^32 bytes, and the release forms of 14 compact sets), 11 coverage runs of the release model (`top_counters_release`, `top_counter_regs_release`, `top_counter_errors_release` and `top_seq_wrap_release` among them). The other 133 jobs, most of them seed forms and release forms, did not run, and neither did `make coverage-release` |
 | `make synth` on d330a47 (the RTL of e7a4ec7) | 3 threads | 11.9 and 1.6 minutes | passed: release build +60 ps estimated slack at 400 MHz (+72.1 ps by the ideal clock), 1,710,768 cells, 581,328 um2, 288 register-file macros (256 of them counters); layout build +9 ps at its full-period aim (-123.4 ps by the ideal clock), 238,736 cells, 52,060 um2 (syn/README.rst) |
@@ -592,15 +592,11 @@ daa4bec (Measured results).
 
 ### Implementation and process
 
-- The two-core `.ci/run` of release 1.1 (e7a4ec7) took 90.7 minutes, 42 s
-  over the 90-minute target, while the six-core run and then `make
-  regress` used the other six cores. Its jobs ran at 1.04 times their
-  expected seconds. Moving `stats_release` and `stats_wrap_long` to `make
-  regress` afterwards takes about 3 minutes off the expected two-core time
-  (`make ci-expect`: 88 minutes), but the two-core time of that commit was
-  not measured. With `top_state_reads` the schedule expects 90 minutes,
-  but the two-core `.ci/run` of 8ee0bcf, alone on the machine, took 73.3
-  minutes, so the earlier figures were slowed by the runs beside them.
+- `make ci-expect` gives 90 minutes on two cores, at the limit, because
+  dv/ci_seconds.txt holds wall times measured beside other runs. The
+  two-core `.ci/run` of 8ee0bcf, alone on the machine, took 73.3 minutes
+  (Measured results), while that of release 1.1 took 90.7 beside `make
+  regress`.
 
 - The layout build is laid out unit by unit (`make pnr`), because it is far
   above 40,000 cells. A path between two units is timed as two halves under
