@@ -1286,8 +1286,11 @@ parity is wrong on two reads in a row is refreshed from the shadow store
 raises cause 4. A bank sweep covers every row within 20,000 cycles (release
 build) while lookups and commands run, and each completed sweep counts in
 SCRUB_PASSES. The scrub also asks the writer to check every shadow word in
-turn. The shadow sweep checks every shadow word within 20,000 cycles
-(release build). A word with a single-bit error is corrected and written back (cause 5),
+turn. The shadow sweep asks the writer to check one aligned quad every 16
+cycles, so it checks every shadow word within 16,384 cycles (release build)
+while the writer takes each check at once. Each check waits like a repair
+(Meeting points), so commands and the other repair ports can lengthen a
+pass. A word with a single-bit error is corrected and written back (cause 5),
 and an uncorrectable word is marked lost and, when it was not marked
 before, counted in SHADOW_ERR_CNT, captured in SHADOW_ERR_SLOT and raises
 cause 2 (Lost entries). The sweep writes nothing for such a word and does

@@ -222,9 +222,11 @@ readings.
   build's own size must read 0 and leave every word of the build unchanged,
   with OKAY or SLVERR on both reads and writes.
 - The bank sweep bound scales with the row count, so it is 625 cycles in the
-  layout build and 2,500 in the compact build. The shadow sweep bound is
-  stated for the release build only (20,000 cycles), and we hold it to the
-  bank sweep bound while no command runs.
+  layout build and 2,500 in the compact build. The shadow sweep's pass is
+  stated for the release build only (16,384 cycles while the writer takes
+  each check at once), and no cycle bound is stated while commands or other
+  repairs wait. The scrub sets hold a shadow find to the bank sweep bound
+  plus 128 cycles while no command runs, which is looser than one pass.
 - "Wrong on two reads in a row" means two reads close together in one sweep.
   A fault must be counted within the bound plus 128 cycles of the write that
   planted it, counting only cycles in which its sweep is enabled.
