@@ -91,10 +91,7 @@ is sw/sol_tcam_regs.h.
   only inside a command. The top-level set `top_state_reads` reads the
   three registers back to back during BANK_MOVE slides, route inserts and
   deletes in a managed table of two banks, and table mode changes and
-  freezes. It failed on the RTL before the fix (VALID_COUNT read 2, 4, 6
-  ... during a join whose counts before and after were 0 and 14) and passes
-  with it. The plan of the fix was reviewed (doc/design_review.rst,
-  Register read review, H1 to H6).
+  freezes.
 - The synchronized reset is timed in every unit layout. Each unit's
   `rst_n` is the synchronizer's output and keeps the port budgets of
   syn/sol_tcam.sdc, so recovery and removal are checked at every set and
@@ -107,8 +104,8 @@ is sw/sol_tcam_regs.h.
   guess: the register map's extent, when a register write takes effect,
   when a write is waiting, STATUS[1] and the route engine's bookkeeping
   behind `s_axis_cmd_tready`, the unnamed completion bits, the edges at
-  which a lookup counts and the latest counter boundary, the shadow sweep
-  bound, the hit bit of a written entry, and the slide order of a
+  which a lookup counts and the latest counter boundary, the shadow sweep's
+  pass, the hit bit of a written entry, and the slide order of a
   BANK_MOVE.
 
 ## Changes since release 1.0
@@ -393,7 +390,7 @@ names another commit.
 | a 320-bit entry moving into the last aligned quad of a bank, lookups every cycle aimed at it | an A6 rule moved by the ACL engine's class shift into rows 252 to 255 and across into the next bank, and one slid there by BANK_MOVE, answer at every sequence number | `make ci` (top_wide_last_quad_release, top_wide_last_quad) |
 | renumber scans | ACL engine, release size: 6,017 cycles with 1,920 A4 rules (one cycle per rule id, one more per live id), about 4,160 to 4,220 cycles with up to 124 rules. Route engine: two cycles per trie node ever handed out, so at most 16,384 at the release size; 11,168 cycles after 5,583 nodes were handed out | `make regress` (plo_release, cao_release) |
 | TABLE_MODE raw of a frozen table, last beat to completion | release size: A4 4,111 cycles (the rule-id scan), R6 holding 318 routes 1,172, R4 holding a few routes 28; the compact forms run the same cases with 41 R6 routes | `make regress` (top_frozen_recovery_release, top_frozen_recovery_nodes_release); `make ci` (top_frozen_recovery, top_frozen_recovery_nodes) |
-| parity and shadow sweeps, release size | a planted parity error found and counted within 828 cycles at worst, a shadow word within 15,866 (limit 20,000) | `make regress` (top_scrub_release, top_scrub_shadow_release); `make ci` runs the compact forms against the limit scaled to 512 rows |
+| parity and shadow sweeps, release size | a planted parity error found and counted within 828 cycles at worst, a shadow word within 15,866 (the sets allow 20,000 plus 128 cycles for each, the parity find beside lookups, the shadow find with no command running; one shadow pass is 16,384 cycles while the writer takes each check at once) | `make regress` (top_scrub_release, top_scrub_shadow_release); `make ci` runs the compact forms against the limit scaled to 512 rows |
 | synthesis, release | 1,619,018 cells, 500,947 um2, +72 ps estimated slack at 400 MHz, over the 50 ps margin (+252.4 ps by the ideal clock) | `make synth` |
 | synthesis, layout build | 213,987 cells, 46,321 um2, +48 ps estimated slack at 400 MHz (+329.7 ps by the ideal clock) | `make synth` |
 | layout, layout build by unit (syn/README.rst, Layout results) | 249,126 cells, 46,667 um2 in 14 units, the top's own logic laid out as two units; with the bank counted twice, as the build holds it, 276,249 cells and 51,869 um2. Worst setup slack +516.9 ps at WC (sol_csr), worst hold slack +8.5 ps at BC (sol_slot_writer); every net routed, no router DRC violation | `make pnr` |
@@ -499,6 +496,14 @@ daa4bec (Measured results).
   armed `ERR_INJECT[6:5]` waits for the next update of its counter. At the
   router's line rate at least one cycle in four is free. It stays because
   both RAM ports of each copy are taken in such cycles.
+- The shadow sweep's pass of 16,384 cycles (release build) holds only
+  while the writer takes each check at once (interface specification,
+  Scrub). Each check waits for a repair turn like a refresh, and while
+  commands stream the writer takes one repair after every eight command
+  operations, in turn over the three repair ports, so with lookups'
+  refresh requests waiting too the pass grows and the lost time is not
+  made up. Lookups are not affected; a shadow error is found later. It
+  stays because a cycle bound under every load would slow commands.
 - An update of one counter in the cycle of a host read of another counter
   of its kind reads copy 1 only, so a double error in copy 1 restarts that
   counter even when copy 2 holds the count (L2). An update in any other
